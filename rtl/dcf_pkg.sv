@@ -1,0 +1,402 @@
+package dcf_pkg;
+
+  // physical address fields
+  localparam int DIE_W = 6;
+  localparam int PLANE_W = 2;
+  localparam int BLOCK_W = 10;
+  localparam int PAGE_W = 11;
+  localparam int SLOT_W = 2;
+  localparam int PPA_W = DIE_W + PLANE_W + BLOCK_W + PAGE_W + SLOT_W;
+  localparam int ENTRY_W = PPA_W + 1;
+
+  // full-size geometry
+  localparam int MAX_DIES = 64;
+  localparam int MAX_PLANES = 4;
+  localparam int MAX_SBS = 1024;
+  localparam int MAX_WLS = 682;
+  localparam int MAX_LBAS = 1_875_000_000;
+  localparam int CHANNELS = 16;
+  localparam int LEVELS = 3;
+  localparam int SLOTS_PER_PAGE = 4;
+  localparam int DWL_SLOTS = MAX_PLANES * LEVELS * SLOTS_PER_PAGE;
+  localparam int SB_W = BLOCK_W;
+  localparam int WL_W = 10;
+  localparam int LEVEL_W = 2;
+  localparam int DWL_SLOT_W = 6;
+  localparam int ROOT_SBS = 2;
+
+  // host interface widths
+  localparam int LBA_W = 32;
+  localparam int MAP_INDEX_W = 31;
+  localparam int NLB_W = 16;
+  localparam int TAG_W = 8;
+  localparam int HANDLE_W = 16;
+  localparam int CMDS = 256;
+
+  // bookkeeping widths
+  localparam int SEQ_W = 32;
+  localparam int COUNT_W = 22;
+  localparam int STREAMS = 3;
+  localparam int STREAM_W = 2;
+  localparam int GENERATIONS = 8;
+  localparam int BUCKETS = 64;
+
+  // map cache geometry
+  localparam int LINE_ENTRIES = 16;
+  localparam int LINE_OFFSET_W = 4;
+  localparam int SETS = 256;
+  localparam int SET_W = 8;
+  localparam int WAYS = 8;
+  localparam int WAY_W = 3;
+  localparam int MAP_TAG_W = MAP_INDEX_W - SET_W - LINE_OFFSET_W;
+  localparam int MSHRS = 32;
+  localparam int MSHR_W = 5;
+  localparam int ECC_W = 7;
+  localparam int CODEWORD_W = ENTRY_W + ECC_W;
+
+  // dram port
+  localparam int AXI_ADDR_W = 34;
+  localparam int AXI_DATA_W = 128;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 6;
+  localparam int AXI_LEN_W = 8;
+  localparam int DRAM_PAGE_W = AXI_ADDR_W - 12;
+
+  // register port
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // die port
+  localparam int DIE_CTX_W = 16;
+  localparam int DIE_UNIT_W = 3;
+  localparam int DIE_BEAT_W = 128;
+  localparam int CORRECTED_W = 8;
+
+  // records and summaries
+  localparam int RECORD_W = 128;
+  localparam int RECORDS_PER_SUMMARY = 255;
+  localparam logic [15:0] SUMMARY_MAGIC = 16'hd5f1;
+
+  // physical slot address
+  typedef struct packed {
+    logic [DIE_W-1:0]   die;
+    logic [PLANE_W-1:0] plane;
+    logic [BLOCK_W-1:0] block;
+    logic [PAGE_W-1:0]  page;
+    logic [SLOT_W-1:0]  slot;
+  } ppa_t;
+
+  // map entry, zero means unmapped
+  typedef struct packed {
+    logic poison;
+    ppa_t ppa;
+  } entry_t;
+
+  localparam entry_t ENTRY_UNMAPPED = '0;
+
+  // host command
+  typedef enum logic [1:0] {
+    HOST_READ  = 2'd0,
+    HOST_WRITE = 2'd1,
+    HOST_TRIM  = 2'd2,
+    HOST_FLUSH = 2'd3
+  } host_op_e;
+
+  typedef struct packed {
+    host_op_e         op;
+    logic [TAG_W-1:0] tag;
+    logic [LBA_W-1:0] lba;
+    logic [NLB_W-1:0] nlb;
+    logic             cold;
+  } host_cmd_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic [HANDLE_W-1:0] handle;
+  } write_handle_t;
+
+  // host status, shared by read results and completions
+  typedef enum logic [3:0] {
+    STATUS_OK            = 4'd0,
+    STATUS_UNWRITTEN     = 4'd1,
+    STATUS_POISONED      = 4'd2,
+    STATUS_UNCORRECTABLE = 4'd3,
+    STATUS_LBA_RANGE     = 4'd4,
+    STATUS_ZERO_LENGTH   = 4'd5,
+    STATUS_DUPLICATE_TAG = 4'd6,
+    STATUS_NOT_READY     = 4'd7
+  } host_status_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic [NLB_W-1:0]    offset;
+    logic [HANDLE_W-1:0] handle;
+    host_status_e        status;
+  } read_result_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    host_status_e     status;
+  } completion_t;
+
+  // buffer manager stream
+  typedef enum logic {
+    BUFFER_RETAIN  = 1'b0,
+    BUFFER_RELEASE = 1'b1
+  } buffer_op_e;
+
+  typedef struct packed {
+    buffer_op_e          op;
+    logic [HANDLE_W-1:0] handle;
+  } buffer_msg_t;
+
+  // map operations
+  typedef enum logic [1:0] {
+    MAP_LOOKUP = 2'd0,
+    MAP_UPDATE = 2'd1,
+    MAP_CAS    = 2'd2,
+    MAP_TRIM   = 2'd3
+  } map_op_e;
+
+  typedef enum logic [2:0] {
+    MAP_CLIENT_FRONTEND = 3'd0,
+    MAP_CLIENT_ALLOC    = 3'd1,
+    MAP_CLIENT_GC       = 3'd2,
+    MAP_CLIENT_HEALTH   = 3'd3,
+    MAP_CLIENT_MOUNT    = 3'd4
+  } map_client_e;
+
+  localparam int MAP_CLIENTS = 5;
+  localparam int MAP_REQ_ID_W = 16;
+
+  typedef struct packed {
+    map_op_e                  op;
+    map_client_e              client;
+    logic [MAP_REQ_ID_W-1:0]  id;
+    logic [MAP_INDEX_W-1:0]   lba;
+    logic [LINE_OFFSET_W-1:0] last;
+    entry_t                   expected;
+    entry_t                   desired;
+  } map_req_t;
+
+  typedef struct packed {
+    map_client_e             client;
+    logic [MAP_REQ_ID_W-1:0] id;
+    logic                    changed;
+    logic [SEQ_W-1:0]        seq;
+    entry_t                  previous;
+  } map_resp_t;
+
+  // journal records
+  typedef enum logic [3:0] {
+    CONTROL_OPEN      = 4'd1,
+    CONTROL_RETIRE    = 4'd2,
+    CONTROL_MOUNT_PAD = 4'd3
+  } control_kind_e;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic             control;
+    logic [30:0]      lba;
+    entry_t           previous;
+    entry_t           desired;
+  } map_record_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]    seq;
+    logic                control;
+    control_kind_e       kind;
+    logic [STREAM_W-1:0] stream;
+    logic [SB_W-1:0]     sb;
+    logic [1:0]          chunk;
+    logic [DIE_W-1:0]    die;
+    logic [PLANE_W-1:0]  plane;
+    logic [4:0]          reserved;
+    logic [63:0]         payload;
+  } control_record_t;
+
+  typedef struct packed {
+    logic [15:0]         magic;
+    logic [STREAM_W-1:0] stream;
+    logic                mount_pad;
+    logic                previous_dropped;
+    logic [SB_W-1:0]     sb;
+    logic [WL_W-1:0]     wl;
+    logic [DIE_W-1:0]    die;
+    logic [7:0]          records;
+    logic [5:0]          summary_index;
+    logic [5:0]          summaries;
+    logic [SEQ_W-1:0]    first_seq;
+    logic [29:0]         reserved;
+  } summary_header_t;
+
+  // die command port
+  typedef enum logic [1:0] {
+    DIE_READ    = 2'd0,
+    DIE_PROGRAM = 2'd1,
+    DIE_ERASE   = 2'd2
+  } die_cmd_e;
+
+  typedef enum logic [2:0] {
+    DIE_UNIT_FRONTEND = 3'd0,
+    DIE_UNIT_ALLOC    = 3'd1,
+    DIE_UNIT_GC       = 3'd2,
+    DIE_UNIT_HEALTH   = 3'd3,
+    DIE_UNIT_JOURNAL  = 3'd4,
+    DIE_UNIT_CKPT     = 3'd5,
+    DIE_UNIT_MOUNT    = 3'd6
+  } die_unit_e;
+
+  typedef struct packed {
+    die_unit_e                       unit;
+    logic [DIE_CTX_W-DIE_UNIT_W-1:0] index;
+  } die_ctx_t;
+
+  typedef enum logic [1:0] {
+    SOURCE_HANDLE = 2'd0,
+    SOURCE_DRAM   = 2'd1,
+    SOURCE_PAD    = 2'd2
+  } slot_source_e;
+
+  // header beat of every die command
+  typedef struct packed {
+    die_cmd_e                 kind;
+    logic [DIE_W-1:0]         die;
+    die_ctx_t                 ctx;
+    logic                     priority_read;
+    logic                     to_dram;
+    logic [MAX_PLANES-1:0]    planes;
+    logic [BLOCK_W-1:0]       block;
+    logic [PAGE_W-1:0]        page;
+    logic [SLOTS_PER_PAGE-1:0] slots;
+    logic [AXI_ADDR_W-1:0]    dram_addr;
+    logic [38:0]              reserved;
+  } die_header_t;
+
+  // one beat per programmed slot after a program header
+  typedef struct packed {
+    slot_source_e          source;
+    logic [AXI_ADDR_W-1:0] dram_addr;
+    logic [HANDLE_W-1:0]   handle;
+    logic [LBA_W-1:0]      oob_lba;
+    logic [SEQ_W-1:0]      oob_seq;
+    logic [11:0]           reserved;
+  } die_slot_t;
+
+  typedef enum logic [2:0] {
+    DIE_OK            = 3'd0,
+    DIE_PROGRAM_FAIL  = 3'd1,
+    DIE_ERASE_FAIL    = 3'd2,
+    DIE_UNCORRECTABLE = 3'd3,
+    DIE_ERASED        = 3'd4
+  } die_result_e;
+
+  typedef struct packed {
+    die_ctx_t              ctx;
+    logic [DIE_W-1:0]      die;
+    die_result_e           result;
+    logic [SLOT_W-1:0]     slot;
+    logic                  last;
+    logic [MAX_PLANES-1:0] failed_planes;
+    logic [CORRECTED_W-1:0] corrected;
+    logic [HANDLE_W-1:0]   handle;
+    logic [LBA_W-1:0]      oob_lba;
+    logic [SEQ_W-1:0]      oob_seq;
+  } die_status_t;
+
+  // per-superblock state
+  typedef enum logic [2:0] {
+    SB_FREE       = 3'd0,
+    SB_OPEN       = 3'd1,
+    SB_CLOSED     = 3'd2,
+    SB_COLLECTING = 3'd3,
+    SB_GATED      = 3'd4,
+    SB_CHECKPOINT = 3'd5,
+    SB_ROOT       = 3'd6,
+    SB_QUARANTINE = 3'd7
+  } sb_state_e;
+
+  typedef enum logic [1:0] {
+    STREAM_HOT  = 2'd0,
+    STREAM_COLD = 2'd1,
+    STREAM_GC   = 2'd2
+  } stream_e;
+
+  // axi id map
+  localparam logic AXI_ID_MAP_CACHE = 1'b0;
+
+  typedef enum logic [2:0] {
+    DRAM_CLIENT_VALID  = 3'd0,
+    DRAM_CLIENT_JOURNAL = 3'd1,
+    DRAM_CLIENT_HEALTH = 3'd2,
+    DRAM_CLIENT_CKPT   = 3'd3,
+    DRAM_CLIENT_MOUNT  = 3'd4,
+    DRAM_CLIENT_GC     = 3'd5,
+    DRAM_CLIENT_ALLOC  = 3'd6
+  } dram_client_e;
+
+  // unit interfaces
+  localparam int QUERY_LATENCY = 2;
+
+  typedef struct packed {
+    logic clear;
+    ppa_t clear_ppa;
+    logic set;
+    ppa_t set_ppa;
+  } valid_op_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]       tag;
+    logic [NLB_W-1:0]       offset;
+    logic [MAP_INDEX_W-1:0] lba;
+    logic [HANDLE_W-1:0]    handle;
+    stream_e                stream;
+  } write_block_t;
+
+  typedef struct packed {
+    logic                hit;
+    logic [HANDLE_W-1:0] handle;
+  } query_answer_t;
+
+  typedef struct packed {
+    logic [MAP_INDEX_W-1:0] lba;
+    ppa_t                   victim;
+    logic [HANDLE_W-1:0]    handle;
+  } relocation_t;
+
+  typedef struct packed {
+    ppa_t                   victim;
+    logic [MAP_INDEX_W-1:0] lba;
+    logic                   success;
+  } relocation_done_t;
+
+  typedef struct packed {
+    logic [MAP_INDEX_W-1:0] lba;
+    ppa_t                   ppa;
+  } poison_req_t;
+
+  typedef struct packed {
+    stream_e          stream;
+    logic [DIE_W-1:0] die;
+    logic [SB_W-1:0]  sb;
+    logic [WL_W-1:0]  wl;
+  } dwl_t;
+
+  // address helpers
+  function automatic logic [PAGE_W-1:0] wl_page(input logic [WL_W-1:0] wl,
+                                                input logic [LEVEL_W-1:0] level);
+    return PAGE_W'({wl, 1'b0}) + PAGE_W'(wl) + PAGE_W'(level);
+  endfunction
+
+  function automatic logic [DWL_SLOT_W-1:0] dwl_position(input logic [PLANE_W-1:0] plane,
+                                                         input logic [LEVEL_W-1:0] level,
+                                                         input logic [SLOT_W-1:0] slot);
+    return DWL_SLOT_W'({plane, 3'b000}) + DWL_SLOT_W'({plane, 2'b00}) +
+        DWL_SLOT_W'({level, 2'b00}) + DWL_SLOT_W'(slot);
+  endfunction
+
+  function automatic logic [PPA_W-1:0] bitmap_index(input ppa_t ppa);
+    return {ppa.block, ppa.page, ppa.die, ppa.plane, ppa.slot};
+  endfunction
+
+endpackage
