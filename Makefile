@@ -1,0 +1,80 @@
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+PYTEST_FLAGS ?= -q -n auto
+RUMUR ?= rumur
+CC := cc
+MODEL_CFLAGS := -O2 -mcx16 -pthread
+MODEL_TIMEOUT := 300
+
+BUILD_DIR := build
+
+# A build is <file list>.<top>. Each file list rtl/<name>.f names its own unit's files only, and a
+# build reads the package, the common RTL and then that list, gathered into build/lists/<build>.f.
+COMMON_TOPS := dcf_secded_enc dcf_secded_dec dcf_ram_sp dcf_ram_1r1w dcf_fifo dcf_rr_arb
+BUILDS := $(addprefix common.,$(COMMON_TOPS))
+BUILDS += alloc.dcf_write_alloc
+BUILDS += valid.dcf_valid_tracker
+BUILDS += port.dcf_die_port port.dcf_dram_port
+
+# packages under rtl/ checked on their own
+PACKAGES := dcf_pkg
+
+# Murphi models under dv/murphi/
+MODELS := map_protocol map_pipeline
+MODEL_DIR := dv/murphi
+
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+SLANG_PKG_WAIVERS := rtl/lint/slang_pkg.f
+
+build_name = $(word 1,$(subst ., ,$(1)))
+build_list = $(BUILD_DIR)/lists/$(1).f
+build_top = $(word 2,$(subst ., ,$(1)))
+make_list = mkdir -p $(BUILD_DIR)/lists && { echo rtl/dcf_pkg.sv; cat rtl/common.f; \
+  if [ $(call build_name,$(1)) != common ]; then cat rtl/$(call build_name,$(1)).f; fi; } \
+  > $(call build_list,$(1))
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+lint: $(addprefix lint-verilator.,$(BUILDS)) $(addprefix lint-slang.,$(BUILDS)) \
+      $(addprefix lint-package.,$(PACKAGES))
+
+lint-verilator.%:
+	@$(call make_list,$*)
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) -f $(call build_list,$*) --top-module $(call build_top,$*)
+
+lint-slang.%:
+	@$(call make_list,$*)
+	$(SLANG) -q -f $(SLANG_WAIVERS) -f $(call build_list,$*) --top $(call build_top,$*)
+
+lint-package.%:
+	$(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) rtl/$*.sv
+	$(SLANG) -q -f $(SLANG_WAIVERS) -f $(SLANG_PKG_WAIVERS) rtl/$*.sv
+
+test:
+	$(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+
+elab: $(addprefix elab.,$(BUILDS))
+
+elab.%:
+	@$(call make_list,$*)
+	@mkdir -p $(BUILD_DIR)/elab
+	ELAB_FILE_LIST=$(call build_list,$*) ELAB_TOP=$(call build_top,$*) \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c scripts/elab.tcl
+
+model: $(addprefix model.,$(MODELS))
+
+model.%:
+	@test -f $(MODEL_DIR)/$*.m || { echo "missing model $(MODEL_DIR)/$*.m"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	$(RUMUR) --output $(BUILD_DIR)/model/$*.c $(MODEL_DIR)/$*.m
+	$(CC) $(MODEL_CFLAGS) -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c
+	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
+
+clean:
+	rm -rf $(BUILD_DIR)
+	find dv -name __pycache__ -type d -prune -exec rm -rf {} +

@@ -1,0 +1,83 @@
+module dcf_rr_arb #(
+    parameter int N = 4,
+    parameter int INDEX_WIDTH = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic [          N-1:0] i_req,
+    input  logic                   i_advance,
+    output logic [          N-1:0] o_grant,
+    output logic [INDEX_WIDTH-1:0] o_index
+);
+
+  logic [N-1:0] mask_r;
+  logic [N-1:0] mask_nxt;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] pick_from;
+
+  // lowest request at or above the pointer, else the lowest overall
+  assign masked_req = i_req & mask_r;
+  assign pick_from = (masked_req != '0) ? masked_req : i_req;
+  assign o_grant = pick_from & (~pick_from + 1'b1);
+
+  always_comb begin
+    o_index = '0;
+    for (int requester = 0; requester < N; requester++) begin
+      if (o_grant[requester]) begin
+        o_index = INDEX_WIDTH'(unsigned'(requester));
+      end
+    end
+  end
+
+  // pointer moves past the winner once the grant is taken
+  assign mask_nxt = ~(o_grant | (o_grant - 1'b1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '1;
+    end else if (i_advance && o_grant != '0) begin
+      mask_r <= mask_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (N >= 1 && INDEX_WIDTH == ((N > 1) ? $clog2(N) : 1))
+    else $fatal(1, "bad arbiter width");
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  assert property ($onehot0(o_grant))
+  else $error("grant not one-hot");
+
+  assert property ((o_grant & ~i_req) == '0)
+  else $error("grant without request");
+
+  assert property ((i_req != '0) == (o_grant != '0))
+  else $error("requests present but nothing granted");
+
+  assert property (i_advance |-> o_grant != '0)
+  else $error("advance without a grant");
+
+  // A requester that keeps asking waits for at most N - 1 grants to others.
+  for (genvar requester = 0; requester < N; requester++) begin : g_fair
+    int waited_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_req[requester] || (i_advance && o_grant[requester])) begin
+        waited_r <= 0;
+      end else if (i_advance) begin
+        waited_r <= waited_r + 1;
+      end
+    end
+
+    assert property (waited_r < N)
+    else $error("requester %0d starved", requester);
+  end
+`endif
+
+endmodule
