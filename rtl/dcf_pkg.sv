@@ -399,4 +399,217 @@ package dcf_pkg;
     return {ppa.block, ppa.page, ppa.die, ppa.plane, ppa.slot};
   endfunction
 
+  // additions for the die port, DRAM port and valid tracker
+
+  // die port clients, one per context unit
+  localparam int DIE_CLIENTS = 7;
+  localparam int DIE_CLIENT_W = 3;
+
+  typedef struct packed {
+    logic [DIE_W-1:0]      die;
+    logic                  first;
+    logic                  last;
+    logic [DIE_BEAT_W-1:0] data;
+  } die_beat_t;
+
+  // DRAM port client channels
+  // Port 0 is the map cache, whose tag is its full five-bit id. Port 1 + c is DRAM client c, which
+  // uses tag[1:0] as its sub id and leaves tag[4:2] at zero.
+  localparam int DRAM_PORTS = 8;
+  localparam int DRAM_PORT_W = 3;
+  localparam int DRAM_TAG_W = 5;
+  localparam int DRAM_SUB_W = 2;
+  localparam int AXI_RESP_W = 2;
+  localparam logic [2:0] AXI_SIZE_16 = 3'd4;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+
+  typedef struct packed {
+    logic [DRAM_TAG_W-1:0] tag;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } dram_cmd_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } dram_wbeat_t;
+
+  typedef struct packed {
+    logic [DRAM_TAG_W-1:0] tag;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_RESP_W-1:0] resp;
+    logic                  last;
+  } dram_rbeat_t;
+
+  typedef struct packed {
+    logic [DRAM_TAG_W-1:0] tag;
+    logic [AXI_RESP_W-1:0] resp;
+  } dram_bresp_t;
+
+  // valid bitmap words
+  localparam int BITMAP_BIT_W = 7;
+  localparam int BITMAP_WORD_W = PPA_W - BITMAP_BIT_W;
+  localparam int COUNT_DELTA_W = BITMAP_BIT_W + 2;
+
+  // per-superblock record beside the count
+  localparam int SB_GENERATION_W = 8;
+  localparam int CLOSE_EPOCH_W = 8;
+  localparam int SB_READERS = 3;
+  localparam int SB_READER_W = 2;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0]         count;
+    sb_state_e                  state;
+    logic                       is_protected;
+    logic [SB_GENERATION_W-1:0] generation;
+    logic [CLOSE_EPOCH_W-1:0]   close_epoch;
+  } sb_info_t;
+
+  typedef struct packed {
+    logic [SB_W-1:0] sb;
+    sb_info_t        info;
+  } sb_report_t;
+
+  // state changes asked of the valid tracker; SB_UPDATE_STATE to SB_FREE puts the superblock
+  // in the free pool
+  typedef enum logic [1:0] {
+    SB_UPDATE_STATE     = 2'd0,
+    SB_UPDATE_PROTECT   = 2'd1,
+    SB_UPDATE_UNPROTECT = 2'd2
+  } sb_update_e;
+
+  typedef struct packed {
+    sb_update_e      kind;
+    logic [SB_W-1:0] sb;
+    sb_state_e       state;
+  } sb_update_t;
+
+  // read-modify-write operations on the superblock record
+  typedef enum logic [2:0] {
+    SB_OP_READ      = 3'd0,
+    SB_OP_COUNT     = 3'd1,
+    SB_OP_STATE     = 3'd2,
+    SB_OP_CLOSE     = 3'd3,
+    SB_OP_PROTECT   = 3'd4,
+    SB_OP_UNPROTECT = 3'd5,
+    SB_OP_OPEN      = 3'd6,
+    SB_OP_FORMAT    = 3'd7
+  } sb_op_e;
+
+  typedef struct packed {
+    sb_op_e                          kind;
+    logic [SB_W-1:0]                 sb;
+    logic signed [COUNT_DELTA_W-1:0] delta;
+    sb_state_e                       state;
+    logic [CLOSE_EPOCH_W-1:0]        epoch;
+    logic [SB_READER_W-1:0]          reader;
+  } sb_op_t;
+
+  // write allocator channels to the journal, valid tracker and health manager
+
+  typedef struct packed {
+    dwl_t dwl;
+    logic ok;
+  } dwl_done_t;
+
+  // records = data slots whose map operation changed the entry, so the journal holds that many
+  typedef struct packed {
+    stream_e               stream;
+    logic [DIE_W-1:0]      die;
+    logic [DWL_SLOT_W-1:0] data_slots;
+    logic [DWL_SLOT_W-1:0] records;
+    logic [DWL_SLOT_W-1:0] summaries;
+  } dwl_seal_t;
+
+  // summary slot j (0 = last good slot, counting down) is staged at page + j
+  typedef struct packed {
+    stream_e                stream;
+    logic [DIE_W-1:0]       die;
+    logic [DRAM_PAGE_W-1:0] page;
+  } dwl_staged_t;
+
+  // names the filling die word line of a stream, for pad requests and records that set no slot
+  typedef struct packed {
+    stream_e          stream;
+    logic [DIE_W-1:0] die;
+  } dwl_ref_t;
+
+  // program failure (whole die word line) or erase failure (wl zero)
+  typedef struct packed {
+    dwl_t                  dwl;
+    logic [MAX_PLANES-1:0] planes;
+  } media_fail_t;
+
+  // register block: configuration out, unit status in
+
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int FATAL_CAUSE_W = 4;
+
+  typedef enum logic [FATAL_CAUSE_W-1:0] {
+    FATAL_NONE            = 4'd0,
+    FATAL_NO_OPEN_PLACE   = 4'd1,
+    FATAL_NO_SUPERBLOCK   = 4'd2,
+    FATAL_NO_ROOT         = 4'd3,
+    FATAL_ROOT_PARAMETERS = 4'd4,
+    FATAL_CHECKPOINT_READ = 4'd5,
+    FATAL_ROOT_WRITE      = 4'd6,
+    FATAL_FORMAT_CLEAR    = 4'd7
+  } fatal_cause_e;
+
+  typedef struct packed {
+    logic [DRAM_PAGE_W-1:0] map_base;
+    logic [DRAM_PAGE_W-1:0] bitmap_base;
+    logic [DRAM_PAGE_W-1:0] bad_block_base;
+    logic [DRAM_PAGE_W-1:0] read_count_base;
+    logic [DRAM_PAGE_W-1:0] journal_base;
+    logic [DRAM_PAGE_W-1:0] sort_base;
+    logic [DRAM_PAGE_W-1:0] sort_size;
+    logic [DRAM_PAGE_W-1:0] scratch_base;
+    logic [SB_W:0]          gc_start;
+    logic [SB_W:0]          gc_stop;
+    logic [SB_W:0]          reserve;
+    logic [31:0]            erase_gate_timeout;
+    logic [15:0]            read_disturb;
+    logic [CORRECTED_W-1:0] corrected_limit;
+    logic [15:0]            epoch_closes;
+    logic [15:0]            checkpoint_opens;
+    logic [SEQ_W-1:0]       seq_span_mark;
+  } regs_config_t;
+
+  typedef struct packed {
+    logic            open;
+    logic [WL_W-1:0] wl;
+    logic [SB_W-1:0] sb;
+  } stream_position_t;
+
+  // levels from the units, indexed streams[stream_e]
+  typedef struct packed {
+    logic                           root_sb;
+    logic                           dies_idle;
+    logic                           gc_active;
+    logic                           throttled;
+    logic                           checkpointing;
+    logic [SB_W:0]                  free_pool;
+    logic [SB_W:0]                  quarantined;
+    stream_position_t [STREAMS-1:0] streams;
+    logic [SEQ_W-1:0]               checkpoint_seq;
+    logic [SEQ_W-1:0]               root_seq;
+    logic [SEQ_W-1:0]               next_seq;
+  } regs_status_t;
+
+  // last error details, latched by the register block
+  typedef struct packed {
+    logic                  write;
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+  } dram_error_t;
+
+  typedef struct packed {
+    die_unit_e   unit;
+    die_result_e result;
+    ppa_t        ppa;
+  } media_error_t;
+
 endpackage

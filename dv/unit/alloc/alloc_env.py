@@ -1,0 +1,880 @@
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import alloc_model as m
+
+BBT_PAGE = 0x12345
+MAX_HANDLE = 1 << 16
+
+
+@dataclass
+class Config:
+    write_rate: float = 0.5
+    reloc_rate: float = 0.2
+    stale_rate: float = 0.2
+    query_rate: float = 0.3
+    extra_rate: float = 0.02
+    gc_extra_rate: float = 0.0
+    pad_rate: float = 0.002
+    program_fail_rate: float = 0.0
+    erase_fail_rate: float = 0.0
+    bad_plane_rate: float = 0.1
+    bad_die_rate: float = 0.05
+    dram_error_rate: float = 0.0
+    foreign_rate: float = 0.2
+    ready_rate: float = 0.7
+    map_delay: int = 40
+    program_delay: int = 80
+    staging_delay: int = 30
+
+
+@dataclass
+class Dwl:
+    stream: int
+    die: int
+    sb: int
+    wl: int
+    planes: int
+    slots: list = field(default_factory=list)
+    records: int = 0
+    extras: int = 0
+    open_records: bool = False
+    responses: int = 0
+    changed: int = 0
+    pad: bool = False
+    sealed: bool = False
+    staged_page: int = None
+    programmed: bool = False
+    status: int = None
+
+    @property
+    def key(self):
+        return (self.stream, self.die, self.sb, self.wl)
+
+    @property
+    def good(self):
+        return bin(self.planes).count("1") * m.PLANE_SLOTS
+
+
+@dataclass
+class Slot:
+    ppa: int
+    stream: int
+    lba: int
+    handle: int
+    context: int
+    dwl: Dwl
+    changed: int = None
+    seq: int = 0
+    released: bool = False
+
+
+class Stream:
+    def __init__(self, index):
+        self.index = index
+        self.sbs = []
+        self.held = set()
+        self.position = 0
+        self.current = None
+        self.last_open = None
+        self.assigned = deque()
+        self.open_records_left = 0
+        self.open_record_sb = None
+        self.open_record_seq = 0
+        self.open_dwl = None
+        self.durable_sbs = set()
+        self.gated_sbs = set()
+        self.inflight = {}
+
+
+class AllocEnv:
+    INPUT_VALIDS = ("i_write_valid", "i_reloc_valid", "i_query_valid", "i_map_resp_valid",
+                    "i_status_valid", "i_dram_r_valid", "i_pool_grant_valid", "i_dwl_staged_valid",
+                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start")
+
+    def __init__(self, dut, config, seed):
+        self.dut = dut
+        self.cfg = config
+        self.rng = random.Random(seed)
+        self.dies = int(dut.NUM_DIES.value)
+        self.planes = int(dut.NUM_PLANES.value)
+        self.num_sbs = int(dut.NUM_SBS.value)
+        self.wls = int(dut.NUM_WLS.value)
+        self.cycle = 0
+        self.next_handle = 1
+        self.bbt = {}
+        self.stats = {"writes": 0, "relocs": 0, "programs": 0, "erases": 0, "releases": 0,
+                      "hits": 0, "misses": 0, "closed": 0, "cas_fail": 0, "extras": 0,
+                      "pads": 0, "program_fail": 0, "erase_fail": 0, "dram_error": 0,
+                      "multi_summary": 0, "switches": 0, "retains": 0}
+        self.traffic = True
+        self.reset_state()
+
+    # model state that a reset forfeits
+    def reset_state(self):
+        self.streams = [Stream(index) for index in m.STREAMS]
+        self.free = deque(self.rng.sample(range(2, self.num_sbs), self.num_sbs - 2))
+        self.grants = deque()
+        self.granted = deque()
+        self.sb_mask = {}
+        self.opening = {}
+        self.ar_beats = deque()
+        self.error_reads = set()
+        self.dram_errors_expected = 0
+        self.statuses = []
+        self.status_held = None
+        self.map = {}
+        self.seq_next = 1
+        self.responses = []
+        self.map_outstanding = 0
+        self.expected_done = deque()
+        self.journal_notices = deque()
+        self.tracker_notices = deque()
+        self.stage_queue = []
+        self.durable_queue = []
+        self.slots = {}
+        self.by_handle = {}
+        self.pending_retains = {}
+        self.answers = deque()
+        self.write = None
+        self.reloc = None
+        self.query = None
+        self.extra = None
+        self.pad = None
+        self.command = None
+        self.recycle = []
+        self.start_pulse = False
+        self.first_access = False
+
+    # ---------------------------------------------------------------- drive
+    def ready(self):
+        return self.rng.random() < self.cfg.ready_rate
+
+    def new_handle(self):
+        handle = self.next_handle
+        self.next_handle += 1
+        assert self.next_handle < MAX_HANDLE, "test ran out of buffer handles"
+        return handle
+
+    def drive(self):
+        dut = self.dut
+        cfg = self.cfg
+        rng = self.rng
+        dut.i_start.value = int(self.start_pulse)
+        self.start_pulse = False
+        dut.i_bbt_page.value = BBT_PAGE
+        dut.i_seq_next.value = self.seq_next
+        self.seq_driven = self.seq_next
+
+        # host writes
+        first_access = self.first_access
+        self.first_access = False
+        if self.write is None and (first_access or self.traffic and rng.random() < cfg.write_rate):
+            stream = m.STREAM_COLD if rng.random() < 0.3 else m.STREAM_HOT
+            self.write = {"tag": rng.randrange(256), "offset": rng.randrange(8),
+                          "lba": rng.randrange(1 << 12), "handle": self.new_handle(),
+                          "stream": stream}
+        dut.i_write_valid.value = int(self.write is not None)
+        dut.i_write.value = m.pack(m.WRITE_BLOCK, self.write or {})
+
+        # relocations, some stale so their compare-and-swap fails
+        if self.reloc is None and self.traffic and rng.random() < cfg.reloc_rate and self.map:
+            lba = rng.choice(list(self.map))
+            victim = self.map[lba]
+            if rng.random() < cfg.stale_rate:
+                victim = rng.randrange(1, 1 << 31)
+            self.reloc = {"lba": lba, "victim": victim, "handle": self.new_handle()}
+        dut.i_reloc_valid.value = int(self.reloc is not None)
+        dut.i_reloc.value = m.pack(m.RELOCATION, self.reloc or {})
+
+        # in-flight queries
+        if self.query is None and (first_access or self.traffic and rng.random() < cfg.query_rate):
+            if self.slots and rng.random() < 0.8:
+                ppa = rng.choice(list(self.slots))
+            else:
+                ppa = m.ppa_word(rng.randrange(self.dies), rng.randrange(self.planes),
+                                 rng.randrange(self.num_sbs), rng.randrange(3 * self.wls),
+                                 rng.randrange(4))
+            self.query = ppa
+        dut.i_query_valid.value = int(self.query is not None)
+        dut.i_query_ppa.value = self.query or 0
+
+        # records that set no slot, aimed at the filling die word line
+        self.extra = None
+        if self.traffic:
+            for stream, rate in ((m.STREAM_HOT, cfg.extra_rate), (m.STREAM_GC, cfg.gc_extra_rate)):
+                current = self.streams[stream].current
+                if self.extra is None and current and not current.sealed and rng.random() < rate:
+                    self.extra = {"stream": stream, "die": current.die}
+        dut.i_extra_valid.value = int(self.extra is not None)
+        dut.i_extra.value = m.pack(m.DWL_REF, self.extra or {})
+
+        # pad requests
+        self.pad = None
+        rate = cfg.pad_rate if self.traffic else 0.05
+        if rng.random() < rate:
+            stream = rng.choice(m.STREAMS)
+            current = self.streams[stream].current
+            if current and not current.sealed and (self.traffic or current.records):
+                self.pad = {"stream": stream, "die": current.die}
+        dut.i_pad_valid.value = int(self.pad is not None)
+        dut.i_pad.value = m.pack(m.DWL_REF, self.pad or {})
+
+        durable = [entry for entry in self.durable_queue if entry[0] <= self.cycle]
+        dut.i_open_durable_valid.value = int(bool(durable))
+        dut.i_open_durable_stream.value = durable[0][1] if durable else 0
+        self.durable_now = durable[0][1] if durable else None
+
+        # map responses, with responses to other clients mixed in
+        self.response_now = None
+        due = [entry for entry in self.responses if entry[0] <= self.cycle]
+        if due:
+            self.response_now = min(due)
+            self.responses.remove(self.response_now)
+            dut.i_map_resp_valid.value = 1
+            dut.i_map_resp.value = self.apply_map(self.response_now[2])
+        elif rng.random() < cfg.foreign_rate:
+            dut.i_map_resp_valid.value = 1
+            dut.i_map_resp.value = m.pack(m.MAP_RESP, {"client": m.CLIENT_FRONTEND,
+                                                       "id": rng.randrange(1 << 16)})
+        else:
+            dut.i_map_resp_valid.value = 0
+        dut.i_map_ready.value = int(self.ready())
+
+        # staging notices
+        due = sorted(entry for entry in self.stage_queue if entry[0] <= self.cycle)
+        self.staged_now = None
+        if due:
+            self.staged_now = due[0]
+            self.stage_queue.remove(due[0])
+            _, _, dwl = due[0]
+            dwl.staged_page = self.rng.randrange(1 << 20) << 2
+            dut.i_dwl_staged.value = m.pack(m.DWL_STAGED, {"stream": dwl.stream, "die": dwl.die,
+                                                          "page": dwl.staged_page})
+        dut.i_dwl_staged_valid.value = int(self.staged_now is not None)
+
+        # pool grants in request order
+        self.grant_now = None
+        if self.grants and self.grants[0][0] <= self.cycle:
+            self.grant_now = self.grants.popleft()
+        dut.i_pool_grant_valid.value = int(self.grant_now is not None)
+        dut.i_pool_grant_sb.value = self.grant_now[1] if self.grant_now else 0
+        dut.i_pool_req_ready.value = int(self.ready() and bool(self.free))
+
+        # bad-block table reads
+        self.r_now = None
+        if self.ar_beats and self.ar_beats[0][0] <= self.cycle:
+            self.r_now = self.ar_beats.popleft()
+        dut.i_dram_r_valid.value = int(self.r_now is not None)
+        dut.i_dram_r.value = self.r_now[1] if self.r_now else 0
+        dut.i_dram_ar_ready.value = int(self.ready())
+
+        # die statuses
+        if self.status_held is None:
+            due = sorted(entry for entry in self.statuses if entry[0] <= self.cycle)
+            if due:
+                self.status_held = due[0]
+                self.statuses.remove(due[0])
+        dut.i_status_valid.value = int(self.status_held is not None)
+        dut.i_status.value = self.status_held[2] if self.status_held else 0
+
+        for name in ("i_buffer_ready", "i_die_ready", "i_sb_closed_ready", "i_tracker_done_ready",
+                     "i_dwl_open_ready", "i_dwl_seal_ready", "i_journal_done_ready",
+                     "i_control_ready"):
+            getattr(dut, name).value = int(self.ready())
+
+    def apply_map(self, request):
+        """The map cache's commit stage for one allocator request."""
+        slot = request["slot"]
+        previous = self.map.get(request["lba"], 0)
+        if request["op"] == m.MAP_UPDATE or previous == request["expected"]:
+            self.map[request["lba"]] = request["desired"]
+            changed, seq = 1, self.seq_next
+            self.seq_next += 1
+        else:
+            changed, seq = 0, self.rng.randrange(1 << 32)
+            self.stats["cas_fail"] += 1
+        slot.changed, slot.seq = changed, seq
+        slot.dwl.responses += 1
+        slot.dwl.changed += changed
+        self.map_outstanding -= 1
+        if slot.stream == m.STREAM_GC:
+            self.expected_done.append(("reloc", slot.context, slot.lba, changed))
+        else:
+            self.expected_done.append(("block", slot.context))
+        return m.pack(m.MAP_RESP, {"client": m.CLIENT_ALLOC, "id": request["id"],
+                                   "changed": changed, "seq": seq, "previous": previous})
+
+    # --------------------------------------------------------------- sample
+    def value(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def sample(self):
+        dut = self.dut
+        value = self.value
+        where = f"cycle {self.cycle}"
+
+        # queries are classed before this cycle's events change any slot
+        if self.query is not None and value("o_query_ready"):
+            self.answers.append((self.cycle + 2, self.classify(self.query)))
+            self.query = None
+        self.check_answer(where)
+
+        if value("i_status_valid") and value("o_status_ready"):
+            self.take_status(self.status_held, where)
+            self.status_held = None
+        else:
+            assert not value("o_program_fail_valid"), f"{where}: program failure without status"
+            assert not value("o_erase_fail_valid"), f"{where}: erase failure without status"
+
+        # a record and a data slot in one cycle must fit together, so the record counts first
+        if self.extra is not None and value("o_extra_ready"):
+            dwl = self.streams[self.extra["stream"]].current
+            assert dwl.die == self.extra["die"] and not dwl.sealed, f"{where}: extra record taken"
+            assert m.data_fits(len(dwl.slots), dwl.records, dwl.good), \
+                f"{where}: record taken by a full die word line"
+            dwl.records += 1
+            dwl.extras += 1
+            self.stats["extras"] += 1
+        if self.write is not None and value("o_write_ready"):
+            self.assign(self.write["stream"], self.write["lba"], self.write["handle"],
+                        self.write["tag"], where)
+            self.write = None
+            self.stats["writes"] += 1
+        if self.reloc is not None and value("o_reloc_ready"):
+            self.assign(m.STREAM_GC, self.reloc["lba"], self.reloc["handle"],
+                        self.reloc["victim"], where)
+            self.reloc = None
+            self.stats["relocs"] += 1
+        if self.pad is not None:
+            assert value("o_pad_ready"), f"{where}: pad request refused"
+            self.streams[self.pad["stream"]].current.pad = True
+            self.stats["pads"] += 1
+        for stream in self.streams:
+            if stream.current and not stream.current.sealed:
+                dwl = stream.current
+                assert len(dwl.slots) + m.summaries_for(dwl.records) <= dwl.good, \
+                    f"{where}: {dwl.key} holds more slots than its good planes"
+
+        if self.durable_now is not None:
+            self.durable_queue = [entry for entry in self.durable_queue if entry[1] != self.durable_now or
+                                  entry[0] > self.cycle]
+            stream = self.streams[self.durable_now]
+            stream.durable_sbs.add(stream.open_record_sb)
+
+        self.check_map_request(where)
+        self.check_done(where)
+        self.check_journal(where)
+        self.check_pool(where)
+        self.check_die(where)
+        self.check_buffer(where)
+        self.check_notices(where)
+
+        if value("o_dram_error"):
+            assert self.dram_errors_expected > 0, f"{where}: DRAM error pulse without an error"
+            self.dram_errors_expected -= 1
+            self.stats["dram_error"] += 1
+        assert not value("o_fatal"), f"{where}: allocator stopped"
+
+        for entry in [entry for entry in self.recycle if entry[0] <= self.cycle]:
+            self.recycle.remove(entry)
+            self.free.append(entry[1])
+
+    def classify(self, ppa):
+        slot = self.slots.get(ppa)
+        if slot is None:
+            return ("miss", None)
+        if slot.dwl.status is None or slot.dwl.status != m.DIE_OK:
+            return ("hit", slot)
+        if slot.released:
+            return ("miss", None)
+        return ("either", slot)
+
+    def check_answer(self, where):
+        valid = self.value("o_answer_valid")
+        due = bool(self.answers) and self.answers[0][0] == self.cycle
+        assert valid == int(due), f"{where}: answer valid {valid}, expected {int(due)}"
+        if not due:
+            return
+        _, (kind, slot) = self.answers.popleft()
+        answer = m.unpack(m.ANSWER, self.value("o_answer"))
+        if kind == "hit":
+            assert answer["hit"], f"{where}: unconfirmed slot {slot.ppa:#x} missed"
+        if kind == "miss":
+            assert not answer["hit"], f"{where}: query hit a slot that is not in flight"
+        if answer["hit"]:
+            assert answer["handle"] == slot.handle, f"{where}: query answered the wrong handle"
+            self.pending_retains[slot.handle] = self.pending_retains.get(slot.handle, 0) + 1
+            self.stats["hits"] += 1
+        else:
+            self.stats["misses"] += 1
+
+    def assign(self, stream_index, lba, handle, context, where):
+        stream = self.streams[stream_index]
+        dwl = stream.current
+        assert dwl is not None and not dwl.sealed, f"{where}: slot given without a die word line"
+        assert m.data_fits(len(dwl.slots), dwl.records, dwl.good), \
+            f"{where}: data slot given to full die word line {dwl.key}"
+        k = m.good_positions(dwl.planes)[len(dwl.slots)]
+        ppa = m.position_ppa(dwl.die, dwl.sb, dwl.wl, k)
+        slot = Slot(ppa, stream_index, lba, handle, context, dwl)
+        dwl.slots.append(slot)
+        dwl.records += 1
+        self.slots[ppa] = slot
+        self.by_handle[handle] = slot
+        stream.assigned.append((slot, k))
+
+    def check_map_request(self, where):
+        if not (self.value("o_map_valid") and int(self.dut.i_map_ready.value)):
+            return
+        request = m.unpack(m.MAP_REQ, self.value("o_map"))
+        stream = request["id"] >> 14
+        assert stream in m.STREAMS and self.streams[stream].assigned, f"{where}: map request {request}"
+        slot, k = self.streams[stream].assigned.popleft()
+        is_gc = stream == m.STREAM_GC
+        expected = {"op": m.MAP_CAS if is_gc else m.MAP_UPDATE, "client": m.CLIENT_ALLOC,
+                    "id": (stream << 14) | (slot.dwl.die << 8) | (k << 2), "lba": slot.lba,
+                    "last": 0, "expected": slot.context if is_gc else 0, "desired": slot.ppa}
+        assert request == expected, f"{where}: map request {request}, expected {expected}"
+        self.map_outstanding += 1
+        assert self.map_outstanding <= 16, f"{where}: map requests beyond the response room"
+        request["slot"] = slot
+        delay = self.cycle + self.rng.randint(2, self.cfg.map_delay)
+        self.responses.append((delay, self.rng.random(), request))
+
+    def check_done(self, where):
+        block = self.value("o_block_done_valid")
+        reloc = self.value("o_reloc_done_valid")
+        assert not (block and reloc), f"{where}: two completions in one cycle"
+        if not (block or reloc):
+            return
+        assert self.expected_done, f"{where}: completion without a map response"
+        expected = self.expected_done.popleft()
+        if block:
+            assert expected == ("block", self.value("o_block_done_tag")), \
+                f"{where}: block done {self.value('o_block_done_tag')}, expected {expected}"
+        else:
+            done = m.unpack(m.RELOCATION_DONE, self.value("o_reloc_done"))
+            assert expected == ("reloc", done["victim"], done["lba"], done["success"]), \
+                f"{where}: relocation done {done}, expected {expected}"
+
+    # journal side: opens, OPEN records, seals, done notices
+    def check_journal(self, where):
+        value = self.value
+        dut = self.dut
+        if value("o_dwl_open_valid") and int(dut.i_dwl_open_ready.value):
+            self.take_open(m.unpack(m.DWL, value("o_dwl_open")), where)
+        if value("o_control_valid") and int(dut.i_control_ready.value):
+            record = m.unpack(m.CONTROL, value("o_control"))
+            stream = self.streams[record["stream"]]
+            assert stream.open_records_left > 0, f"{where}: unexpected control record {record}"
+            chunk = 4 - stream.open_records_left
+            successor = stream.sbs[stream.position + 1]
+            mask = self.mask_bits(successor)
+            expected = {"seq": stream.open_record_seq, "control": 1, "kind": m.CONTROL_OPEN,
+                        "stream": record["stream"], "sb": successor, "chunk": chunk, "die": 0,
+                        "plane": 0, "reserved": 0, "payload": mask >> (64 * chunk) & (2**64 - 1)}
+            assert record == expected, f"{where}: OPEN record {record}, expected {expected}"
+            stream.open_records_left -= 1
+            stream.open_record_sb = successor
+        if value("o_dwl_seal_valid") and int(dut.i_dwl_seal_ready.value):
+            seal = m.unpack(m.DWL_SEAL, value("o_dwl_seal"))
+            dwl = self.streams[seal["stream"]].inflight.get(seal["die"])
+            assert dwl is not None and not dwl.sealed, f"{where}: seal {seal} without a die word line"
+            expected = {"stream": dwl.stream, "die": dwl.die, "data_slots": len(dwl.slots),
+                        "records": dwl.changed, "summaries": m.summaries_for(dwl.records)}
+            assert seal == expected, f"{where}: seal {seal}, expected {expected}"
+            assert dwl.responses == len(dwl.slots), f"{where}: sealed with map operations open"
+            assert dwl.pad or not m.data_fits(len(dwl.slots), dwl.records, dwl.good), \
+                f"{where}: {dwl.key} sealed before it was full"
+            dwl.sealed = True
+            if self.streams[dwl.stream].current is dwl:
+                self.streams[dwl.stream].current = None
+            self.stats["multi_summary"] += int(seal["summaries"] > 1)
+            self.stage_queue.append((self.cycle + self.rng.randint(1, self.cfg.staging_delay),
+                                     self.rng.random(), dwl))
+
+    def mask_bits(self, sb):
+        bits = 0
+        for die, planes in enumerate(self.sb_mask[sb]):
+            bits |= planes << (4 * die)
+        return bits
+
+    def good_dies(self, sb):
+        return [die for die, planes in enumerate(self.sb_mask[sb]) if planes]
+
+    def take_open(self, notice, where):
+        stream = self.streams[notice["stream"]]
+        assert stream.open_records_left == 0, f"{where}: open before the OPEN records went out"
+        if stream.last_open is None:
+            sb, wl = stream.sbs[0], 0
+            die = self.good_dies(sb)[0]
+        else:
+            last_die, last_wl, last_sb = stream.last_open
+            after = [die for die in self.good_dies(last_sb) if die > last_die]
+            if after:
+                sb, wl, die = last_sb, last_wl, after[0]
+            elif last_wl + 1 < self.wls and self.good_dies(last_sb):
+                sb, wl, die = last_sb, last_wl + 1, self.good_dies(last_sb)[0]
+            else:
+                stream.position += 1
+                sb = stream.sbs[stream.position]
+                wl, die = 0, self.good_dies(sb)[0]
+                self.stats["switches"] += 1
+        expected = {"stream": stream.index, "die": die, "sb": sb, "wl": wl}
+        assert notice == expected, f"{where}: die word line open {notice}, expected {expected}"
+        previous = stream.inflight.get(die)
+        assert previous is None or previous.status == m.DIE_OK, \
+            f"{where}: die {die} opened with {previous and previous.key} still in flight"
+        if wl >= self.wls - 2:
+            assert stream.position + 1 < len(stream.sbs), f"{where}: word line {wl} without a successor"
+            successor = stream.sbs[stream.position + 1]
+            assert self.opening.get(successor) == "held", f"{where}: successor {successor} not erased"
+        dwl = Dwl(stream.index, die, sb, wl, self.sb_mask[sb][die])
+        if wl == self.wls - 2 and (stream.last_open is None or stream.last_open[1] != wl or
+                                   stream.last_open[2] != sb):
+            stream.open_records_left = 4
+            stream.open_record_seq = self.seq_driven
+            stream.open_dwl = dwl
+            dwl.open_records = True
+            dwl.records = m.OPEN_RECORDS
+            stream.gated_sbs.add(stream.sbs[stream.position + 1])
+        stream.last_open = (die, wl, sb)
+        stream.current = dwl
+        stream.inflight[die] = dwl
+
+    def check_notices(self, where):
+        for port, queue in (("journal_done", self.journal_notices),
+                            ("tracker_done", self.tracker_notices)):
+            if self.value(f"o_{port}_valid") and int(getattr(self.dut, f"i_{port}_ready").value):
+                notice = m.unpack(m.DWL_DONE, self.value(f"o_{port}"))
+                assert queue, f"{where}: {port} {notice} without a program status"
+                expected = queue.popleft()
+                assert notice == expected, f"{where}: {port} {notice}, expected {expected}"
+                stream = self.streams[notice["stream"]]
+                if port == "journal_done" and stream.open_dwl and notice["ok"] and \
+                        stream.open_dwl.key == (notice["stream"], notice["die"], notice["sb"],
+                                                notice["wl"]):
+                    stream.open_dwl = None
+                    self.durable_queue.append((self.cycle + self.rng.randint(1, 20),
+                                               notice["stream"]))
+
+    # valid tracker side: pool and closes
+    def check_pool(self, where):
+        value = self.value
+        if value("o_pool_req_valid") and int(self.dut.i_pool_req_ready.value):
+            stream = value("o_pool_req_stream")
+            sb = self.free.popleft()
+            due = max([self.cycle + self.rng.randint(1, 4)] + [entry[0] for entry in self.grants])
+            self.grants.append((due, sb))
+            self.granted.append(stream)
+        if self.grant_now is not None:
+            stream = self.granted.popleft()
+            sb = self.grant_now[1]
+            self.streams[stream].sbs.append(sb)
+            self.streams[stream].held.add(sb)
+            self.opening[sb] = ("granted", stream)
+        if value("o_dram_ar_valid") and int(self.dut.i_dram_ar_ready.value):
+            command = m.unpack(m.DRAM_CMD, value("o_dram_ar"))
+            stream = command["tag"] & 3
+            sb = self.streams[stream].sbs[-1]
+            expected = {"tag": stream, "addr": (BBT_PAGE << 12) + 32 * sb, "len": 1}
+            assert command == expected, f"{where}: bad-block read {command}, expected {expected}"
+            bad = self.bad_bits(sb)
+            error = self.rng.random() < self.cfg.dram_error_rate and sb not in self.error_reads
+            if error:
+                self.error_reads.add(sb)
+                self.dram_errors_expected += 1
+            due = self.cycle + self.rng.randint(2, 10)
+            for beat in range(2):
+                word = m.pack(m.DRAM_RBEAT, {"tag": stream, "data": bad >> (128 * beat) & (2**128 - 1),
+                                             "resp": 2 if error and beat == 0 else 0,
+                                             "last": beat})
+                self.ar_beats.append((due + beat, word))
+            if not error:
+                self.sb_mask[sb] = [(~bad >> (4 * die)) & ((1 << self.planes) - 1)
+                                    for die in range(self.dies)]
+                self.opening[sb] = ("erase", stream, set(), set(self.good_dies(sb)))
+        assert value("o_dram_r_ready"), f"{where}: bad-block data refused"
+        if value("o_sb_closed_valid") and int(self.dut.i_sb_closed_ready.value):
+            sb = value("o_sb_closed_sb")
+            owners = [stream for stream in self.streams if sb in stream.held]
+            assert len(owners) == 1, f"{where}: close of superblock {sb} that no stream holds"
+            stream = owners[0]
+            last_die, last_wl, last_sb = stream.last_open
+            assert last_sb != sb or (last_wl == self.wls - 1 and
+                                     all(die <= last_die for die in self.good_dies(sb))), \
+                f"{where}: superblock {sb} closed while filling"
+            for dwl in self.dwls_of(sb):
+                assert dwl.status == m.DIE_OK, f"{where}: {sb} closed with {dwl.key} unconfirmed"
+            stream.held.remove(sb)
+            stream.gated_sbs.discard(sb)
+            stream.durable_sbs.discard(sb)
+            self.opening.pop(sb)
+            self.recycle.append((self.cycle + self.rng.randint(1, 50), sb))
+            self.stats["closed"] += 1
+
+    def dwls_of(self, sb):
+        return {slot.dwl.key: slot.dwl for slot in self.slots.values() if slot.dwl.sb == sb}.values()
+
+    def bad_bits(self, sb):
+        if sb not in self.bbt:
+            bad = 0
+            for die in range(64):
+                for plane in range(4):
+                    absent = die >= self.dies or plane >= self.planes
+                    retired = self.rng.random() < self.cfg.bad_plane_rate
+                    if absent or retired:
+                        bad |= 1 << (4 * die + plane)
+                if die < self.dies and self.rng.random() < self.cfg.bad_die_rate:
+                    bad |= 0xF << (4 * die)
+            keep = self.rng.randrange(self.dies)
+            bad &= ~(1 << (4 * keep))
+            self.bbt[sb] = bad
+        return self.bbt[sb]
+
+    # die port side
+    def check_die(self, where):
+        if not (self.value("o_die_valid") and int(self.dut.i_die_ready.value)):
+            return
+        beat = m.unpack(m.DIE_BEAT, self.value("o_die"))
+        if beat["first"]:
+            assert self.command is None, f"{where}: header inside a command"
+            header = m.unpack(m.DIE_HEADER, beat["data"])
+            assert header["die"] == beat["die"] < self.dies, f"{where}: die id {beat}"
+            assert header["unit"] == m.UNIT_ALLOC, f"{where}: context unit {header['unit']}"
+            stream = header["index"] >> 10 & 3
+            erase = header["index"] >> 12
+            if erase:
+                self.take_erase(header, stream, beat, where)
+            else:
+                self.take_program_header(header, stream, beat, where)
+            return
+        assert self.command is not None, f"{where}: slot beat without a header"
+        self.take_slot_beat(beat, where)
+
+    def take_erase(self, header, stream, beat, where):
+        assert beat["last"] and header["kind"] == m.DIE_ERASE, f"{where}: erase {header}"
+        sb = header["block"]
+        state = self.opening.get(sb)
+        assert state and state[0] == "erase" and state[1] == stream, f"{where}: erase of {sb}"
+        die = header["die"]
+        assert die not in state[2], f"{where}: die {die} erased twice"
+        assert header["planes"] == self.sb_mask[sb][die] != 0, f"{where}: erase planes {header}"
+        assert header["page"] == 0 and header["slots"] == 0, f"{where}: erase fields {header}"
+        state[2].add(die)
+        state[3].discard(die)
+        failed = 0
+        if self.rng.random() < self.cfg.erase_fail_rate:
+            failed = header["planes"] & self.rng.randrange(1, 16)
+        result = m.DIE_ERASE_FAIL if failed else m.DIE_OK
+        status = m.pack(m.DIE_STATUS, {"unit": m.UNIT_ALLOC, "index": header["index"],
+                                       "die": die, "result": result, "last": 1,
+                                       "failed_planes": failed})
+        info = ("erase", sb, die, failed, stream)
+        self.statuses.append((self.cycle + self.rng.randint(3, 40), self.rng.random(), status, info))
+        self.stats["erases"] += 1
+
+    def take_program_header(self, header, stream_index, beat, where):
+        stream = self.streams[stream_index]
+        dwl = stream.inflight.get(header["die"])
+        assert dwl is not None and dwl.staged_page is not None and not dwl.programmed, \
+            f"{where}: program without staging {header}"
+        assert dwl.sb not in stream.gated_sbs or dwl.sb in stream.durable_sbs, \
+            f"{where}: {dwl.key} programmed before its OPEN records were durable"
+        expected = {"kind": m.DIE_PROGRAM, "die": dwl.die, "unit": m.UNIT_ALLOC,
+                    "index": header["index"], "priority_read": 0, "to_dram": 0,
+                    "planes": dwl.planes, "block": dwl.sb, "page": 3 * dwl.wl, "slots": 0,
+                    "dram_addr": 0, "reserved": 0}
+        assert header == expected, f"{where}: program header {header}, expected {expected}"
+        assert not beat["last"], f"{where}: program without slot beats"
+        dwl.programmed = True
+        self.command = {"dwl": dwl, "index": 0, "header": header}
+
+    def take_slot_beat(self, beat, where):
+        dwl = self.command["dwl"]
+        index = self.command["index"]
+        good = dwl.good
+        data = len(dwl.slots)
+        summaries = m.summaries_for(dwl.records)
+        slot_beat = m.unpack(m.DIE_SLOT, beat["data"])
+        expected = {"source": m.SOURCE_PAD, "dram_addr": 0, "handle": 0, "oob_lba": m.ALL_ONES_32,
+                    "oob_seq": 0, "reserved": 0}
+        if index < data:
+            slot = dwl.slots[index]
+            expected.update(source=m.SOURCE_HANDLE, handle=slot.handle)
+            if slot.changed:
+                expected.update(oob_lba=slot.lba, oob_seq=slot.seq)
+        elif index >= good - summaries:
+            expected.update(source=m.SOURCE_DRAM,
+                            dram_addr=(dwl.staged_page + good - 1 - index) << 12)
+        assert beat["die"] == dwl.die, f"{where}: slot beat for another die"
+        assert slot_beat == expected, f"{where}: {dwl.key} slot {index}: {slot_beat}, expected {expected}"
+        assert beat["last"] == (index == good - 1), f"{where}: last flag at slot {index} of {good}"
+        self.command["index"] += 1
+        if beat["last"]:
+            failed = 0
+            if self.rng.random() < self.cfg.program_fail_rate:
+                failed = dwl.planes & self.rng.randrange(1, 16) or dwl.planes
+            result = m.DIE_PROGRAM_FAIL if failed else m.DIE_OK
+            status = m.pack(m.DIE_STATUS, {"unit": m.UNIT_ALLOC,
+                                           "index": self.command["header"]["index"],
+                                           "die": dwl.die, "result": result, "last": 1,
+                                           "failed_planes": failed})
+            delay = self.cycle + self.rng.randint(5, self.cfg.program_delay)
+            self.statuses.append((delay, self.rng.random(), status, ("program", dwl, failed)))
+            self.command = None
+            self.stats["programs"] += 1
+
+    def take_status(self, held, where):
+        info = held[3]
+        if info[0] == "erase":
+            _, sb, die, failed, stream = info
+            state = self.opening[sb]
+            if failed:
+                event = m.unpack(m.MEDIA_FAIL, self.value("o_erase_fail"))
+                assert self.value("o_erase_fail_valid"), f"{where}: erase failure not reported"
+                assert event == {"stream": stream, "die": die, "sb": sb, "wl": 0, "planes": failed}, \
+                    f"{where}: erase failure report {event}"
+                self.sb_mask[sb][die] &= ~failed
+                self.stats["erase_fail"] += 1
+            else:
+                assert not self.value("o_erase_fail_valid"), f"{where}: erase failure reported"
+            assert not self.value("o_program_fail_valid"), f"{where}: program failure on erase"
+            state[2].discard(die)
+            if not state[2] and not state[3]:
+                self.opening[sb] = "held"
+                if not self.good_dies(sb):
+                    # nothing left to write, so the opener asks for another superblock
+                    self.streams[stream].sbs.pop()
+                    self.streams[stream].held.discard(sb)
+                    del self.opening[sb]
+            return
+        _, dwl, failed = info
+        assert not self.value("o_erase_fail_valid"), f"{where}: erase failure on a program"
+        notice = {"stream": dwl.stream, "die": dwl.die, "sb": dwl.sb, "wl": dwl.wl,
+                  "ok": int(not failed)}
+        self.journal_notices.append(notice)
+        self.tracker_notices.append(notice)
+        if failed:
+            event = m.unpack(m.MEDIA_FAIL, self.value("o_program_fail"))
+            assert self.value("o_program_fail_valid"), f"{where}: program failure not reported"
+            assert event == {"stream": dwl.stream, "die": dwl.die, "sb": dwl.sb, "wl": dwl.wl,
+                             "planes": failed}, f"{where}: program failure report {event}"
+            dwl.status = m.DIE_PROGRAM_FAIL
+            stream = self.streams[dwl.stream]
+            if stream.last_open and stream.last_open[2] == dwl.sb:
+                self.sb_mask[dwl.sb][dwl.die] = 0
+            self.stats["program_fail"] += 1
+        else:
+            assert not self.value("o_program_fail_valid"), f"{where}: program failure reported"
+            dwl.status = m.DIE_OK
+
+    def check_buffer(self, where):
+        if not (self.value("o_buffer_valid") and int(self.dut.i_buffer_ready.value)):
+            return
+        message = m.unpack(m.BUFFER_MSG, self.value("o_buffer"))
+        handle = message["handle"]
+        if message["op"] == m.BUFFER_RETAIN:
+            assert self.pending_retains.get(handle, 0) > 0, f"{where}: retain of {handle} unasked"
+            self.pending_retains[handle] -= 1
+            self.stats["retains"] += 1
+            return
+        slot = self.by_handle.get(handle)
+        assert slot is not None, f"{where}: release of unknown handle {handle}"
+        assert not slot.released, f"{where}: handle {handle} released twice"
+        assert slot.dwl.status == m.DIE_OK, f"{where}: handle {handle} released before success"
+        assert self.pending_retains.get(handle, 0) == 0, f"{where}: release of {handle} before its retain"
+        slot.released = True
+        self.stats["releases"] += 1
+
+    # --------------------------------------------------------------- runs
+    async def reset(self, cycles=4):
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.i_clk)
+            dut.i_rst_n.value = 0
+            self.drive_idle()
+            await ReadOnly()
+            self.check_reset_outputs()
+            self.cycle += 1
+        await FallingEdge(dut.i_clk)
+        for name in self.INPUT_VALIDS:
+            getattr(dut, name).value = 0
+        dut.i_rst_n.value = 1
+        self.reset_state()
+        self.start_pulse = True
+        self.first_access = True
+
+    def drive_idle(self):
+        # inputs toggle freely in reset, and nothing may be taken
+        for name in self.INPUT_VALIDS:
+            getattr(self.dut, name).value = int(self.rng.random() < 0.5)
+        for name in ("i_buffer_ready", "i_die_ready", "i_map_ready", "i_pool_req_ready"):
+            getattr(self.dut, name).value = 1
+
+    def check_reset_outputs(self):
+        for name in ("o_write_ready", "o_reloc_ready", "o_query_ready", "o_map_valid",
+                     "o_buffer_valid", "o_die_valid", "o_status_ready", "o_dram_ar_valid",
+                     "o_dram_r_ready", "o_pool_req_valid", "o_sb_closed_valid",
+                     "o_tracker_done_valid", "o_dwl_open_valid", "o_dwl_seal_valid",
+                     "o_journal_done_valid", "o_control_valid", "o_extra_ready", "o_pad_ready",
+                     "o_answer_valid", "o_block_done_valid", "o_reloc_done_valid"):
+            assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
+
+    async def step(self):
+        await FallingEdge(self.dut.i_clk)
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit, settle=200):
+        """Stop traffic and pad until nothing is left in flight."""
+        self.traffic = False
+        quiet = 0
+        last = None
+        for _ in range(limit):
+            await self.step()
+            busy = (self.responses, self.statuses, self.status_held, self.stage_queue,
+                    self.expected_done, self.journal_notices, self.tracker_notices, self.answers,
+                    self.durable_queue)
+            state = (self.stats["programs"], self.stats["releases"], self.stats["erases"],
+                     len(self.journal_notices), self.cycle if any(busy) else 0)
+            quiet = quiet + 1 if state == last else 0
+            last = state
+            if quiet > settle and not any(busy):
+                return
+        raise AssertionError(f"allocator did not settle: {self.stats}")
+
+    def check_end(self, failures_allowed=False):
+        for slot in self.slots.values():
+            if slot.dwl.status == m.DIE_OK:
+                assert slot.released, f"handle {slot.handle} of {slot.dwl.key} never released"
+            else:
+                assert not slot.released, f"handle {slot.handle} released without success"
+            if not failures_allowed:
+                assert slot.dwl.status is not None or not slot.dwl.sealed, \
+                    f"{slot.dwl.key} sealed but never programmed"
+        for stream in self.streams:
+            assert not stream.assigned, "slot given without a map request"
+        assert all(count == 0 for count in self.pending_retains.values()), "retain never sent"
+        assert self.dram_errors_expected == 0, "DRAM error not reported"
+
+
+async def start(dut, config, seed):
+    env = AllocEnv(dut, config, seed)
+    dut.i_rst_n.value = 0
+    for name in env.INPUT_VALIDS:
+        getattr(dut, name).value = 0
+    Clock(dut.i_clk, 10, unit="ns").start()
+    await env.reset()
+    return env

@@ -1,0 +1,117 @@
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+from alloc_env import Config, start
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD_ROOT = REPO / "build" / "unit_alloc"
+
+
+@cocotb.test()
+async def steady_traffic(dut):
+    env = await start(dut, Config(), seed=11)
+    await env.run(12000)
+    await env.drain(6000)
+    env.check_end()
+    stats = env.stats
+    dut._log.info(f"steady traffic: {stats}")
+    assert stats["programs"] > 60 and stats["closed"] >= 3 and stats["switches"] >= 6, stats
+    assert stats["cas_fail"] > 10 and stats["hits"] > 100 and stats["misses"] > 100, stats
+    assert stats["retains"] == stats["hits"] and stats["extras"] > 20 and stats["pads"] > 5, stats
+
+
+@cocotb.test()
+async def backpressure(dut):
+    config = Config(ready_rate=0.3, write_rate=0.8, reloc_rate=0.4, query_rate=0.6,
+                    map_delay=80, program_delay=200)
+    env = await start(dut, config, seed=12)
+    await env.run(8000)
+    await env.drain(10000)
+    env.check_end()
+    assert env.stats["programs"] > 20 and env.stats["switches"] >= 3, env.stats
+
+
+@cocotb.test()
+async def summary_overflow(dut):
+    # records that set no slot fill the hot die word lines past one summary
+    config = Config(extra_rate=0.95, gc_extra_rate=0.3, write_rate=0.03, reloc_rate=0.05,
+                    pad_rate=0.0)
+    env = await start(dut, config, seed=13)
+    await env.run(8000)
+    await env.drain(6000)
+    env.check_end()
+    assert env.stats["multi_summary"] > 3 and env.stats["extras"] > 1000, env.stats
+
+
+@cocotb.test()
+async def program_failures(dut):
+    # a failed die keeps its slots, so each stream stops once it comes back to that die
+    config = Config(program_fail_rate=0.15)
+    env = await start(dut, config, seed=14)
+    await env.run(8000)
+    await env.drain(6000)
+    env.check_end(failures_allowed=True)
+    assert env.stats["program_fail"] >= 1 and env.stats["releases"] > 50, env.stats
+
+
+@cocotb.test()
+async def erase_failures_and_dram_errors(dut):
+    config = Config(erase_fail_rate=0.2, dram_error_rate=0.3, bad_plane_rate=0.2)
+    env = await start(dut, config, seed=15)
+    await env.run(10000)
+    await env.drain(6000)
+    env.check_end()
+    assert env.stats["erase_fail"] >= 3 and env.stats["dram_error"] >= 2, env.stats
+
+
+@cocotb.test()
+async def reset_under_traffic(dut):
+    env = await start(dut, Config(), seed=16)
+    for length in (1500, 700, 2500):
+        await env.run(length)
+        await env.reset(cycles=env.rng.randint(1, 5))
+    await env.run(4000)
+    await env.drain(6000)
+    env.check_end()
+    assert env.stats["programs"] > 30, env.stats
+
+
+GEOMETRIES = {
+    "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
+    "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
+}
+
+
+@pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
+def test_write_alloc(geometry):
+    sources = [REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", "alloc.f"):
+        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines()
+                    if line.strip()]
+    build_dir = BUILD_ROOT / geometry
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="dcf_write_alloc",
+        parameters=GEOMETRIES[geometry],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
+        build_dir=build_dir,
+        always=True,
+    )
+    results = runner.test(
+        test_module="test_alloc",
+        hdl_toplevel="dcf_write_alloc",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        seed=1,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+    )
+
+    # a run that collected no test must not pass
+    num_tests, num_failed = get_results(results)
+    assert num_tests == 6, f"expected 6 cocotb tests, ran {num_tests}"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

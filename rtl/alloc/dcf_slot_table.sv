@@ -1,0 +1,532 @@
+module dcf_slot_table
+  import dcf_pkg::*;
+#(
+    parameter int      NUM_DIES  = MAX_DIES,
+    parameter stream_e STREAM    = STREAM_HOT,
+    parameter int      CONTEXT_W = TAG_W
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_query_read,
+    input  logic      [      DIE_W-1:0] i_query_die,
+    input  logic      [ DWL_SLOT_W-1:0] i_query_position,
+    output logic                        o_query_hit,
+    output logic      [   HANDLE_W-1:0] o_query_handle,
+    output logic                        o_assign_free,
+    input  logic                        i_assign_write,
+    input  logic      [      DIE_W-1:0] i_assign_die,
+    input  logic      [ DWL_SLOT_W-1:0] i_assign_position,
+    input  logic      [   HANDLE_W-1:0] i_assign_handle,
+    input  logic      [MAP_INDEX_W-1:0] i_assign_lba,
+    input  logic      [  CONTEXT_W-1:0] i_assign_context,
+    input  logic                        i_resp_valid,
+    output logic                        o_resp_ready,
+    input  logic      [      DIE_W-1:0] i_resp_die,
+    input  logic      [ DWL_SLOT_W-1:0] i_resp_position,
+    input  logic                        i_resp_changed,
+    input  logic      [      SEQ_W-1:0] i_resp_seq,
+    output logic                        o_done_valid,
+    output logic                        o_done_success,
+    output logic      [MAP_INDEX_W-1:0] o_done_lba,
+    output logic      [  CONTEXT_W-1:0] o_done_context,
+    input  logic                        i_program_valid,
+    output logic                        o_program_ready,
+    input  logic      [      DIE_W-1:0] i_program_die,
+    input  logic      [ MAX_PLANES-1:0] i_program_planes,
+    input  logic      [       SB_W-1:0] i_program_sb,
+    input  logic      [       WL_W-1:0] i_program_wl,
+    input  logic      [ DWL_SLOT_W-1:0] i_program_data,
+    input  logic      [ DWL_SLOT_W-1:0] i_program_summaries,
+    input  logic      [DRAM_PAGE_W-1:0] i_program_page,
+    output logic                        o_beat_valid,
+    input  logic                        i_beat_ready,
+    output die_beat_t                   o_beat,
+    input  logic                        i_release_valid,
+    output logic                        o_release_ready,
+    input  logic      [      DIE_W-1:0] i_release_die,
+    input  logic      [ MAX_PLANES-1:0] i_release_planes,
+    input  logic      [ DWL_SLOT_W-1:0] i_release_data,
+    output logic                        o_release_done,
+    output logic      [      DIE_W-1:0] o_release_done_die,
+    output logic                        o_release_active,
+    output logic      [      DIE_W-1:0] o_release_die,
+    output logic      [ DWL_SLOT_W-1:0] o_release_position,
+    output logic                        o_buffer_valid,
+    input  logic                        i_buffer_ready,
+    output logic      [   HANDLE_W-1:0] o_buffer_handle
+);
+
+  localparam int DEPTH = NUM_DIES * DWL_SLOTS;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_W = HANDLE_W + MAP_INDEX_W + CONTEXT_W;
+  localparam int BEAT_DEPTH = 4;
+  localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int RELEASE_DEPTH = 4;
+  localparam int RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
+  localparam int BEAT_W = $bits(die_beat_t);
+
+  typedef enum logic [1:0] {
+    BEAT_HEADER  = 2'd0,
+    BEAT_DATA    = 2'd1,
+    BEAT_SUMMARY = 2'd2,
+    BEAT_PAD     = 2'd3
+  } beat_kind_e;
+
+  typedef struct packed {
+    logic [HANDLE_W-1:0]    handle;
+    logic [MAP_INDEX_W-1:0] lba;
+    logic [CONTEXT_W-1:0]   context_value;
+  } slot_word_t;
+
+  // slot address is die * 48 + position
+  function automatic logic [ADDR_W-1:0] slot_address(input logic [DIE_W-1:0] die,
+                                                     input logic [DWL_SLOT_W-1:0] position);
+    return ADDR_W'({die, 5'b00000}) + ADDR_W'({die, 4'b0000}) + ADDR_W'(position);
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] lowest_plane(input logic [MAX_PLANES-1:0] planes);
+    logic [PLANE_W-1:0] found;
+    found = '0;
+    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
+      if (planes[plane]) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] plane_after(input logic [MAX_PLANES-1:0] planes,
+                                                     input logic [PLANE_W-1:0] current);
+    logic [PLANE_W-1:0] found;
+    found = current;
+    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
+      if (planes[plane] && plane > int'(current)) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] highest_plane(input logic [MAX_PLANES-1:0] planes);
+    logic [PLANE_W-1:0] found;
+    found = '0;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (planes[plane]) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [DWL_SLOT_W-1:0] good_slots(input logic [MAX_PLANES-1:0] planes);
+    logic [DWL_SLOT_W-1:0] total;
+    total = '0;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (planes[plane]) begin
+        total = total + DWL_SLOT_W'(unsigned'(LEVELS * SLOTS_PER_PAGE));
+      end
+    end
+    return total;
+  endfunction
+
+  // single-port arrays
+  logic                              word_en;
+  logic                              word_we;
+  logic        [         ADDR_W-1:0] word_addr;
+  slot_word_t                        word_wdata;
+  slot_word_t                        word_rdata;
+  logic                              seq_en;
+  logic                              seq_we;
+  logic        [         ADDR_W-1:0] seq_addr;
+  logic        [            SEQ_W:0] seq_wdata;
+  logic        [            SEQ_W:0] seq_rdata;
+
+  // port users in priority order
+  logic                              query_read;
+  logic                              resp_go;
+  logic                              program_want;
+  logic                              program_read;
+  logic                              release_want;
+  logic                              release_read;
+  logic                              query_read_r;
+  logic                              resp_read_r;
+  logic                              resp_changed_r;
+
+  // program sequencer
+  logic                              program_active_r;
+  logic                              program_header_r;
+  logic        [          DIE_W-1:0] program_die_r;
+  logic        [     MAX_PLANES-1:0] program_planes_r;
+  logic        [           SB_W-1:0] program_sb_r;
+  logic        [           WL_W-1:0] program_wl_r;
+  logic        [     DWL_SLOT_W-1:0] program_data_r;
+  logic        [     DWL_SLOT_W-1:0] program_summary_start_r;
+  logic        [     DWL_SLOT_W-1:0] program_summary_left_r;
+  logic        [    DRAM_PAGE_W-1:0] program_page_r;
+  logic        [        PLANE_W-1:0] program_plane_r;
+  logic        [        LEVEL_W-1:0] program_level_r;
+  logic        [         SLOT_W-1:0] program_slot_r;
+  logic        [     DWL_SLOT_W-1:0] program_index_r;
+  logic                              program_room;
+  logic                              program_issue;
+  logic                              program_last;
+  logic                              program_is_data;
+  beat_kind_e                        program_kind;
+  die_header_t                       header;
+  die_slot_t                         fixed_slot;
+  logic        [     DWL_SLOT_W-1:0] program_position;
+
+  // beat stage between the array read and the beat queue
+  logic                              stage_valid_r;
+  beat_kind_e                        stage_kind_r;
+  logic                              stage_first_r;
+  logic                              stage_last_r;
+  logic        [          DIE_W-1:0] stage_die_r;
+  logic        [     DIE_BEAT_W-1:0] stage_data_r;
+  die_slot_t                         data_slot;
+  die_beat_t                         stage_beat;
+  logic                              beat_push_ready;
+  logic        [   BEAT_COUNT_W-1:0] beat_count;
+
+  // release sequencer
+  logic                              release_active_r;
+  logic        [          DIE_W-1:0] release_die_r;
+  logic        [     MAX_PLANES-1:0] release_planes_r;
+  logic        [     DWL_SLOT_W-1:0] release_data_r;
+  logic        [        PLANE_W-1:0] release_plane_r;
+  logic        [        LEVEL_W-1:0] release_level_r;
+  logic        [         SLOT_W-1:0] release_slot_r;
+  logic        [     DWL_SLOT_W-1:0] release_index_r;
+  logic        [     DWL_SLOT_W-1:0] release_position;
+  logic                              release_fire;
+  logic                              release_last;
+  logic                              release_stage_r;
+  logic                              handle_push_ready;
+  logic        [RELEASE_COUNT_W-1:0] release_count;
+
+  // port arbitration
+  assign query_read = i_query_read;
+  assign resp_go = i_resp_valid && !query_read;
+  assign program_read = program_want && !query_read && !i_resp_valid;
+  assign release_read = release_want && !query_read && !i_resp_valid && !program_want;
+  assign o_resp_ready = i_rst_n && !query_read;
+  assign o_assign_free = i_rst_n && !query_read && !i_resp_valid && !program_want && !release_want;
+
+  always_comb begin
+    word_addr = slot_address(i_assign_die, i_assign_position);
+    if (query_read) begin
+      word_addr = slot_address(i_query_die, i_query_position);
+    end else if (i_resp_valid) begin
+      word_addr = slot_address(i_resp_die, i_resp_position);
+    end else if (program_want) begin
+      word_addr = slot_address(program_die_r, program_position);
+    end else if (release_want) begin
+      word_addr = slot_address(release_die_r, release_position);
+    end
+  end
+
+  assign word_en = query_read || resp_go || program_read || release_read || i_assign_write;
+  assign word_we = i_assign_write;
+  assign word_wdata.handle = i_assign_handle;
+  assign word_wdata.lba = i_assign_lba;
+  assign word_wdata.context_value = i_assign_context;
+
+  assign seq_en = resp_go || program_read;
+  assign seq_we = resp_go;
+  assign seq_addr = resp_go ? slot_address(
+      i_resp_die, i_resp_position
+  ) : slot_address(
+      program_die_r, program_position
+  );
+  assign seq_wdata = {i_resp_changed, i_resp_seq};
+
+  dcf_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
+  ) u_words (
+      .i_clk  (i_clk),
+      .i_en   (word_en),
+      .i_we   (word_we),
+      .i_addr (word_addr),
+      .i_wdata(word_wdata),
+      .o_rdata(word_rdata)
+  );
+
+  dcf_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(SEQ_W + 1)
+  ) u_seqs (
+      .i_clk  (i_clk),
+      .i_en   (seq_en),
+      .i_we   (seq_we),
+      .i_addr (seq_addr),
+      .i_wdata(seq_wdata),
+      .o_rdata(seq_rdata)
+  );
+
+  // query and response results
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_read_r <= 1'b0;
+      resp_read_r  <= 1'b0;
+    end else begin
+      query_read_r <= query_read;
+      resp_read_r  <= resp_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (resp_go) begin
+      resp_changed_r <= i_resp_changed;
+    end
+  end
+
+  assign o_query_hit = query_read_r;
+  assign o_query_handle = query_read_r ? word_rdata.handle : '0;
+  assign o_done_valid = resp_read_r;
+  assign o_done_success = resp_changed_r;
+  assign o_done_lba = word_rdata.lba;
+  assign o_done_context = word_rdata.context_value;
+
+  // program beats
+  assign program_position = dwl_position(program_plane_r, program_level_r, program_slot_r);
+  assign program_room = int'(beat_count) + int'(stage_valid_r) < BEAT_DEPTH;
+  assign program_is_data = program_index_r < program_data_r;
+  assign program_want = program_active_r && !program_header_r && program_is_data && program_room;
+  assign program_issue = program_active_r && program_room &&
+      (program_header_r || !program_is_data || program_read);
+  assign program_last = !program_header_r && program_plane_r == highest_plane(
+      program_planes_r
+  ) && program_level_r == LEVEL_W'(unsigned'(LEVELS - 1)) && program_slot_r == '1;
+  assign o_program_ready = i_rst_n && !program_active_r;
+
+  always_comb begin
+    if (program_header_r) begin
+      program_kind = BEAT_HEADER;
+    end else if (program_is_data) begin
+      program_kind = BEAT_DATA;
+    end else if (program_index_r >= program_summary_start_r) begin
+      program_kind = BEAT_SUMMARY;
+    end else begin
+      program_kind = BEAT_PAD;
+    end
+  end
+
+  always_comb begin
+    header = '0;
+    header.kind = DIE_PROGRAM;
+    header.die = program_die_r;
+    header.ctx.unit = DIE_UNIT_ALLOC;
+    header.ctx.index = {1'b0, STREAM, program_die_r, 4'h0};
+    header.planes = program_planes_r;
+    header.block = program_sb_r;
+    header.page = wl_page(program_wl_r, '0);
+  end
+
+  always_comb begin
+    fixed_slot = '0;
+    fixed_slot.oob_lba = '1;
+    if (program_kind == BEAT_SUMMARY) begin
+      fixed_slot.source = SOURCE_DRAM;
+      fixed_slot.dram_addr = {
+        program_page_r + DRAM_PAGE_W'(program_summary_left_r - 1'b1), 12'h000
+      };
+    end else begin
+      fixed_slot.source = SOURCE_PAD;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      program_active_r <= 1'b0;
+      stage_valid_r <= 1'b0;
+    end else begin
+      if (i_program_valid && o_program_ready) begin
+        program_active_r <= 1'b1;
+      end else if (program_issue && program_last) begin
+        program_active_r <= 1'b0;
+      end
+      stage_valid_r <= program_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_program_valid && o_program_ready) begin
+      program_header_r <= 1'b1;
+      program_die_r <= i_program_die;
+      program_planes_r <= i_program_planes;
+      program_sb_r <= i_program_sb;
+      program_wl_r <= i_program_wl;
+      program_data_r <= i_program_data;
+      program_summary_start_r <= good_slots(i_program_planes) - i_program_summaries;
+      program_summary_left_r <= i_program_summaries;
+      program_page_r <= i_program_page;
+      program_plane_r <= lowest_plane(i_program_planes);
+      program_level_r <= '0;
+      program_slot_r <= '0;
+      program_index_r <= '0;
+    end else if (program_issue) begin
+      if (program_header_r) begin
+        program_header_r <= 1'b0;
+      end else begin
+        program_index_r <= program_index_r + 1'b1;
+        program_slot_r  <= program_slot_r + 1'b1;
+        if (program_slot_r == '1) begin
+          if (program_level_r == LEVEL_W'(unsigned'(LEVELS - 1))) begin
+            program_level_r <= '0;
+            program_plane_r <= plane_after(program_planes_r, program_plane_r);
+          end else begin
+            program_level_r <= program_level_r + 1'b1;
+          end
+        end
+        if (program_kind == BEAT_SUMMARY) begin
+          program_summary_left_r <= program_summary_left_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (program_issue) begin
+      stage_kind_r  <= program_kind;
+      stage_first_r <= program_header_r;
+      stage_last_r  <= program_last;
+      stage_die_r   <= program_die_r;
+      stage_data_r  <= program_header_r ? DIE_BEAT_W'(header) : DIE_BEAT_W'(fixed_slot);
+    end
+  end
+
+  always_comb begin
+    data_slot = '0;
+    data_slot.source = SOURCE_HANDLE;
+    data_slot.handle = word_rdata.handle;
+    // a failed compare-and-swap leaves its slot without a record
+    data_slot.oob_lba = seq_rdata[SEQ_W] ? LBA_W'(word_rdata.lba) : '1;
+    data_slot.oob_seq = seq_rdata[SEQ_W] ? seq_rdata[SEQ_W-1:0] : '0;
+  end
+
+  assign stage_beat.die   = stage_die_r;
+  assign stage_beat.first = stage_first_r;
+  assign stage_beat.last  = stage_last_r;
+  assign stage_beat.data  = (stage_kind_r == BEAT_DATA) ? DIE_BEAT_W'(data_slot) : stage_data_r;
+
+  dcf_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stage_valid_r),
+      .o_ready(beat_push_ready),
+      .i_data (stage_beat),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data (o_beat),
+      .o_count(beat_count)
+  );
+
+  // handle releases
+  assign release_position = dwl_position(release_plane_r, release_level_r, release_slot_r);
+  assign release_want = release_active_r &&
+      int'(release_count) + int'(release_stage_r) < RELEASE_DEPTH;
+  assign release_last = release_index_r + 1'b1 == release_data_r;
+  assign o_release_ready = i_rst_n && !release_active_r;
+  assign release_fire = i_release_valid && o_release_ready;
+  assign o_release_done = (release_read && release_last) || (release_fire && i_release_data == '0);
+  assign o_release_done_die = release_active_r ? release_die_r : i_release_die;
+  assign o_release_active = release_active_r;
+  assign o_release_die = release_die_r;
+  assign o_release_position = release_position;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_active_r <= 1'b0;
+      release_stage_r  <= 1'b0;
+    end else begin
+      if (release_fire) begin
+        release_active_r <= i_release_data != '0;
+      end else if (release_read && release_last) begin
+        release_active_r <= 1'b0;
+      end
+      release_stage_r <= release_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (release_fire) begin
+      release_die_r <= i_release_die;
+      release_planes_r <= i_release_planes;
+      release_data_r <= i_release_data;
+      release_plane_r <= lowest_plane(i_release_planes);
+      release_level_r <= '0;
+      release_slot_r <= '0;
+      release_index_r <= '0;
+    end else if (release_read) begin
+      release_index_r <= release_index_r + 1'b1;
+      release_slot_r  <= release_slot_r + 1'b1;
+      if (release_slot_r == '1) begin
+        if (release_level_r == LEVEL_W'(unsigned'(LEVELS - 1))) begin
+          release_level_r <= '0;
+          release_plane_r <= plane_after(release_planes_r, release_plane_r);
+        end else begin
+          release_level_r <= release_level_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  dcf_fifo #(
+      .WIDTH(HANDLE_W),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_releases (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(release_stage_r),
+      .o_ready(handle_push_ready),
+      .i_data (word_rdata.handle),
+      .o_valid(o_buffer_valid),
+      .i_ready(i_buffer_ready),
+      .o_data (o_buffer_handle),
+      .o_count(release_count)
+  );
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  assert property (stage_valid_r |-> beat_push_ready)
+  else $error("program beat queue overflow");
+
+  assert property (release_stage_r |-> handle_push_ready)
+  else $error("release queue overflow");
+
+  assert property (i_assign_write |-> o_assign_free)
+  else $error("slot written while the array was taken");
+
+  assert property ($onehot0({query_read, resp_go, program_read, release_read, i_assign_write}))
+  else $error("two users of the slot array in one cycle");
+
+  assert property (i_program_valid && o_program_ready |->
+                   i_program_data + i_program_summaries <= good_slots(
+      i_program_planes
+  ) && i_program_summaries != '0 && i_program_planes != '0)
+  else $error("program job with more slots than good planes hold");
+
+  assert property (i_release_valid && o_release_ready |-> i_release_data <= good_slots(
+      i_release_planes
+  ))
+  else $error("release job beyond the good slots");
+
+  assert property (program_active_r && !program_header_r |-> program_planes_r[program_plane_r])
+  else $error("program sequencer on a retired plane");
+
+  assert property (release_active_r |-> release_planes_r[release_plane_r])
+  else $error("release sequencer on a retired plane");
+
+  assert property (i_query_read |-> int'(i_query_die) < NUM_DIES)
+  else $error("query read past the last die");
+`endif
+
+endmodule

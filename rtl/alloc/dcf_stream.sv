@@ -1,0 +1,841 @@
+module dcf_stream
+  import dcf_pkg::*;
+#(
+    parameter int      NUM_DIES  = MAX_DIES,
+    parameter int      NUM_WLS   = MAX_WLS,
+    parameter stream_e STREAM    = STREAM_HOT,
+    parameter int      CONTEXT_W = TAG_W
+) (
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic            [      SEQ_W-1:0]                 i_seq_next,
+    input  logic                                              i_held_valid,
+    input  logic            [       SB_W-1:0]                 i_held_sb,
+    input  logic            [   NUM_DIES-1:0][MAX_PLANES-1:0] i_held_mask,
+    output logic                                              o_take,
+    output logic                                              o_running,
+    output logic            [       SB_W-1:0]                 o_current_sb,
+    output logic                                              o_successor_wait,
+    input  logic                                              i_assign_valid,
+    output logic                                              o_assign_ready,
+    input  logic            [MAP_INDEX_W-1:0]                 i_assign_lba,
+    input  logic            [   HANDLE_W-1:0]                 i_assign_handle,
+    input  logic            [  CONTEXT_W-1:0]                 i_assign_context,
+    output logic                                              o_map_valid,
+    input  logic                                              i_map_ready,
+    output map_req_t                                          o_map,
+    input  logic                                              i_resp_valid,
+    output logic                                              o_resp_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the top routes by client, and a changed entry is all a response needs to report
+    input  map_resp_t                                         i_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                              o_done_valid,
+    output logic                                              o_done_success,
+    output logic            [MAP_INDEX_W-1:0]                 o_done_lba,
+    output logic            [  CONTEXT_W-1:0]                 o_done_context,
+    input  logic                                              i_query_valid,
+    input  ppa_t                                              i_query_ppa,
+    output logic                                              o_query_hit,
+    output logic            [   HANDLE_W-1:0]                 o_query_handle,
+    output logic                                              o_buffer_valid,
+    input  logic                                              i_buffer_ready,
+    output logic            [   HANDLE_W-1:0]                 o_buffer_handle,
+    output logic                                              o_beat_valid,
+    input  logic                                              i_beat_ready,
+    output die_beat_t                                         o_beat,
+    input  logic                                              i_status_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // read fields of a status have no meaning for a program
+    input  die_status_t                                       i_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                              o_dwl_done_valid,
+    output dwl_done_t                                         o_dwl_done,
+    output logic                                              o_fail_valid,
+    output media_fail_t                                       o_fail,
+    output logic                                              o_open_valid,
+    input  logic                                              i_open_ready,
+    output dwl_t                                              o_open,
+    output logic                                              o_seal_valid,
+    input  logic                                              i_seal_ready,
+    output dwl_seal_t                                         o_seal,
+    input  logic                                              i_staged_valid,
+    input  logic            [      DIE_W-1:0]                 i_staged_die,
+    input  logic            [DRAM_PAGE_W-1:0]                 i_staged_page,
+    output logic                                              o_control_valid,
+    input  logic                                              i_control_ready,
+    output control_record_t                                   o_control,
+    input  logic                                              i_extra_valid,
+    output logic                                              o_extra_ready,
+    input  logic            [      DIE_W-1:0]                 i_extra_die,
+    input  logic                                              i_pad_valid,
+    output logic                                              o_pad_ready,
+    input  logic            [      DIE_W-1:0]                 i_pad_die,
+    input  logic                                              i_durable,
+    output logic                                              o_closed_valid,
+    input  logic                                              i_closed_ready,
+    output logic            [       SB_W-1:0]                 o_closed_sb
+);
+
+  localparam int DIE_INDEX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
+  localparam int INFLIGHT_W = $clog2(NUM_DIES + 1);
+  localparam int FILL_W = 9;
+  localparam logic [WL_W-1:0] LAST_WL = WL_W'(NUM_WLS - 1);
+  localparam logic [WL_W-1:0] OPEN_RECORD_WL = WL_W'(NUM_WLS - 2);
+  localparam logic [FILL_W-1:0] SUMMARY_RECORDS = FILL_W'(RECORDS_PER_SUMMARY);
+  localparam logic [FILL_W-1:0] OPEN_RECORDS = FILL_W'(4);
+  localparam int MASK_BITS = MAX_DIES * MAX_PLANES;
+  localparam int CHUNK_BITS = 64;
+  localparam logic [DIE_W:0] NO_DIE = (DIE_W + 1)'(NUM_DIES);
+
+  typedef enum logic [3:0] {
+    WL_IDLE      = 4'd0,
+    WL_OPEN      = 4'd1,
+    WL_SEALED    = 4'd2,
+    WL_STAGING   = 4'd3,
+    WL_STAGED    = 4'd4,
+    WL_PROGRAM   = 4'd5,
+    WL_RELEASE   = 4'd6,
+    WL_RELEASING = 4'd7,
+    WL_FAILED    = 4'd8
+  } wl_state_e;
+
+  function automatic logic [DWL_SLOT_W-1:0] good_slots(input logic [MAX_PLANES-1:0] planes);
+    logic [DWL_SLOT_W-1:0] total;
+    total = '0;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (planes[plane]) begin
+        total = total + DWL_SLOT_W'(unsigned'(LEVELS * SLOTS_PER_PAGE));
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] lowest_plane(input logic [MAX_PLANES-1:0] planes);
+    logic [PLANE_W-1:0] found;
+    found = '0;
+    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
+      if (planes[plane]) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] plane_after(input logic [MAX_PLANES-1:0] planes,
+                                                     input logic [PLANE_W-1:0] current);
+    logic [PLANE_W-1:0] found;
+    found = current;
+    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
+      if (planes[plane] && plane > int'(current)) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  // lowest die at or above the given one with a good plane
+  function automatic logic [DIE_W:0] good_die_from(input logic [NUM_DIES-1:0] good,
+                                                   input logic [DIE_W:0] start);
+    logic [DIE_W:0] found;
+    found = NO_DIE;
+    for (int die = NUM_DIES - 1; die >= 0; die--) begin
+      if (good[die] && die >= int'(start)) begin
+        found = (DIE_W + 1)'(unsigned'(die));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [NUM_DIES-1:0] good_dies(
+      input logic [NUM_DIES-1:0][MAX_PLANES-1:0] mask);
+    logic [NUM_DIES-1:0] good;
+    for (int die = 0; die < NUM_DIES; die++) begin
+      good[die] = mask[die] != '0;
+    end
+    return good;
+  endfunction
+
+  // per-die word line state
+  wl_state_e                                   die_state_r        [NUM_DIES];
+  logic      [       WL_W-1:0]                 die_wl_r           [NUM_DIES];
+  logic      [   NUM_DIES-1:0]                 die_index_r;
+  logic      [ MAX_PLANES-1:0]                 die_planes_r       [NUM_DIES];
+  logic      [ DWL_SLOT_W-1:0]                 die_data_r         [NUM_DIES];
+  logic      [ DWL_SLOT_W-1:0]                 die_end_r          [NUM_DIES];
+  logic      [ DWL_SLOT_W-1:0]                 die_summaries_r    [NUM_DIES];
+  logic      [ DWL_SLOT_W-1:0]                 die_records_r      [NUM_DIES];
+  logic      [ DWL_SLOT_W-1:0]                 die_outstanding_r  [NUM_DIES];
+  logic      [DRAM_PAGE_W-1:0]                 die_page_r         [NUM_DIES];
+  logic      [   NUM_DIES-1:0]                 die_good;
+  logic      [   NUM_DIES-1:0]                 seal_candidates;
+  logic      [   NUM_DIES-1:0]                 program_candidates;
+  logic      [   NUM_DIES-1:0]                 release_candidates;
+
+  // superblocks and cursor
+  logic                                        running_r;
+  logic                                        current_index_r;
+  logic      [       SB_W-1:0]                 sb_r               [       2];
+  logic      [   NUM_DIES-1:0][MAX_PLANES-1:0] mask_r;
+  logic      [      DIE_W-1:0]                 cursor_die_r;
+  logic      [DIE_INDEX_W-1:0]                 cursor_index;
+  logic      [       WL_W-1:0]                 cursor_wl_r;
+  logic                                        cursor_open_r;
+  logic                                        sb_end_r;
+  logic      [     PAGE_W-1:0]                 cursor_page_r;
+  logic      [ MAX_PLANES-1:0]                 cursor_planes_r;
+  logic      [    PLANE_W-1:0]                 cursor_plane_r;
+  logic      [    LEVEL_W-1:0]                 cursor_level_r;
+  logic      [     SLOT_W-1:0]                 cursor_slot_r;
+  logic      [ DWL_SLOT_W-1:0]                 cursor_good_r;
+  logic      [ DWL_SLOT_W-1:0]                 cursor_data_r;
+  logic      [ DWL_SLOT_W-1:0]                 cursor_summaries_r;
+  logic      [     FILL_W-1:0]                 fill_r;
+  logic                                        pad_pending_r;
+  logic                                        sending_open_r;
+  logic      [            1:0]                 chunk_r;
+  logic      [      SEQ_W-1:0]                 open_seq_r;
+  logic                                        open_sent_r;
+  logic                                        durable_pending_r;
+  logic                                        gated_r;
+  logic                                        closing_r;
+  logic      [ INFLIGHT_W-1:0]                 inflight_r         [       2];
+  logic      [ DWL_SLOT_W-1:0]                 summary_boost;
+  logic                                        room_data;
+  logic                                        open_due;
+  logic                                        near_end;
+  logic                                        open_fire;
+  logic                                        seal_now;
+  logic                                        skip_now;
+  logic                                        advance;
+  logic                                        switch_now;
+  logic      [        DIE_W:0]                 next_die;
+  logic      [        DIE_W:0]                 first_die;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // an erased superblock always has a good die, so the not-found bit is never set
+  logic      [        DIE_W:0]                 held_first_die;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        assign_fire;
+  logic                                        extra_fire;
+  logic                                        extra_offered;
+  logic      [     FILL_W-1:0]                 fill_sum;
+  logic                                        summary_added;
+  logic      [ DWL_SLOT_W-1:0]                 assign_position;
+  ppa_t                                        assign_ppa;
+  logic                                        assign_free;
+
+  // outbound registers
+  logic                                        map_valid_r;
+  map_req_t                                    map_r;
+  logic                                        seal_valid_r;
+  dwl_seal_t                                   seal_r;
+
+  // selections
+  logic      [   NUM_DIES-1:0]                 seal_grant;
+  logic      [DIE_INDEX_W-1:0]                 seal_index;
+  logic                                        seal_load;
+  logic      [   NUM_DIES-1:0]                 program_grant;
+  logic      [DIE_INDEX_W-1:0]                 program_index;
+  logic                                        program_valid;
+  logic                                        program_ready;
+  logic                                        program_fire;
+  logic      [   NUM_DIES-1:0]                 release_grant;
+  logic      [DIE_INDEX_W-1:0]                 release_index;
+  logic                                        release_valid;
+  logic                                        release_ready;
+  logic                                        release_fire;
+  logic                                        release_done;
+  logic      [      DIE_W-1:0]                 release_done_die;
+  logic                                        release_active;
+  logic      [      DIE_W-1:0]                 release_die;
+  logic      [ DWL_SLOT_W-1:0]                 release_position;
+
+  // responses and statuses
+  logic                                        resp_fire;
+  logic      [      DIE_W-1:0]                 resp_die;
+  logic      [ DWL_SLOT_W-1:0]                 resp_position;
+  logic                                        status_ok;
+  logic                                        status_fail;
+  logic      [DIE_INDEX_W-1:0]                 status_die;
+
+  // query pipeline
+  logic      [DIE_INDEX_W-1:0]                 query_die;
+  logic      [     PAGE_W-1:0]                 query_base;
+  logic                                        query_level_ok;
+  logic      [    LEVEL_W-1:0]                 query_level;
+  logic      [ DWL_SLOT_W-1:0]                 query_position;
+  logic                                        query_candidate;
+  logic                                        query_candidate_r;
+  logic      [DIE_INDEX_W-1:0]                 query_die_r;
+  logic      [ DWL_SLOT_W-1:0]                 query_position_r;
+  logic                                        query_read;
+
+  // open records
+  logic      [  MASK_BITS-1:0]                 held_bits;
+
+  assign die_good = good_dies(mask_r);
+  assign cursor_index = DIE_INDEX_W'(cursor_die_r);
+
+  // records of the filling die word line and the summary slots they need
+  // A record that sets no slot is taken only while a data slot would still fit, so a seal never
+  // meets one in the same cycle. With 254 records in the last summary a data slot and such a
+  // record together would open a summary the check did not count, so the data slot waits then.
+  assign summary_boost = DWL_SLOT_W'(fill_r == SUMMARY_RECORDS);
+  assign room_data = cursor_data_r + 1'b1 + cursor_summaries_r + summary_boost <= cursor_good_r;
+
+  // cursor movement; the last two word lines need an erased successor
+  assign near_end = (WL_W + 1)'(cursor_wl_r) + (WL_W + 1)'(2'd2) >= (WL_W + 1)'(unsigned'(NUM_WLS));
+  assign open_due = cursor_wl_r == OPEN_RECORD_WL && !open_sent_r;
+  assign o_open_valid = i_rst_n && running_r && !cursor_open_r && !sb_end_r &&
+      die_good[cursor_index] && die_state_r[cursor_index] == WL_IDLE &&
+      (!near_end || i_held_valid) && !(open_due && durable_pending_r);
+  assign o_open.stream = STREAM;
+  assign o_open.die = cursor_die_r;
+  assign o_open.sb = sb_r[current_index_r];
+  assign o_open.wl = cursor_wl_r;
+  assign open_fire = o_open_valid && i_open_ready;
+
+  assign seal_now = cursor_open_r && !sending_open_r && (pad_pending_r || !room_data);
+  assign skip_now = running_r && !cursor_open_r && !sb_end_r && !die_good[cursor_index];
+  assign advance = seal_now || skip_now;
+  assign next_die = good_die_from(die_good, (DIE_W + 1)'(cursor_die_r) + 1'b1);
+  assign first_die = good_die_from(die_good, '0);
+  assign held_first_die = good_die_from(good_dies(i_held_mask), '0);
+
+  assign switch_now = i_held_valid && (!running_r || (sb_end_r && !closing_r));
+  assign o_take = switch_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+      current_index_r <= 1'b0;
+      cursor_open_r <= 1'b0;
+      sb_end_r <= 1'b0;
+      pad_pending_r <= 1'b0;
+      sending_open_r <= 1'b0;
+      chunk_r <= '0;
+      open_sent_r <= 1'b0;
+      durable_pending_r <= 1'b0;
+      gated_r <= 1'b0;
+      closing_r <= 1'b0;
+      inflight_r[0] <= '0;
+      inflight_r[1] <= '0;
+    end else begin
+      if (switch_now) begin
+        running_r <= 1'b1;
+        current_index_r <= !current_index_r;
+        sb_end_r <= 1'b0;
+        open_sent_r <= 1'b0;
+        closing_r <= running_r;
+        gated_r <= durable_pending_r && !i_durable;
+      end else if (advance && next_die == NO_DIE && (cursor_wl_r == LAST_WL || first_die == NO_DIE)) begin
+        sb_end_r <= 1'b1;
+      end
+
+      if (o_closed_valid && i_closed_ready) begin
+        closing_r <= 1'b0;
+      end
+
+      if (i_durable) begin
+        durable_pending_r <= 1'b0;
+        if (!switch_now) begin
+          gated_r <= 1'b0;
+        end
+      end else if (open_fire && open_due) begin
+        durable_pending_r <= 1'b1;
+      end
+
+      if (open_fire) begin
+        cursor_open_r <= 1'b1;
+      end else if (seal_now) begin
+        cursor_open_r <= 1'b0;
+      end
+
+      if (seal_now) begin
+        pad_pending_r <= 1'b0;
+      end else if (i_pad_valid && cursor_open_r && i_pad_die == cursor_die_r) begin
+        pad_pending_r <= 1'b1;
+      end
+
+      if (open_fire && open_due) begin
+        sending_open_r <= 1'b1;
+        open_sent_r <= 1'b1;
+        chunk_r <= '0;
+      end else if (o_control_valid && i_control_ready) begin
+        chunk_r <= chunk_r + 1'b1;
+        if (chunk_r == 2'd3) begin
+          sending_open_r <= 1'b0;
+        end
+      end
+
+      for (int index = 0; index < 2; index++) begin
+        inflight_r[index] <= inflight_r[index] +
+            INFLIGHT_W'(open_fire && current_index_r == 1'(unsigned'(index))) -
+            INFLIGHT_W'(status_ok && die_index_r[status_die] == 1'(unsigned'(index)));
+      end
+    end
+  end
+
+  // cursor position and superblock registers
+  always_ff @(posedge i_clk) begin
+    if (switch_now) begin
+      sb_r[!current_index_r] <= i_held_sb;
+      mask_r <= i_held_mask;
+      cursor_die_r <= DIE_W'(held_first_die);
+      cursor_wl_r <= '0;
+    end else begin
+      if (advance) begin
+        if (next_die != NO_DIE) begin
+          cursor_die_r <= DIE_W'(next_die);
+        end else if (cursor_wl_r != LAST_WL && first_die != NO_DIE) begin
+          cursor_die_r <= DIE_W'(first_die);
+          cursor_wl_r  <= cursor_wl_r + 1'b1;
+        end
+      end
+      if (status_fail && die_index_r[status_die] == current_index_r) begin
+        mask_r[status_die] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (open_fire) begin
+      cursor_page_r <= wl_page(cursor_wl_r, '0);
+      cursor_planes_r <= mask_r[cursor_index];
+      cursor_plane_r <= lowest_plane(mask_r[cursor_index]);
+      cursor_level_r <= '0;
+      cursor_slot_r <= '0;
+      cursor_good_r <= good_slots(mask_r[cursor_index]);
+      cursor_data_r <= '0;
+      cursor_summaries_r <= DWL_SLOT_W'(1);
+      fill_r <= open_due ? OPEN_RECORDS : '0;
+      open_seq_r <= i_seq_next;
+    end else begin
+      if (assign_fire) begin
+        cursor_data_r <= cursor_data_r + 1'b1;
+        cursor_slot_r <= cursor_slot_r + 1'b1;
+        if (cursor_slot_r == '1) begin
+          if (cursor_level_r == LEVEL_W'(unsigned'(LEVELS - 1))) begin
+            cursor_level_r <= '0;
+            cursor_plane_r <= plane_after(cursor_planes_r, cursor_plane_r);
+          end else begin
+            cursor_level_r <= cursor_level_r + 1'b1;
+          end
+        end
+      end
+      if (assign_fire || extra_fire) begin
+        fill_r <= summary_added ? fill_sum - SUMMARY_RECORDS : fill_sum;
+        cursor_summaries_r <= cursor_summaries_r + DWL_SLOT_W'(summary_added);
+      end
+    end
+  end
+
+  assign fill_sum = fill_r + FILL_W'(assign_fire) + FILL_W'(extra_fire);
+  assign summary_added = fill_sum > SUMMARY_RECORDS;
+
+  // slot assignment
+  assign assign_position = dwl_position(cursor_plane_r, cursor_level_r, cursor_slot_r);
+  assign assign_ppa.die = cursor_die_r;
+  assign assign_ppa.plane = cursor_plane_r;
+  assign assign_ppa.block = sb_r[current_index_r];
+  assign assign_ppa.page = cursor_page_r + PAGE_W'(cursor_level_r);
+  assign assign_ppa.slot = cursor_slot_r;
+
+  assign extra_offered = i_extra_valid && i_extra_die == cursor_die_r;
+  assign o_assign_ready = i_rst_n && cursor_open_r && room_data && !pad_pending_r && assign_free &&
+      (!map_valid_r || i_map_ready) && !(extra_offered && fill_r == SUMMARY_RECORDS - 1'b1);
+  assign assign_fire = i_assign_valid && o_assign_ready;
+
+  assign o_extra_ready = i_rst_n && STREAM != STREAM_COLD && cursor_open_r && room_data &&
+      !pad_pending_r && i_extra_die == cursor_die_r;
+  assign extra_fire = i_extra_valid && o_extra_ready;
+  assign o_pad_ready = i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_valid_r <= 1'b0;
+    end else if (assign_fire) begin
+      map_valid_r <= 1'b1;
+    end else if (i_map_ready) begin
+      map_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (assign_fire) begin
+      map_r.op <= (STREAM == STREAM_GC) ? MAP_CAS : MAP_UPDATE;
+      map_r.client <= MAP_CLIENT_ALLOC;
+      map_r.id <= {STREAM, cursor_die_r, assign_position, 2'b00};
+      map_r.lba <= i_assign_lba;
+      map_r.last <= '0;
+      map_r.expected <= (STREAM == STREAM_GC) ? ENTRY_W'(i_assign_context) : ENTRY_UNMAPPED;
+      map_r.desired <= {1'b0, assign_ppa};
+    end
+  end
+
+  assign o_map_valid = map_valid_r;
+  assign o_map = map_r;
+
+  // map responses
+  assign resp_die = i_resp.id[DWL_SLOT_W+2+:DIE_W];
+  assign resp_position = i_resp.id[2+:DWL_SLOT_W];
+  assign resp_fire = i_resp_valid && o_resp_ready;
+
+  // program statuses
+  assign status_die = DIE_INDEX_W'(i_status.die);
+  assign status_ok = i_status_valid && i_status.result == DIE_OK;
+  assign status_fail = i_status_valid && i_status.result != DIE_OK;
+
+  assign o_dwl_done_valid = i_status_valid;
+  assign o_dwl_done.dwl.stream = STREAM;
+  assign o_dwl_done.dwl.die = i_status.die;
+  assign o_dwl_done.dwl.sb = sb_r[die_index_r[status_die]];
+  assign o_dwl_done.dwl.wl = die_wl_r[status_die];
+  assign o_dwl_done.ok = status_ok;
+  assign o_fail_valid = status_fail;
+  assign o_fail.dwl = o_dwl_done.dwl;
+  assign o_fail.planes = i_status.failed_planes;
+
+  // per-die state
+  for (genvar die = 0; die < NUM_DIES; die++) begin : g_die
+    logic here_open;
+    logic here_assign;
+    logic here_resp;
+
+    assign here_open   = open_fire && cursor_die_r == DIE_W'(unsigned'(die));
+    assign here_assign = assign_fire && cursor_die_r == DIE_W'(unsigned'(die));
+    assign here_resp   = resp_fire && resp_die == DIE_W'(unsigned'(die));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        die_state_r[die] <= WL_IDLE;
+      end else if (here_open) begin
+        die_state_r[die] <= WL_OPEN;
+      end else if (seal_now && cursor_die_r == DIE_W'(unsigned'(die))) begin
+        die_state_r[die] <= WL_SEALED;
+      end else if (seal_load && seal_grant[die]) begin
+        die_state_r[die] <= WL_STAGING;
+      end else if (i_staged_valid && i_staged_die == DIE_W'(unsigned'(die))) begin
+        die_state_r[die] <= WL_STAGED;
+      end else if (program_fire && program_grant[die]) begin
+        die_state_r[die] <= WL_PROGRAM;
+      end else if (i_status_valid && status_die == DIE_INDEX_W'(unsigned'(die))) begin
+        die_state_r[die] <= status_ok ? WL_RELEASE : WL_FAILED;
+      end else if (release_fire && release_grant[die]) begin
+        die_state_r[die] <= WL_RELEASING;
+      end else if (release_done && release_done_die == DIE_W'(unsigned'(die))) begin
+        die_state_r[die] <= WL_IDLE;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (here_open) begin
+        die_wl_r[die] <= cursor_wl_r;
+        die_index_r[die] <= current_index_r;
+        die_planes_r[die] <= mask_r[die];
+        die_end_r[die] <= '0;
+        die_summaries_r[die] <= DWL_SLOT_W'(1);
+      end else begin
+        if (here_assign) begin
+          die_end_r[die] <= assign_position + 1'b1;
+        end
+        if (cursor_open_r && cursor_die_r == DIE_W'(unsigned'(die))) begin
+          die_summaries_r[die] <= cursor_summaries_r;
+        end
+      end
+
+      if (here_open) begin
+        die_data_r[die] <= '0;
+      end else if (here_assign) begin
+        die_data_r[die] <= die_data_r[die] + 1'b1;
+      end
+
+      if (here_open) begin
+        die_outstanding_r[die] <= '0;
+      end else begin
+        die_outstanding_r[die] <= die_outstanding_r[die] + DWL_SLOT_W'(here_assign) -
+            DWL_SLOT_W'(here_resp);
+      end
+
+      if (here_open) begin
+        die_records_r[die] <= '0;
+      end else if (here_resp && i_resp.changed) begin
+        die_records_r[die] <= die_records_r[die] + 1'b1;
+      end
+
+      if (i_staged_valid && i_staged_die == DIE_W'(unsigned'(die))) begin
+        die_page_r[die] <= i_staged_page;
+      end
+    end
+
+    assign seal_candidates[die] = die_state_r[die] == WL_SEALED && die_outstanding_r[die] == '0;
+    assign program_candidates[die] = die_state_r[die] == WL_STAGED &&
+        !(gated_r && die_index_r[die] == current_index_r);
+    assign release_candidates[die] = die_state_r[die] == WL_RELEASE;
+  end
+
+  // seal notices to the journal
+  dcf_rr_arb #(
+      .N(NUM_DIES)
+  ) u_seal_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (seal_candidates),
+      .i_advance(seal_load),
+      .o_grant  (seal_grant),
+      .o_index  (seal_index)
+  );
+
+  assign seal_load = seal_candidates != '0 && (!seal_valid_r || i_seal_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seal_valid_r <= 1'b0;
+    end else if (seal_load) begin
+      seal_valid_r <= 1'b1;
+    end else if (i_seal_ready) begin
+      seal_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seal_load) begin
+      seal_r.stream <= STREAM;
+      seal_r.die <= DIE_W'(seal_index);
+      seal_r.data_slots <= die_data_r[seal_index];
+      seal_r.records <= die_records_r[seal_index];
+      seal_r.summaries <= die_summaries_r[seal_index];
+    end
+  end
+
+  assign o_seal_valid = seal_valid_r;
+  assign o_seal = seal_r;
+
+  // programs, gated until the open records naming this superblock are durable
+  dcf_rr_arb #(
+      .N(NUM_DIES)
+  ) u_program_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (program_candidates),
+      .i_advance(program_fire),
+      .o_grant  (program_grant),
+      .o_index  (program_index)
+  );
+
+  assign program_valid = program_candidates != '0;
+  assign program_fire  = program_valid && program_ready;
+
+  // releases after program success
+  dcf_rr_arb #(
+      .N(NUM_DIES)
+  ) u_release_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (release_candidates),
+      .i_advance(release_fire),
+      .o_grant  (release_grant),
+      .o_index  (release_index)
+  );
+
+  assign release_valid = release_candidates != '0;
+  assign release_fire = release_valid && release_ready;
+
+  // in-flight query: die state now, array read next cycle
+  assign query_die = DIE_INDEX_W'(i_query_ppa.die);
+  assign query_base = wl_page(die_wl_r[query_die], '0);
+
+  always_comb begin
+    query_level_ok = 1'b1;
+    query_level = '0;
+    if (i_query_ppa.page == query_base + 1'b1) begin
+      query_level = LEVEL_W'(1);
+    end else if (i_query_ppa.page == query_base + PAGE_W'(2'd2)) begin
+      query_level = LEVEL_W'(2);
+    end else if (i_query_ppa.page != query_base) begin
+      query_level_ok = 1'b0;
+    end
+  end
+
+  assign query_position = dwl_position(i_query_ppa.plane, query_level, i_query_ppa.slot);
+  assign query_candidate = i_query_valid && int'(i_query_ppa.die) < NUM_DIES &&
+      die_state_r[query_die] != WL_IDLE && i_query_ppa.block == sb_r[die_index_r[query_die]] &&
+      query_level_ok && die_planes_r[query_die][i_query_ppa.plane] &&
+      query_position < die_end_r[query_die];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_candidate_r <= 1'b0;
+    end else begin
+      query_candidate_r <= query_candidate;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    query_die_r <= query_die;
+    query_position_r <= query_position;
+  end
+
+  // a slot whose release has been read is no longer a hit
+  assign query_read = query_candidate_r && die_state_r[query_die_r] != WL_IDLE &&
+      !(release_active && release_die == DIE_W'(query_die_r) && query_position_r < release_position);
+
+  dcf_slot_table #(
+      .NUM_DIES (NUM_DIES),
+      .STREAM   (STREAM),
+      .CONTEXT_W(CONTEXT_W)
+  ) u_table (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_query_read       (query_read),
+      .i_query_die        (DIE_W'(query_die_r)),
+      .i_query_position   (query_position_r),
+      .o_query_hit        (o_query_hit),
+      .o_query_handle     (o_query_handle),
+      .o_assign_free      (assign_free),
+      .i_assign_write     (assign_fire),
+      .i_assign_die       (cursor_die_r),
+      .i_assign_position  (assign_position),
+      .i_assign_handle    (i_assign_handle),
+      .i_assign_lba       (i_assign_lba),
+      .i_assign_context   (i_assign_context),
+      .i_resp_valid       (i_resp_valid),
+      .o_resp_ready       (o_resp_ready),
+      .i_resp_die         (resp_die),
+      .i_resp_position    (resp_position),
+      .i_resp_changed     (i_resp.changed),
+      .i_resp_seq         (i_resp.seq),
+      .o_done_valid       (o_done_valid),
+      .o_done_success     (o_done_success),
+      .o_done_lba         (o_done_lba),
+      .o_done_context     (o_done_context),
+      .i_program_valid    (program_valid),
+      .o_program_ready    (program_ready),
+      .i_program_die      (DIE_W'(program_index)),
+      .i_program_planes   (die_planes_r[program_index]),
+      .i_program_sb       (sb_r[die_index_r[program_index]]),
+      .i_program_wl       (die_wl_r[program_index]),
+      .i_program_data     (die_data_r[program_index]),
+      .i_program_summaries(die_summaries_r[program_index]),
+      .i_program_page     (die_page_r[program_index]),
+      .o_beat_valid       (o_beat_valid),
+      .i_beat_ready       (i_beat_ready),
+      .o_beat             (o_beat),
+      .i_release_valid    (release_valid),
+      .o_release_ready    (release_ready),
+      .i_release_die      (DIE_W'(release_index)),
+      .i_release_planes   (die_planes_r[release_index]),
+      .i_release_data     (die_data_r[release_index]),
+      .o_release_done     (release_done),
+      .o_release_done_die (release_done_die),
+      .o_release_active   (release_active),
+      .o_release_die      (release_die),
+      .o_release_position (release_position),
+      .o_buffer_valid     (o_buffer_valid),
+      .i_buffer_ready     (i_buffer_ready),
+      .o_buffer_handle    (o_buffer_handle)
+  );
+
+  // open records carry the successor's member mask in four chunks
+  for (genvar bit_index = 0; bit_index < MASK_BITS; bit_index++) begin : g_held_bits
+    if (bit_index / MAX_PLANES < NUM_DIES) begin : g_member
+      assign held_bits[bit_index] = i_held_mask[bit_index/MAX_PLANES][bit_index%MAX_PLANES];
+    end else begin : g_absent
+      assign held_bits[bit_index] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    o_control = '0;
+    o_control.seq = open_seq_r;
+    o_control.control = 1'b1;
+    o_control.kind = CONTROL_OPEN;
+    o_control.stream = STREAM;
+    o_control.sb = i_held_sb;
+    o_control.chunk = chunk_r;
+    o_control.payload = held_bits[{chunk_r, 6'd0}+:CHUNK_BITS];
+  end
+
+  assign o_control_valid = i_rst_n && sending_open_r;
+
+  // superblock closes once its last program is confirmed
+  assign o_closed_valid = i_rst_n && closing_r && inflight_r[!current_index_r] == '0;
+  assign o_closed_sb = sb_r[!current_index_r];
+
+  assign o_running = running_r;
+  assign o_successor_wait = running_r && !cursor_open_r && !sb_end_r && near_end && !i_held_valid;
+  assign o_current_sb = sb_r[current_index_r];
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  assert property (o_open_valid && !i_open_ready |=> o_open_valid && $stable(o_open))
+  else $error("die word line open changed while stalled");
+
+  assert property (o_seal_valid && !i_seal_ready |=> o_seal_valid && $stable(o_seal))
+  else $error("seal notice changed while stalled");
+
+  assert property (o_control_valid && !i_control_ready |=> o_control_valid && $stable(o_control))
+  else $error("open record changed while stalled");
+
+  assert property (o_closed_valid && !i_closed_ready |=> o_closed_valid && $stable(o_closed_sb))
+  else $error("superblock close changed while stalled");
+
+  assert property (o_map_valid && !i_map_ready |=> o_map_valid && $stable(o_map))
+  else $error("map request changed while stalled");
+
+  // one die word line per die: a die opens only from idle
+  assert property (open_fire |-> die_state_r[cursor_index] == WL_IDLE)
+  else $error("second die word line opened on die %0d", cursor_die_r);
+
+  assert property (i_staged_valid |-> int'(i_staged_die) < NUM_DIES &&
+                   die_state_r[DIE_INDEX_W'(i_staged_die)] == WL_STAGING)
+  else $error("staging notice for a die word line that was not sealed");
+
+  // nothing programs before its records are staged
+  assert property (program_fire |-> die_state_r[program_index] == WL_STAGED &&
+                   die_outstanding_r[program_index] == '0)
+  else $error("program without staging");
+
+  assert property (i_status_valid |-> int'(i_status.die) < NUM_DIES &&
+                   die_state_r[status_die] == WL_PROGRAM &&
+                   i_status.result inside {DIE_OK, DIE_PROGRAM_FAIL})
+  else $error("program status for a die word line not programming");
+
+  // handles go back once, after success only
+  assert property (release_fire |-> die_state_r[release_index] == WL_RELEASE)
+  else $error("release of a die word line that did not program");
+
+  assert property (release_done |-> die_state_r[DIE_INDEX_W'(release_done_die)] inside
+                   {WL_RELEASE, WL_RELEASING})
+  else $error("release finished twice");
+
+  assert property (resp_fire |-> int'(resp_die) < NUM_DIES &&
+                   die_outstanding_r[DIE_INDEX_W'(resp_die)] != '0 &&
+                   stream_e'(i_resp.id[MAP_REQ_ID_W-1-:STREAM_W]) == STREAM)
+  else $error("map response without a request");
+
+  assert property (assign_fire |-> die_state_r[cursor_index] == WL_OPEN &&
+                   cursor_planes_r[cursor_plane_r])
+  else $error("slot assigned outside the open die word line");
+
+  assert property (cursor_open_r |-> cursor_data_r + cursor_summaries_r <= cursor_good_r)
+  else $error("data and summary slots exceed the good slots");
+
+  assert property (cursor_open_r && cursor_wl_r == LAST_WL |-> i_held_valid)
+  else $error("last word line assigned without an erased successor");
+
+  if ((1 << INFLIGHT_W) - 1 > NUM_DIES) begin : g_inflight_range
+    assert property (inflight_r[0] <= INFLIGHT_W'(unsigned'(NUM_DIES)) &&
+                     inflight_r[1] <= INFLIGHT_W'(unsigned'(NUM_DIES)))
+    else $error("more die word lines in flight than dies");
+  end
+
+  assert property (i_durable |-> durable_pending_r)
+  else $error("durable notice without open records");
+`endif
+
+endmodule
