@@ -1,0 +1,567 @@
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb_tools.runner import get_results, get_runner
+from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi.sparse_memory import SparseMemory
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD_DIR = REPO / "build" / "unit_valid"
+
+NUM_DIES = 4
+NUM_PLANES = 4
+NUM_SBS = 32
+WORDS = 8
+ROOT_SBS = 2
+BITMAP_PAGE = 0x140
+WORD_BITS = 128
+
+SB_FREE, SB_OPEN, SB_CLOSED, SB_COLLECTING, SB_GATED = 0, 1, 2, 3, 4
+SB_ROOT = 6
+SB_QUARANTINE = 7
+STREAM_HOT, STREAM_COLD, STREAM_GC = 0, 1, 2
+UPDATE_STATE, UPDATE_PROTECT, UPDATE_UNPROTECT = 0, 1, 2
+
+
+def ppa(die, plane, block, page, slot):
+    return (die << 25) | (plane << 23) | (block << 13) | (page << 2) | slot
+
+
+def bit_address(value):
+    die = (value >> 25) & 0x3F
+    plane = (value >> 23) & 0x3
+    block = (value >> 13) & 0x3FF
+    page = (value >> 2) & 0x7FF
+    slot = value & 0x3
+    return (block << 21) | (page << 10) | (die << 4) | (plane << 2) | slot
+
+
+class BitmapModel:
+    """Bitmap and counts as the specification defines them: a count moves only on a flip."""
+
+    def __init__(self):
+        self.words = {}
+        self.counts = [0] * NUM_SBS
+
+    def apply(self, value, set_bit):
+        index = bit_address(value)
+        word, offset = index >> 7, index & 127
+        old = self.words.get(word, 0)
+        was_set = (old >> offset) & 1
+        if set_bit and not was_set:
+            self.words[word] = old | (1 << offset)
+            self.counts[index >> 21] += 1
+        elif not set_bit and was_set:
+            self.words[word] = old & ~(1 << offset)
+            self.counts[index >> 21] -= 1
+
+
+class Harness:
+    def __init__(self, dut):
+        self.dut = dut
+        self.ram = AxiRam(
+            AxiBus.from_prefix(dut, "axi"),
+            dut.clk,
+            dut.rst_n,
+            reset_active_level=False,
+            mem=SparseMemory(2**34),
+        )
+        self.ram.write_if.log.setLevel("WARNING")
+        self.ram.read_if.log.setLevel("WARNING")
+        self.grants = []
+        self.reports = {reader: [] for reader in range(3)}
+        self.pool_low = None
+        self.reserve = 2
+        self.errors = 0
+
+    def latency(self, busy):
+        for channel in (
+            self.ram.read_if.ar_channel,
+            self.ram.read_if.r_channel,
+            self.ram.write_if.aw_channel,
+            self.ram.write_if.w_channel,
+            self.ram.write_if.b_channel,
+        ):
+            channel.set_pause_generator(self.pauses(busy) if busy else None)
+
+    @staticmethod
+    def pauses(busy):
+        while True:
+            yield random.random() < busy
+
+    async def reset(self, cycles=5):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in (
+            "op_valid",
+            "victim_valid",
+            "pool_req_valid",
+            "closed_valid",
+            "update_valid",
+            "read_valid",
+            "format_clear",
+            "format_valid",
+        ):
+            getattr(dut, name).value = 0
+        dut.bitmap_page.value = BITMAP_PAGE
+        dut.reserve.value = self.reserve
+        dut.close_epoch.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            # nothing is taken while the unit is in reset
+            for name in ("op_ready", "victim_ready", "pool_req_ready", "closed_ready", "update_ready"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+            assert int(dut.read_ready.value) == 0, "read_ready high in reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst_n.value) == 0:
+                continue
+            if int(dut.pool_grant_valid.value):
+                self.grants.append(int(dut.pool_grant_sb.value))
+            valid = int(dut.report_valid.value)
+            assert valid & (valid - 1) == 0, "report sent to two readers"
+            for reader in range(3):
+                if (valid >> reader) & 1:
+                    self.reports[reader].append(
+                        {
+                            "sb": int(dut.report_sb.value),
+                            "count": int(dut.report_count.value),
+                            "state": int(dut.report_state.value),
+                            "protected": int(dut.report_protected.value),
+                            "generation": int(dut.report_generation.value),
+                            "epoch": int(dut.report_epoch.value),
+                        }
+                    )
+            if int(dut.event_valid.value) and int(dut.event_kind.value) == 1:
+                assert int(dut.event_count.value) != int(dut.event_previous_count.value), (
+                    "count update with no net flip"
+                )
+            if int(dut.dram_error.value):
+                self.errors += 1
+            if self.pool_low is not None or int(dut.pool_count.value):
+                count = int(dut.pool_count.value)
+                self.pool_low = count if self.pool_low is None else min(self.pool_low, count)
+
+    async def handshake(self, valid, ready, drive, mask=None):
+        """Hold one transfer until it is taken."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        drive()
+        valid.value = mask if mask is not None else 1
+        while True:
+            await ReadOnly()
+            taken = int(ready.value) & (mask if mask is not None else 1)
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        valid.value = 0
+
+    async def send_op(self, clear_ppa, set_ppa):
+        dut = self.dut
+
+        def drive():
+            dut.op_clear.value = int(clear_ppa is not None)
+            dut.op_clear_ppa.value = clear_ppa or 0
+            dut.op_set.value = int(set_ppa is not None)
+            dut.op_set_ppa.value = set_ppa or 0
+
+        await self.handshake(dut.op_valid, dut.op_ready, drive)
+
+    async def send_victim(self, value):
+        dut = self.dut
+
+        def drive():
+            dut.victim_ppa.value = value
+
+        await self.handshake(dut.victim_valid, dut.victim_ready, drive)
+
+    async def format(self, dead=()):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.format_clear.value = 1
+        await FallingEdge(dut.clk)
+        dut.format_clear.value = 0
+        order = random.sample(range(NUM_SBS), NUM_SBS)
+        self.format_order = [sb for sb in order if sb >= ROOT_SBS and sb not in dead]
+        for sb in order:
+
+            def drive(sb=sb):
+                dut.format_sb.value = sb
+                dut.format_usable.value = int(sb not in dead)
+
+            await self.handshake(dut.format_valid, dut.format_ready, drive)
+        await ClockCycles(dut.clk, 4)
+        usable = [sb for sb in range(ROOT_SBS, NUM_SBS) if sb not in dead]
+        assert int(dut.pool_count.value) == len(usable), "pool after format"
+        self.grants.clear()
+        self.pool_low = None
+        await FallingEdge(dut.clk)
+
+    async def read_sb(self, sb, reader=0):
+        dut = self.dut
+        before = len(self.reports[reader])
+        width = 10
+
+        def drive():
+            current = int(dut.read_sb.value) if dut.read_sb.value.is_resolvable else 0
+            current &= ~(((1 << width) - 1) << (reader * width))
+            dut.read_sb.value = current | (sb << (reader * width))
+
+        await self.handshake(dut.read_valid, dut.read_ready, drive, mask=1 << reader)
+        for _ in range(20):
+            if len(self.reports[reader]) > before:
+                break
+            await RisingEdge(dut.clk)
+        assert len(self.reports[reader]) == before + 1, f"no report for superblock {sb}"
+        report = self.reports[reader][-1]
+        assert report["sb"] == sb, f"report for {report['sb']}, asked for {sb}"
+        return report
+
+    async def wait_idle(self, limit=20000):
+        dut = self.dut
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.idle.value) and not int(dut.op_valid.value) and not int(dut.victim_valid.value):
+                break
+        else:
+            raise AssertionError("valid tracker never became idle")
+        await ClockCycles(dut.clk, 8)
+
+    async def check_bitmap(self, model, blocks):
+        for word, expected in model.words.items():
+            data = int.from_bytes(self.ram.read(BITMAP_PAGE * 4096 + word * 16, 16), "little")
+            assert data == expected, f"bitmap word {word:#x} holds {data:#034x}, expected {expected:#034x}"
+        for sb in blocks:
+            report = await self.read_sb(sb)
+            assert report["count"] == model.counts[sb], (
+                f"superblock {sb} count {report['count']}, expected {model.counts[sb]}"
+            )
+
+
+async def start(dut, seed, dead=()):
+    random.seed(seed)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    harness = Harness(dut)
+    await harness.reset()
+    cocotb.start_soon(harness.monitor())
+    await harness.format(dead)
+    return harness
+
+
+def hot_targets(blocks, pages_per_block):
+    words = [(block, page) for block in blocks for page in random.sample(range(0, 2046), pages_per_block)]
+
+    def pick(slots=(0, 1, 2, 3)):
+        if random.random() < 0.05:
+            block = random.choice(blocks)
+            page = random.randrange(2046)
+        else:
+            block, page = random.choice(words)
+        return ppa(
+            random.randrange(NUM_DIES),
+            random.randrange(NUM_PLANES),
+            block,
+            page,
+            random.choice(slots),
+        )
+
+    return pick
+
+
+@cocotb.test()
+async def format_clears_state(dut):
+    dead = (5, 13)
+    harness = await start(dut, 11, dead=dead)
+    assert int(dut.pool_count.value) == NUM_SBS - ROOT_SBS - len(dead)
+    for sb in range(NUM_SBS):
+        report = await harness.read_sb(sb, reader=sb % 3)
+        expected_state = SB_ROOT if sb < ROOT_SBS else SB_QUARANTINE if sb in dead else SB_FREE
+        assert report["count"] == 0 and report["state"] == expected_state, f"superblock {sb}: {report}"
+        assert report["protected"] == 0 and report["generation"] == 0
+
+    # the pool hands out every usable superblock in format order, and no dead one
+    harness.reserve = 0
+    dut.reserve.value = 0
+    for _ in range(NUM_SBS - ROOT_SBS - len(dead)):
+
+        def drive():
+            dut.pool_req_stream.value = STREAM_GC
+
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+    await ClockCycles(dut.clk, 3)
+    assert harness.grants == harness.format_order
+    assert int(dut.pool_count.value) == 0
+
+
+@cocotb.test()
+async def random_sets_and_clears(dut):
+    harness = await start(dut, 21)
+    harness.latency(0.3)
+    model = BitmapModel()
+    blocks = [2, 3, 9, 31]
+    pick = hot_targets(blocks, 3)
+
+    # map operations alone, with repeats on one word and one bit
+    recent = []
+    for _ in range(2500):
+        roll = random.random()
+        clear_ppa = None
+        set_ppa = None
+        if roll < 0.4 and recent:
+            clear_ppa = random.choice(recent)
+            set_ppa = pick()
+        elif roll < 0.6:
+            clear_ppa = pick()
+        elif roll < 0.8:
+            set_ppa = random.choice(recent) if recent and random.random() < 0.5 else pick()
+        else:
+            clear_ppa = pick()
+            set_ppa = pick()
+        if clear_ppa is not None:
+            model.apply(clear_ppa, False)
+        if set_ppa is not None:
+            model.apply(set_ppa, True)
+            recent = (recent + [set_ppa])[-32:]
+        await harness.send_op(clear_ppa, set_ppa)
+    await harness.wait_idle()
+    await harness.check_bitmap(model, blocks)
+
+    # GC clears alongside map operations. Map operations set only slots 0 to 2 here and GC
+    # clears only slot 3, so the outcome does not depend on how the two streams interleave.
+    harness.latency(0.5)
+    victims = [pick(slots=(3,)) for _ in range(600)]
+    for value in victims:
+        model.apply(value, False)
+
+    async def gc_stream():
+        for value in victims:
+            await harness.send_victim(value)
+            for _ in range(random.randrange(3)):
+                await RisingEdge(dut.clk)
+
+    gc_task = cocotb.start_soon(gc_stream())
+    for _ in range(2000):
+        clear_ppa = pick() if random.random() < 0.7 else None
+        set_ppa = pick(slots=(0, 1, 2)) if clear_ppa is None or random.random() < 0.7 else None
+        if clear_ppa is not None:
+            model.apply(clear_ppa, False)
+        if set_ppa is not None:
+            model.apply(set_ppa, True)
+        await harness.send_op(clear_ppa, set_ppa)
+    await gc_task
+    await harness.wait_idle()
+    await harness.check_bitmap(model, blocks)
+    assert harness.errors == 0
+
+
+@cocotb.test()
+async def double_clear_race(dut):
+    """The host moves an LBA away from P while GC's compare-and-swap for P fails and clears P."""
+    harness = await start(dut, 31)
+    harness.latency(0.2)
+    model = BitmapModel()
+    sources = [ppa(die, plane, 5, 30, slot) for die in range(2) for plane in range(4) for slot in range(4)]
+    targets = [ppa(die, plane, 6, 3, slot) for die in range(2) for plane in range(4) for slot in range(4)]
+    for value in sources:
+        model.apply(value, True)
+        await harness.send_op(None, value)
+    await harness.wait_idle()
+    await harness.check_bitmap(model, [5, 6])
+
+    # both clears in flight together, each pair on one word
+    async def host():
+        for source, target in zip(sources, targets):
+            await harness.send_op(source, target)
+
+    async def gc():
+        for source in sources:
+            await harness.send_victim(source)
+
+    for source, target in zip(sources, targets):
+        model.apply(source, False)
+        model.apply(source, False)
+        model.apply(target, True)
+    host_task = cocotb.start_soon(host())
+    gc_task = cocotb.start_soon(gc())
+    await host_task
+    await gc_task
+    await harness.wait_idle()
+    await harness.check_bitmap(model, [5, 6])
+    assert model.counts[5] == 0 and model.counts[6] == len(targets)
+
+
+@cocotb.test()
+async def pool_grants_and_reserve(dut):
+    harness = await start(dut, 41)
+    dut.close_epoch.value = 0x5A
+    reserve = 2
+    pool = list(harness.format_order)
+
+    async def request(stream):
+        def drive():
+            dut.pool_req_stream.value = stream
+
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+
+    async def blocked(stream, cycles=10):
+        # ready shows whether a request of this stream would be taken now
+        await FallingEdge(dut.clk)
+        dut.pool_req_stream.value = stream
+        refused = True
+        for _ in range(cycles):
+            await ReadOnly()
+            refused &= int(dut.pool_req_ready.value) == 0
+            await FallingEdge(dut.clk)
+        return refused
+
+    async def update(kind, sb, state=0):
+        def drive():
+            dut.update_kind.value = kind
+            dut.update_sb.value = sb
+            dut.update_state.value = state
+
+        await harness.handshake(dut.update_valid, dut.update_ready, drive)
+
+    # host streams stop at reserve + 1
+    granted = []
+    while len(pool) > reserve + 1:
+        await request(random.choice((STREAM_HOT, STREAM_COLD)))
+        granted.append(pool.pop(0))
+    assert await blocked(STREAM_HOT), "host stream granted at reserve + 1"
+    assert await blocked(STREAM_COLD), "host stream granted at reserve + 1"
+
+    # the GC stream goes down to the reserve
+    await request(STREAM_GC)
+    granted.append(pool.pop(0))
+    assert await blocked(STREAM_GC), "GC stream granted at the reserve"
+    await ClockCycles(dut.clk, 3)
+    assert harness.grants == granted, f"grants {harness.grants}, expected {granted}"
+    assert int(dut.pool_count.value) == reserve
+
+    for sb in granted[:3]:
+        report = await harness.read_sb(sb, reader=1)
+        assert report["state"] == SB_OPEN and report["generation"] == 1, report
+
+    # close, protect, collect and free one superblock
+    sb = granted[0]
+    await FallingEdge(dut.clk)
+    dut.closed_sb.value = sb
+    await harness.handshake(dut.closed_valid, dut.closed_ready, lambda: None)
+    report = await harness.read_sb(sb, reader=2)
+    assert report["state"] == SB_CLOSED and report["epoch"] == 0x5A, report
+    await update(UPDATE_PROTECT, sb)
+    assert (await harness.read_sb(sb))["protected"] == 1
+    await update(UPDATE_STATE, sb, SB_COLLECTING)
+    await update(UPDATE_STATE, sb, SB_GATED)
+    await update(UPDATE_UNPROTECT, sb)
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_GATED and report["protected"] == 0, report
+    await update(UPDATE_STATE, sb, SB_FREE)
+    pool.append(sb)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.pool_count.value) == reserve + 1
+
+    # freed superblocks queue behind the ones already there
+    for sb in granted[1:4]:
+        await update(UPDATE_STATE, sb, SB_FREE)
+        pool.append(sb)
+    harness.grants.clear()
+    expected = []
+    while len(pool) > reserve + 1:
+        await request(STREAM_HOT)
+        expected.append(pool.pop(0))
+    await request(STREAM_GC)
+    expected.append(pool.pop(0))
+    await ClockCycles(dut.clk, 3)
+    assert harness.grants == expected, f"grants {harness.grants}, expected {expected}"
+    report = await harness.read_sb(granted[0])
+    assert report["state"] == SB_OPEN and report["generation"] == 2, report
+
+    # the rule follows the reserve register
+    for sb in expected:
+        await update(UPDATE_STATE, sb, SB_FREE)
+    await ClockCycles(dut.clk, 2)
+    count = int(dut.pool_count.value)
+    assert count == len(expected) + reserve
+    dut.reserve.value = count - 1
+    assert await blocked(STREAM_HOT), "host stream granted at reserve + 1"
+    assert not await blocked(STREAM_GC, cycles=2), "GC stream refused above the reserve"
+    dut.reserve.value = count
+    assert await blocked(STREAM_GC), "GC stream granted at the reserve"
+    assert harness.pool_low == reserve, f"pool fell to {harness.pool_low}"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    harness = await start(dut, 51)
+    harness.latency(0.3)
+    pick = hot_targets([4, 7], 2)
+
+    async def traffic():
+        while True:
+            await harness.send_op(pick(), pick())
+
+    task = cocotb.start_soon(traffic())
+    await ClockCycles(dut.clk, 300)
+    task.cancel()
+    await harness.reset(cycles=3)
+
+    # format clears DRAM before the unit's own sweep
+    harness.ram.mem.clear()
+
+    # first cycle after reset: the pool is empty, so a GC request would be refused
+    dut.pool_req_stream.value = STREAM_GC
+    await ReadOnly()
+    assert int(dut.pool_req_ready.value) == 0, "grant from an empty pool after reset"
+    assert int(dut.pool_count.value) == 0
+    await FallingEdge(dut.clk)
+    model = BitmapModel()
+    await harness.format()
+    for _ in range(400):
+        clear_ppa, set_ppa = pick(), pick()
+        model.apply(clear_ppa, False)
+        model.apply(set_ppa, True)
+        await harness.send_op(clear_ppa, set_ppa)
+    await harness.wait_idle()
+    await harness.check_bitmap(model, [4, 7])
+
+
+def test_valid_tracker():
+    runner = get_runner("verilator")
+    sources = [REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", "valid.f"):
+        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines() if line.strip()]
+    sources.append(Path(__file__).with_name("tb_valid_tracker.sv"))
+    runner.build(
+        sources=sources,
+        hdl_toplevel="tb_valid_tracker",
+        parameters={"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS},
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", str(REPO / "rtl" / "lint" / "verilator.vlt")],
+        build_dir=BUILD_DIR,
+        always=True,
+    )
+    results = runner.test(
+        test_module="test_valid_tracker",
+        hdl_toplevel="tb_valid_tracker",
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR,
+        test_args=[],
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        seed=7,
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests == 5, f"{num_tests} cocotb tests ran"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

@@ -1,0 +1,140 @@
+module dcf_sb_state
+  import dcf_pkg::*;
+#(
+    parameter int NUM_SBS = MAX_SBS
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_op_valid,
+    input  sb_op_t     i_op,
+    output logic       o_result_valid,
+    output sb_op_t     o_result_op,
+    output sb_info_t   o_result_previous,
+    output sb_report_t o_result
+);
+
+  localparam int ADDR_W = (NUM_SBS > 1) ? $clog2(NUM_SBS) : 1;
+  localparam int INFO_W = $bits(sb_info_t);
+
+  logic                   lookup_valid_r;
+  sb_op_t                 lookup_op_r;
+  logic                   write_valid_r;
+  sb_op_t                 write_op_r;
+  sb_info_t               write_info_r;
+  sb_info_t               write_previous_r;
+  logic                   written_valid_r;
+  logic     [   SB_W-1:0] written_sb_r;
+  sb_info_t               written_info_r;
+  logic     [ INFO_W-1:0] ram_rdata;
+  sb_info_t               current;
+  sb_info_t               updated;
+  logic     [COUNT_W-1:0] delta_wide;
+
+  dcf_ram_1r1w #(
+      .DEPTH(NUM_SBS),
+      .WIDTH(INFO_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_re   (i_op_valid),
+      .i_raddr(ADDR_W'(i_op.sb)),
+      .o_rdata(ram_rdata),
+      .i_we   (write_valid_r),
+      .i_waddr(ADDR_W'(write_op_r.sb)),
+      .i_wdata(write_info_r)
+  );
+
+  // The RAM read misses the write of the op one stage ahead and the write of the cycle the
+  // read was issued in, so both are forwarded, the newer first.
+  always_comb begin
+    current = sb_info_t'(ram_rdata);
+    if (written_valid_r && written_sb_r == lookup_op_r.sb) begin
+      current = written_info_r;
+    end
+    if (write_valid_r && write_op_r.sb == lookup_op_r.sb) begin
+      current = write_info_r;
+    end
+  end
+
+  // apply the operation
+  assign delta_wide = unsigned'(COUNT_W'(lookup_op_r.delta));
+
+  always_comb begin
+    updated = current;
+    unique case (lookup_op_r.kind)
+      SB_OP_READ: begin
+      end
+      SB_OP_COUNT: begin
+        updated.count = current.count + delta_wide;
+      end
+      SB_OP_STATE: begin
+        updated.state = lookup_op_r.state;
+      end
+      SB_OP_CLOSE: begin
+        updated.state = SB_CLOSED;
+        updated.close_epoch = lookup_op_r.epoch;
+      end
+      SB_OP_PROTECT: begin
+        updated.is_protected = 1'b1;
+      end
+      SB_OP_UNPROTECT: begin
+        updated.is_protected = 1'b0;
+      end
+      SB_OP_OPEN: begin
+        updated.state = SB_OPEN;
+        updated.generation = current.generation + 1'b1;
+      end
+      SB_OP_FORMAT: begin
+        updated = '0;
+        updated.state = lookup_op_r.state;
+      end
+    endcase
+  end
+
+  // pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r  <= 1'b0;
+      write_valid_r   <= 1'b0;
+      written_valid_r <= 1'b0;
+    end else begin
+      lookup_valid_r  <= i_op_valid;
+      write_valid_r   <= lookup_valid_r;
+      written_valid_r <= write_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_op_r      <= i_op;
+    write_op_r       <= lookup_op_r;
+    write_info_r     <= updated;
+    write_previous_r <= current;
+    written_sb_r     <= write_op_r.sb;
+    written_info_r   <= write_info_r;
+  end
+
+  assign o_result_valid = write_valid_r;
+  assign o_result_op = write_op_r;
+  assign o_result_previous = write_previous_r;
+  assign o_result.sb = write_op_r.sb;
+  assign o_result.info = write_info_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  assert property (i_op_valid |-> !$isunknown(i_op.kind) && int'(i_op.sb) < NUM_SBS)
+  else $error("superblock operation with a bad superblock number");
+
+  assert property (lookup_valid_r && lookup_op_r.kind == SB_OP_COUNT && !$isunknown(
+      current.count
+  ) |-> (lookup_op_r.delta < 0) ? current.count >= unsigned'(COUNT_W'(-lookup_op_r.delta)) :
+      updated.count >= current.count)
+  else $error("valid count of superblock %0d would wrap", lookup_op_r.sb);
+
+  cover property (lookup_valid_r && write_valid_r && write_op_r.sb == lookup_op_r.sb);
+  cover property (lookup_valid_r && written_valid_r && written_sb_r == lookup_op_r.sb);
+`endif
+
+endmodule

@@ -1,0 +1,447 @@
+module dcf_valid_tracker
+  import dcf_pkg::*;
+#(
+    parameter int NUM_DIES = MAX_DIES,
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int NUM_SBS = MAX_SBS,
+    parameter int WORDS = 8
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic        [  DRAM_PAGE_W-1:0]           i_bitmap_page,
+    input  logic        [           SB_W:0]           i_reserve,
+    input  logic        [CLOSE_EPOCH_W-1:0]           i_close_epoch,
+    input  logic                                      i_valid_op_valid,
+    output logic                                      o_valid_op_ready,
+    input  valid_op_t                                 i_valid_op,
+    input  logic                                      i_victim_clear_valid,
+    output logic                                      o_victim_clear_ready,
+    input  ppa_t                                      i_victim_clear,
+    input  logic                                      i_pool_req_valid,
+    output logic                                      o_pool_req_ready,
+    input  stream_e                                   i_pool_req_stream,
+    output logic                                      o_pool_grant_valid,
+    output logic        [         SB_W-1:0]           o_pool_grant_sb,
+    output logic        [           SB_W:0]           o_pool_count,
+    input  logic                                      i_sb_closed_valid,
+    output logic                                      o_sb_closed_ready,
+    input  logic        [         SB_W-1:0]           i_sb_closed_sb,
+    input  logic                                      i_sb_update_valid,
+    output logic                                      o_sb_update_ready,
+    input  sb_update_t                                i_sb_update,
+    input  logic        [   SB_READERS-1:0]           i_sb_read_valid,
+    output logic        [   SB_READERS-1:0]           o_sb_read_ready,
+    input  logic        [   SB_READERS-1:0][SB_W-1:0] i_sb_read_sb,
+    output logic        [   SB_READERS-1:0]           o_sb_report_valid,
+    output sb_report_t                                o_sb_report,
+    output logic                                      o_sb_event_valid,
+    output sb_op_t                                    o_sb_event_op,
+    output sb_info_t                                  o_sb_event_previous,
+    output sb_report_t                                o_sb_event,
+    input  logic                                      i_format_clear,
+    input  logic                                      i_format_valid,
+    output logic                                      o_format_ready,
+    input  logic        [         SB_W-1:0]           i_format_sb,
+    input  logic                                      i_format_usable,
+    output logic                                      o_dram_ar_valid,
+    input  logic                                      i_dram_ar_ready,
+    output dram_cmd_t                                 o_dram_ar,
+    input  logic                                      i_dram_r_valid,
+    output logic                                      o_dram_r_ready,
+    input  dram_rbeat_t                               i_dram_r,
+    output logic                                      o_dram_aw_valid,
+    input  logic                                      i_dram_aw_ready,
+    output dram_cmd_t                                 o_dram_aw,
+    output logic                                      o_dram_w_valid,
+    input  logic                                      i_dram_w_ready,
+    output dram_wbeat_t                               o_dram_w,
+    input  logic                                      i_dram_b_valid,
+    output logic                                      o_dram_b_ready,
+    input  dram_bresp_t                               i_dram_b,
+    output logic                                      o_idle,
+    output logic                                      o_dram_error
+);
+
+  localparam logic [SB_W-1:0] FIRST_DATA_SB = SB_W'(ROOT_SBS);
+
+  typedef enum logic [2:0] {
+    SOURCE_COUNT  = 3'd0,
+    SOURCE_CLOSED = 3'd1,
+    SOURCE_UPDATE = 3'd2,
+    SOURCE_READ   = 3'd3,
+    SOURCE_FORMAT = 3'd4
+  } sb_source_e;
+
+
+  localparam int SOURCES = 5;
+
+  // map operation in progress
+  logic                              clear_pending_r;
+  logic                              set_pending_r;
+  ppa_t                              clear_ppa_r;
+  ppa_t                              set_ppa_r;
+  logic                              victim_pending_r;
+  ppa_t                              victim_ppa_r;
+  logic                              map_bit_valid;
+  logic                              map_bit_issue;
+  logic                              victim_bit_issue;
+  logic                              prefer_victim_r;
+  logic                              bit_valid;
+  logic                              bit_ready;
+  ppa_t                              bit_ppa;
+  logic                              bit_value;
+
+  // bitmap words
+  logic                              count_valid;
+  logic                              count_ready;
+  logic        [           SB_W-1:0] count_sb;
+  logic signed [  COUNT_DELTA_W-1:0] count_delta;
+  logic                              buffer_idle;
+
+  // format
+  sb_state_e                         format_state;
+
+  // free pool
+  logic                              pool_push;
+  logic        [           SB_W-1:0] pool_push_sb;
+  logic                              pool_grant_valid;
+  logic        [           SB_W-1:0] pool_grant_sb;
+
+  // superblock operations
+  logic        [        SOURCES-1:0] source_request;
+  logic        [        SOURCES-1:0] source_grant;
+  logic        [$clog2(SOURCES)-1:0] source_index;
+  logic                              source_issue;
+  logic        [     SB_READERS-1:0] read_grant;
+  logic        [    SB_READER_W-1:0] read_index;
+  logic                              sb_op_valid;
+  sb_op_t                            sb_op;
+  logic                              result_valid;
+  sb_op_t                            result_op;
+  sb_info_t                          result_previous;
+  sb_report_t                        result;
+
+  // map operation split into a clear and a set
+  assign map_bit_valid = clear_pending_r || set_pending_r;
+  assign o_valid_op_ready = i_rst_n &&
+      (!map_bit_valid || (map_bit_issue && !(clear_pending_r && set_pending_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_pending_r <= 1'b0;
+      set_pending_r   <= 1'b0;
+    end else if (i_valid_op_valid && o_valid_op_ready) begin
+      clear_pending_r <= i_valid_op.clear;
+      set_pending_r   <= i_valid_op.set;
+    end else if (map_bit_issue) begin
+      if (clear_pending_r) begin
+        clear_pending_r <= 1'b0;
+      end else begin
+        set_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid_op_valid && o_valid_op_ready) begin
+      clear_ppa_r <= i_valid_op.clear_ppa;
+      set_ppa_r   <= i_valid_op.set_ppa;
+    end
+  end
+
+  // victim clears
+  assign o_victim_clear_ready = i_rst_n && (!victim_pending_r || victim_bit_issue);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      victim_pending_r <= 1'b0;
+    end else if (o_victim_clear_ready) begin
+      victim_pending_r <= i_victim_clear_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_victim_clear_ready) begin
+      victim_ppa_r <= i_victim_clear;
+    end
+  end
+
+  // take turns when both sources have a bit
+  always_comb begin
+    victim_bit_issue = 1'b0;
+    map_bit_issue = 1'b0;
+    if (bit_ready) begin
+      if (victim_pending_r && (prefer_victim_r || !map_bit_valid)) begin
+        victim_bit_issue = 1'b1;
+      end else if (map_bit_valid) begin
+        map_bit_issue = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefer_victim_r <= 1'b0;
+    end else if (victim_bit_issue || map_bit_issue) begin
+      prefer_victim_r <= map_bit_issue;
+    end
+  end
+
+  assign bit_valid = victim_bit_issue || map_bit_issue;
+  assign bit_ppa   = victim_bit_issue ? victim_ppa_r : (clear_pending_r ? clear_ppa_r : set_ppa_r);
+  assign bit_value = map_bit_issue && !clear_pending_r;
+
+  dcf_bitmap_buffer #(
+      .WORDS(WORDS)
+  ) u_buffer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bitmap_page(i_bitmap_page),
+      .i_bit_valid  (bit_valid),
+      .o_bit_ready  (bit_ready),
+      .i_bit_index  (bitmap_index(bit_ppa)),
+      .i_bit_value  (bit_value),
+      .o_ar_valid   (o_dram_ar_valid),
+      .i_ar_ready   (i_dram_ar_ready),
+      .o_ar         (o_dram_ar),
+      .i_r_valid    (i_dram_r_valid),
+      .o_r_ready    (o_dram_r_ready),
+      .i_r          (i_dram_r),
+      .o_aw_valid   (o_dram_aw_valid),
+      .i_aw_ready   (i_dram_aw_ready),
+      .o_aw         (o_dram_aw),
+      .o_w_valid    (o_dram_w_valid),
+      .i_w_ready    (i_dram_w_ready),
+      .o_w          (o_dram_w),
+      .i_b_valid    (i_dram_b_valid),
+      .o_b_ready    (o_dram_b_ready),
+      .i_b          (i_dram_b),
+      .o_count_valid(count_valid),
+      .i_count_ready(count_ready),
+      .o_count_sb   (count_sb),
+      .o_count_delta(count_delta),
+      .o_idle       (buffer_idle),
+      .o_error      (o_dram_error)
+  );
+
+  // format: superblocks 0 and 1 hold roots, and one whose every block is retired never
+  // reaches the pool
+  always_comb begin
+    format_state = i_format_usable ? SB_FREE : SB_QUARANTINE;
+    if (i_format_sb < FIRST_DATA_SB) begin
+      format_state = SB_ROOT;
+    end
+  end
+
+  // free pool
+  always_comb begin
+    pool_push = 1'b0;
+    pool_push_sb = i_sb_update.sb;
+    if (source_issue && source_grant[SOURCE_FORMAT]) begin
+      pool_push = (format_state == SB_FREE);
+      pool_push_sb = i_format_sb;
+    end else if (source_issue && source_grant[SOURCE_UPDATE]) begin
+      pool_push = (i_sb_update.kind == SB_UPDATE_STATE) && (i_sb_update.state == SB_FREE);
+    end
+  end
+
+  dcf_free_pool #(
+      .NUM_SBS(NUM_SBS)
+  ) u_pool (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_format_clear),
+      .i_push_valid (pool_push),
+      .i_push_sb    (pool_push_sb),
+      .i_reserve    (i_reserve),
+      .i_hold       (1'b0),
+      .i_req_valid  (i_pool_req_valid),
+      .o_req_ready  (o_pool_req_ready),
+      .i_req_stream (i_pool_req_stream),
+      .o_grant_valid(pool_grant_valid),
+      .o_grant_sb   (pool_grant_sb),
+      .o_count      (o_pool_count)
+  );
+
+  assign o_pool_grant_valid = pool_grant_valid;
+  assign o_pool_grant_sb = pool_grant_sb;
+
+  // a grant opens its superblock in the same cycle, so the other sources wait
+  assign source_request = pool_grant_valid ? '0 : {
+    i_format_valid, |i_sb_read_valid, i_sb_update_valid, i_sb_closed_valid, count_valid
+  };
+  assign source_issue = source_request != '0;
+
+  dcf_rr_arb #(
+      .N(SOURCES)
+  ) u_source_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (source_request),
+      .i_advance(source_issue),
+      .o_grant  (source_grant),
+      .o_index  (source_index)
+  );
+
+  dcf_rr_arb #(
+      .N(SB_READERS)
+  ) u_read_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (i_sb_read_valid),
+      .i_advance(source_issue && source_grant[SOURCE_READ]),
+      .o_grant  (read_grant),
+      .o_index  (read_index)
+  );
+
+  assign count_ready = source_issue && source_grant[SOURCE_COUNT];
+  assign o_sb_closed_ready = source_issue && source_grant[SOURCE_CLOSED];
+  assign o_sb_update_ready = source_issue && source_grant[SOURCE_UPDATE];
+  assign o_sb_read_ready = (source_issue && source_grant[SOURCE_READ]) ? read_grant : '0;
+  assign o_format_ready = source_issue && source_grant[SOURCE_FORMAT];
+
+  // superblock operation
+  always_comb begin
+    sb_op = '0;
+    sb_op.kind = SB_OP_READ;
+    sb_op.reader = read_index;
+    sb_op.delta = count_delta;
+    sb_op.epoch = i_close_epoch;
+    sb_op.state = i_sb_update.state;
+    sb_op.sb = i_sb_read_sb[read_index];
+    if (pool_grant_valid) begin
+      sb_op.kind = SB_OP_OPEN;
+      sb_op.sb   = pool_grant_sb;
+    end else begin
+      if (source_grant[SOURCE_COUNT]) begin
+        sb_op.kind = SB_OP_COUNT;
+        sb_op.sb   = count_sb;
+      end else if (source_grant[SOURCE_CLOSED]) begin
+        sb_op.kind = SB_OP_CLOSE;
+        sb_op.sb   = i_sb_closed_sb;
+      end else if (source_grant[SOURCE_UPDATE]) begin
+        sb_op.sb = i_sb_update.sb;
+        case (i_sb_update.kind)
+          SB_UPDATE_STATE: sb_op.kind = SB_OP_STATE;
+          SB_UPDATE_PROTECT: sb_op.kind = SB_OP_PROTECT;
+          SB_UPDATE_UNPROTECT: sb_op.kind = SB_OP_UNPROTECT;
+          default: sb_op.kind = SB_OP_READ;
+        endcase
+      end else if (source_grant[SOURCE_FORMAT]) begin
+        sb_op.kind  = SB_OP_FORMAT;
+        sb_op.sb    = i_format_sb;
+        sb_op.state = format_state;
+      end
+    end
+  end
+
+  assign sb_op_valid = pool_grant_valid || source_issue;
+
+  dcf_sb_state #(
+      .NUM_SBS(NUM_SBS)
+  ) u_sb_state (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_op_valid       (sb_op_valid),
+      .i_op             (sb_op),
+      .o_result_valid   (result_valid),
+      .o_result_op      (result_op),
+      .o_result_previous(result_previous),
+      .o_result         (result)
+  );
+
+  // results
+  always_comb begin
+    o_sb_report_valid = '0;
+    if (result_valid && result_op.kind == SB_OP_READ) begin
+      o_sb_report_valid[result_op.reader] = 1'b1;
+    end
+  end
+
+  assign o_sb_report = result;
+  assign o_sb_event_valid = result_valid && result_op.kind != SB_OP_READ;
+  assign o_sb_event_op = result_op;
+  assign o_sb_event_previous = result_previous;
+  assign o_sb_event = result;
+
+  assign o_idle = buffer_idle && !map_bit_valid && !victim_pending_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  function automatic logic ppa_in_range(input ppa_t ppa);
+    return int'(ppa.die) < NUM_DIES && int'(ppa.plane) < NUM_PLANES && int'(ppa.block) < NUM_SBS &&
+        int'(ppa.page) < LEVELS * MAX_WLS && int'(ppa.slot) < SLOTS_PER_PAGE;
+  endfunction
+
+  assert property (i_valid_op_valid |-> i_valid_op.clear || i_valid_op.set)
+  else $error("valid operation with neither a clear nor a set");
+
+  assert property (i_valid_op_valid && i_valid_op.clear |-> ppa_in_range(i_valid_op.clear_ppa))
+  else $error("valid operation clears a slot outside the geometry");
+
+  assert property (i_valid_op_valid && i_valid_op.set |-> ppa_in_range(i_valid_op.set_ppa))
+  else $error("valid operation sets a slot outside the geometry");
+
+  assert property (i_victim_clear_valid |-> ppa_in_range(i_victim_clear))
+  else $error("victim clear outside the geometry");
+
+  assert property (i_valid_op_valid && !o_valid_op_ready |=> i_valid_op_valid && $stable(
+      i_valid_op
+  ))
+  else $error("valid operation changed while stalled");
+
+  assert property (i_victim_clear_valid && !o_victim_clear_ready
+                   |=> i_victim_clear_valid && $stable(
+      i_victim_clear
+  ))
+  else $error("victim clear changed while stalled");
+
+  assert property (i_pool_req_valid && !o_pool_req_ready |=> i_pool_req_valid && $stable(
+      i_pool_req_stream
+  ))
+  else $error("pool request changed while stalled");
+
+  assert property (i_sb_update_valid && !o_sb_update_ready |=> i_sb_update_valid && $stable(
+      i_sb_update
+  ))
+  else $error("state update changed while stalled");
+
+  assert property (i_sb_closed_valid && !o_sb_closed_ready |=> i_sb_closed_valid && $stable(
+      i_sb_closed_sb
+  ))
+  else $error("close changed while stalled");
+
+  assert property (i_format_clear |-> buffer_idle && !map_bit_valid && !victim_pending_r &&
+                   !i_format_valid)
+  else $error("format started with bitmap work outstanding");
+
+  assert property (source_issue |-> source_grant[source_index])
+  else $error("source index out of step with its grant");
+
+  assert property (i_format_valid |-> int'(i_format_sb) < NUM_SBS)
+  else $error("format of an unknown superblock");
+
+  assert property (i_format_valid && !o_format_ready |=> i_format_valid && $stable(i_format_sb))
+  else $error("format request changed while stalled");
+
+  assert property (i_sb_update_valid |-> i_sb_update.kind inside {SB_UPDATE_STATE, SB_UPDATE_PROTECT,
+                                                                 SB_UPDATE_UNPROTECT})
+  else $error("unknown state update");
+
+  assert property (i_sb_closed_valid |-> int'(i_sb_closed_sb) < NUM_SBS)
+  else $error("close of an unknown superblock");
+
+  for (genvar reader = 0; reader < SB_READERS; reader++) begin : g_reader
+    assert property (i_sb_read_valid[reader] |-> int'(i_sb_read_sb[reader]) < NUM_SBS)
+    else $error("read of an unknown superblock");
+  end
+
+  cover property (map_bit_issue && victim_pending_r);
+  cover property (pool_grant_valid && source_request == '0 && count_valid);
+`endif
+
+endmodule
