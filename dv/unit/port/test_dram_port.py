@@ -1,0 +1,208 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from port_sim import run
+
+PORTS = 8
+CMD_W = 47
+WBEAT_W = 145
+
+
+def cmd(tag, addr, length):
+    return (tag << 42) | (addr << 8) | length
+
+
+def wbeat(data, last):
+    return (data << 17) | (0xFFFF << 1) | last
+
+
+def expected_id(port, tag):
+    return tag if port == 0 else 0x20 | ((port - 1) << 2) | tag
+
+
+def random_tag(port):
+    return random.randrange(32) if port == 0 else random.randrange(4)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.ram = AxiRam(
+            AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n, reset_active_level=False, mem=SparseMemory(2**34)
+        )
+        self.ram.write_if.log.setLevel("WARNING")
+        self.ram.read_if.log.setLevel("WARNING")
+        self.ar = [deque() for _ in range(PORTS)]
+        self.aw = [deque() for _ in range(PORTS)]
+        self.w = [deque() for _ in range(PORTS)]
+        self.r_seen = [[] for _ in range(PORTS)]
+        self.b_seen = [[] for _ in range(PORTS)]
+        self.ar_ids = []
+        self.aw_ids = []
+        self.response_ready = 0.7
+
+    def latency(self, busy):
+        def pauses():
+            while True:
+                yield random.random() < busy
+
+        for channel in (
+            self.ram.read_if.ar_channel,
+            self.ram.read_if.r_channel,
+            self.ram.write_if.aw_channel,
+            self.ram.write_if.w_channel,
+            self.ram.write_if.b_channel,
+        ):
+            channel.set_pause_generator(pauses())
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in ("ar_valid", "aw_valid", "w_valid", "r_ready", "b_ready", "ar", "aw", "w"):
+            getattr(dut, name).value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            for name in ("ar_ready", "aw_ready", "w_ready", "r_valid", "b_valid", "axi_rready", "axi_bready"):
+                assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    async def drive(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            vectors = {}
+            for name, queues, width in (("ar", self.ar, CMD_W), ("aw", self.aw, CMD_W), ("w", self.w, WBEAT_W)):
+                valid = 0
+                vector = 0
+                for port in range(PORTS):
+                    if queues[port]:
+                        valid |= 1 << port
+                        vector |= queues[port][0] << (port * width)
+                getattr(dut, f"{name}_valid").value = valid
+                getattr(dut, name).value = vector
+                vectors[name] = valid
+            dut.r_ready.value = sum(1 << p for p in range(PORTS) if random.random() < self.response_ready)
+            dut.b_ready.value = sum(1 << p for p in range(PORTS) if random.random() < self.response_ready)
+
+            await ReadOnly()
+            taken = {name: int(getattr(dut, f"{name}_ready").value) for name in ("ar", "aw", "w")}
+            for name in taken:
+                assert taken[name] & ~vectors[name] == 0, f"{name} ready with no request"
+            r_valid = int(dut.r_valid.value) & int(dut.r_ready.value)
+            b_valid = int(dut.b_valid.value) & int(dut.b_ready.value)
+            assert r_valid & (r_valid - 1) == 0 and b_valid & (b_valid - 1) == 0
+            if r_valid:
+                value = int(dut.r.value)
+                self.r_seen[r_valid.bit_length() - 1].append(
+                    (value >> 131, (value >> 3) & ((1 << 128) - 1), (value >> 1) & 3, value & 1)
+                )
+            if b_valid:
+                value = int(dut.b.value)
+                self.b_seen[b_valid.bit_length() - 1].append((value >> 2, value & 3))
+            if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
+                self.ar_ids.append((int(dut.axi_arid.value), int(dut.axi_araddr.value)))
+            if int(dut.axi_awvalid.value) and int(dut.axi_awready.value):
+                self.aw_ids.append((int(dut.axi_awid.value), int(dut.axi_awaddr.value)))
+
+            await RisingEdge(dut.clk)
+            for name, queues in (("ar", self.ar), ("aw", self.aw), ("w", self.w)):
+                for port in range(PORTS):
+                    if (taken[name] >> port) & 1:
+                        queues[port].popleft()
+
+    async def wait_for(self, condition, limit=20000):
+        for _ in range(limit):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError("DRAM port traffic did not complete")
+
+
+async def start(dut, seed, busy=0.3):
+    random.seed(seed)
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut)
+    await bench.reset()
+    bench.latency(busy)
+    cocotb.start_soon(bench.drive())
+    return bench
+
+
+@cocotb.test()
+async def reads_routed_by_id(dut):
+    bench = await start(dut, 1)
+    expected = [[] for _ in range(PORTS)]
+    requests = {}
+    for number in range(24):
+        for port in range(PORTS):
+            tag = random_tag(port)
+            length = random.choice((0, 3)) if port == 0 else random.choice((0, 1))
+            addr = (port << 24) | (number << 8)
+            beats = [random.getrandbits(128) for _ in range(length + 1)]
+            for index, data in enumerate(beats):
+                bench.ram.write(addr + 16 * index, data.to_bytes(16, "little"))
+                expected[port].append((tag, data, 0, int(index == length)))
+            requests[addr] = expected_id(port, tag)
+            bench.ar[port].append(cmd(tag, addr, length))
+    total = sum(len(items) for items in expected)
+    await bench.wait_for(lambda: sum(len(items) for items in bench.r_seen) == total)
+    for port in range(PORTS):
+        assert bench.r_seen[port] == expected[port], f"read data of port {port} misrouted or reordered"
+    for axi_id, addr in bench.ar_ids:
+        assert axi_id == requests[addr], f"read of {addr:#x} carried id {axi_id:#x}"
+
+
+@cocotb.test()
+async def writes_follow_their_address(dut):
+    bench = await start(dut, 2)
+    expected = {}
+    responses = [[] for _ in range(PORTS)]
+    requests = {}
+    for number in range(16):
+        for port in random.sample(range(PORTS), PORTS):
+            tag = random_tag(port)
+            length = random.randrange(4)
+            addr = 0x1000_0000 | (port << 20) | (number << 8)
+            for index in range(length + 1):
+                data = random.getrandbits(128)
+                expected[addr + 16 * index] = data
+                bench.w[port].append(wbeat(data, int(index == length)))
+            bench.aw[port].append(cmd(tag, addr, length))
+            responses[port].append((tag, 0))
+            requests[addr] = expected_id(port, tag)
+    total = sum(len(items) for items in responses)
+    await bench.wait_for(lambda: sum(len(items) for items in bench.b_seen) == total)
+    for port in range(PORTS):
+        assert bench.b_seen[port] == responses[port], f"write responses of port {port}"
+    for addr, data in expected.items():
+        value = int.from_bytes(bench.ram.read(addr, 16), "little")
+        assert value == data, f"DRAM word {addr:#x} holds {value:#x}, expected {data:#x}"
+    for axi_id, addr in bench.aw_ids:
+        assert axi_id == requests[addr], f"write of {addr:#x} carried id {axi_id:#x}"
+
+
+@cocotb.test()
+async def round_robin_reads(dut):
+    bench = await start(dut, 3, busy=0.0)
+    bench.response_ready = 1.0
+    for number in range(12):
+        for port in range(PORTS):
+            bench.ar[port].append(cmd(0, (port << 24) | (number << 4), 0))
+    await bench.wait_for(lambda: len(bench.ar_ids) == 12 * PORTS)
+    order = [addr >> 24 for _, addr in bench.ar_ids]
+    for start_at in range(0, len(order) - PORTS + 1):
+        window = order[start_at : start_at + PORTS]
+        assert sorted(window) == list(range(PORTS)), f"grants {window} are not round robin"
+    await ClockCycles(dut.clk, 50)
+
+
+def test_dram_port():
+    run("tb_dram_port", "test_dram_port", "dram_port", {}, expected_tests=3, extra=("tb_dram_port.sv",))

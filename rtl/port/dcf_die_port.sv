@@ -1,0 +1,297 @@
+module dcf_die_port
+  import dcf_pkg::*;
+#(
+    parameter int NUM_DIES  = MAX_DIES,
+    parameter int READ_ENDS = 2
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic        [DIE_CLIENTS-1:0] i_cmd_valid,
+    output logic        [DIE_CLIENTS-1:0] o_cmd_ready,
+    input  die_beat_t   [DIE_CLIENTS-1:0] i_cmd,
+    output logic                          o_die_valid,
+    output logic        [      DIE_W-1:0] o_die_id,
+    output logic                          o_die_first,
+    output logic                          o_die_last,
+    output logic        [ DIE_BEAT_W-1:0] o_die_beat,
+    input  logic        [   MAX_DIES-1:0] i_die_ready,
+    input  logic        [   MAX_DIES-1:0] i_die_idle,
+    input  logic                          i_status_valid,
+    output logic                          o_status_ready,
+    input  die_status_t                   i_status,
+    output logic        [DIE_CLIENTS-1:0] o_status_valid,
+    input  logic        [DIE_CLIENTS-1:0] i_status_ready,
+    output die_status_t                   o_status,
+    input  logic                          i_epoch_flip,
+    output logic                          o_epoch,
+    input  logic                          i_read_begin_valid,
+    input  logic                          i_read_begin_epoch,
+    input  logic        [  READ_ENDS-1:0] i_read_end_valid,
+    input  logic        [  READ_ENDS-1:0] i_read_end_epoch,
+    output logic                          o_epoch_drained,
+    output logic                          o_dies_idle
+);
+
+  localparam int READ_COUNT_W = 16;
+  localparam int END_COUNT_W = $clog2(READ_ENDS + 1);
+  localparam int HOST = int'(DIE_UNIT_FRONTEND);
+  localparam logic [DIE_CLIENTS-1:0] HOST_MASK = {{(DIE_CLIENTS - 1) {1'b0}}, 1'b1} << HOST;
+  localparam logic [MAX_DIES-1:0] ABSENT_DIES = ~((MAX_DIES)'((65'd1 << NUM_DIES) - 1));
+
+  // start after reset
+  logic        [    MAX_DIES-1:0] idle_seen_r;
+  logic                           started_r;
+
+  // arbitration
+  logic        [ DIE_CLIENTS-1:0] open_r;
+  logic        [       DIE_W-1:0] open_die_r     [DIE_CLIENTS];
+  logic        [ DIE_CLIENTS-1:0] locked;
+  logic        [ DIE_CLIENTS-1:0] eligible;
+  logic        [ DIE_CLIENTS-1:0] shared_grant;
+  logic        [DIE_CLIENT_W-1:0] shared_index;
+  logic        [ DIE_CLIENTS-1:0] grant;
+  logic        [DIE_CLIENT_W-1:0] winner;
+  die_beat_t                      beat;
+
+  // status routing
+  logic                           status_valid_r;
+  die_status_t                    status_r;
+  logic                           status_known;
+  logic        [DIE_CLIENT_W-1:0] status_client;
+
+  // read epoch
+  logic                           epoch_r;
+  logic        [READ_COUNT_W-1:0] reads_r        [          2];
+  logic        [ END_COUNT_W-1:0] ends           [          2];
+
+  // every die must have reported idle once before the first command
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_seen_r <= '0;
+      started_r   <= 1'b0;
+    end else begin
+      idle_seen_r <= idle_seen_r | i_die_idle;
+      started_r   <= started_r || ((idle_seen_r | ABSENT_DIES) == '1);
+    end
+  end
+
+  // A die is locked while another client is between the first and last beats of a command to it.
+  always_comb begin
+    for (int client = 0; client < DIE_CLIENTS; client++) begin
+      locked[client] = 1'b0;
+      for (int other = 0; other < DIE_CLIENTS; other++) begin
+        if (other != client && open_r[other] && open_die_r[other] == i_cmd[client].die) begin
+          locked[client] = 1'b1;
+        end
+      end
+      eligible[client] = started_r && i_cmd_valid[client] && i_die_ready[i_cmd[client].die] &&
+          !locked[client];
+    end
+  end
+
+  // host reads first, then round robin
+  dcf_rr_arb #(
+      .N(DIE_CLIENTS)
+  ) u_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (eligible & ~HOST_MASK),
+      .i_advance(!eligible[HOST] && (shared_grant != '0)),
+      .o_grant  (shared_grant),
+      .o_index  (shared_index)
+  );
+
+  assign grant = eligible[HOST] ? HOST_MASK : shared_grant;
+  assign winner = eligible[HOST] ? DIE_CLIENT_W'(HOST) : shared_index;
+  assign o_cmd_ready = grant;
+  assign beat = i_cmd[winner];
+
+  assign o_die_valid = |grant;
+  assign o_die_id = beat.die;
+  assign o_die_first = beat.first;
+  assign o_die_last = beat.last;
+  assign o_die_beat = beat.data;
+
+  always_ff @(posedge i_clk) begin
+    for (int client = 0; client < DIE_CLIENTS; client++) begin
+      if (!i_rst_n) begin
+        open_r[client] <= 1'b0;
+      end else if (grant[client]) begin
+        open_r[client] <= !i_cmd[client].last;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int client = 0; client < DIE_CLIENTS; client++) begin
+      if (grant[client] && i_cmd[client].first) begin
+        open_die_r[client] <= i_cmd[client].die;
+      end
+    end
+  end
+
+  // status routing by context unit
+  // A status before the first command can only belong to a command from before reset, so it is
+  // dropped as well as flagged.
+  assign status_client = DIE_CLIENT_W'(status_r.ctx.unit);
+  assign status_known = int'(status_r.ctx.unit) < DIE_CLIENTS && started_r;
+  assign o_status_ready = i_rst_n &&
+      (!status_valid_r || !status_known || i_status_ready[status_client]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_valid_r <= 1'b0;
+    end else if (o_status_ready) begin
+      status_valid_r <= i_status_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_status_ready) begin
+      status_r <= i_status;
+    end
+  end
+
+  always_comb begin
+    o_status_valid = '0;
+    o_status_valid[status_client] = status_valid_r && status_known;
+  end
+
+  assign o_status = status_r;
+
+  assign o_dies_idle = started_r;
+
+  // host reads outstanding per epoch
+  // The front end reports a read from its lookup to its end, so a read that has looked up a
+  // slot but not yet reached the die still holds its epoch.
+  always_comb begin
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      ends[epoch] = '0;
+      for (int port = 0; port < READ_ENDS; port++) begin
+        ends[epoch] += END_COUNT_W'(i_read_end_valid[port] && i_read_end_epoch[port] == epoch[0]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r <= 1'b0;
+      reads_r[0] <= '0;
+      reads_r[1] <= '0;
+    end else begin
+      if (i_epoch_flip) begin
+        epoch_r <= !epoch_r;
+      end
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        reads_r[epoch] <= reads_r[epoch] +
+            READ_COUNT_W'(i_read_begin_valid && i_read_begin_epoch == epoch[0]) -
+            READ_COUNT_W'(ends[epoch]);
+      end
+    end
+  end
+
+  assign o_epoch = epoch_r;
+  assign o_epoch_drained = reads_r[!epoch_r] == '0;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // per-die command tracking
+  logic [MAX_DIES-1:0] die_open_r;
+  logic [DIE_CLIENT_W-1:0] die_owner_r[MAX_DIES];
+
+  logic issued_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= 1'b0;
+    end else if (o_die_valid) begin
+      issued_r <= 1'b1;
+    end
+  end
+
+  assert property (i_status_valid |-> issued_r)
+  else $error("die status before any command since reset");
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      die_open_r <= '0;
+    end else if (o_die_valid) begin
+      die_open_r[o_die_id]  <= !o_die_last;
+      die_owner_r[o_die_id] <= winner;
+    end
+  end
+
+  assert property (o_die_valid |-> i_die_ready[o_die_id])
+  else $error("beat sent to die %0d while it is not ready", o_die_id);
+
+  assert property (o_die_valid |-> int'(o_die_id) < NUM_DIES)
+  else $error("beat sent to die %0d beyond the geometry", o_die_id);
+
+  assert property (o_die_valid && o_die_first |-> !die_open_r[o_die_id])
+  else $error("command to die %0d interleaves another", o_die_id);
+
+  assert property (o_die_valid && !o_die_first |-> die_open_r[o_die_id] && die_owner_r[o_die_id] == winner)
+  else $error("beat to die %0d outside its command", o_die_id);
+
+  assert property (o_die_valid |-> (idle_seen_r | ABSENT_DIES) == '1)
+  else $error("command before every die was seen idle");
+
+  assert property ($onehot0(o_status_valid))
+  else $error("status routed to two clients");
+
+  assert property (status_valid_r && started_r |-> $onehot(o_status_valid))
+  else $error("status with context unit %0d has no client", status_r.ctx.unit);
+
+  assert property (eligible[HOST] |-> grant == HOST_MASK)
+  else $error("host read passed over");
+
+  assert property (i_read_begin_valid |-> i_read_begin_epoch == epoch_r)
+  else $error("host read begins in an epoch that is not current");
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_epoch
+    assert property (int'(ends[epoch]) <= int'(reads_r[epoch]) +
+                     int'(i_read_begin_valid && i_read_begin_epoch == epoch[0]))
+    else $error("more host reads end than began in epoch %0d", epoch);
+
+    assert property (reads_r[epoch] != '1)
+    else $error("host read count of epoch %0d saturated", epoch);
+  end
+
+  assert property (i_epoch_flip |-> o_epoch_drained)
+  else $error("read epoch flipped before the previous one drained");
+
+  for (genvar client = 0; client < DIE_CLIENTS; client++) begin : g_client
+    assert property (i_cmd_valid[client] && !o_cmd_ready[client] |=> i_cmd_valid[client] && $stable(
+        i_cmd[client]
+    ))
+    else $error("die client %0d changed a beat while stalled", client);
+
+    assert property (i_cmd_valid[client] |-> i_cmd[client].first == !open_r[client])
+    else $error("die client %0d broke its first/last framing", client);
+
+    assert property (i_cmd_valid[client] && open_r[client] |-> i_cmd[client].die == open_die_r[client])
+    else $error("die client %0d changed die inside a command", client);
+  end
+
+  assert property (o_status_valid != '0 && (o_status_valid & i_status_ready) == '0 |=> $stable(
+      o_status
+  ) && $stable(
+      o_status_valid
+  ))
+  else $error("status changed while stalled");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_die_valid && o_cmd_ready == '0 && !o_status_ready)
+  else $error("die port takes a transfer in reset");
+
+  cover property (eligible[HOST] && shared_grant != '0);
+  cover property (i_cmd_valid != '0 && !o_die_valid && started_r);
+  cover property (o_die_valid && !o_die_first && |(i_cmd_valid & ~grant));
+  cover property (i_epoch_flip && reads_r[epoch_r] != '0);
+  cover property (i_read_end_valid == '1);
+`endif
+
+endmodule

@@ -1,0 +1,365 @@
+module dcf_dram_port
+  import dcf_pkg::*;
+#(
+    parameter int WRITE_ORDER_DEPTH = 4
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic        [DRAM_PORTS-1:0] i_ar_valid,
+    output logic        [DRAM_PORTS-1:0] o_ar_ready,
+    input  dram_cmd_t   [DRAM_PORTS-1:0] i_ar,
+    input  logic        [DRAM_PORTS-1:0] i_aw_valid,
+    output logic        [DRAM_PORTS-1:0] o_aw_ready,
+    input  dram_cmd_t   [DRAM_PORTS-1:0] i_aw,
+    input  logic        [DRAM_PORTS-1:0] i_w_valid,
+    output logic        [DRAM_PORTS-1:0] o_w_ready,
+    input  dram_wbeat_t [DRAM_PORTS-1:0] i_w,
+    output logic        [DRAM_PORTS-1:0] o_r_valid,
+    input  logic        [DRAM_PORTS-1:0] i_r_ready,
+    output dram_rbeat_t                  o_r,
+    output logic        [DRAM_PORTS-1:0] o_b_valid,
+    input  logic        [DRAM_PORTS-1:0] i_b_ready,
+    output dram_bresp_t                  o_b,
+    output logic        [  AXI_ID_W-1:0] o_axi_awid,
+    output logic        [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic        [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic        [           2:0] o_axi_awsize,
+    output logic        [           1:0] o_axi_awburst,
+    output logic                         o_axi_awvalid,
+    input  logic                         i_axi_awready,
+    output logic        [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic        [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                         o_axi_wlast,
+    output logic                         o_axi_wvalid,
+    input  logic                         i_axi_wready,
+    input  logic        [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic        [AXI_RESP_W-1:0] i_axi_bresp,
+    input  logic                         i_axi_bvalid,
+    output logic                         o_axi_bready,
+    output logic        [  AXI_ID_W-1:0] o_axi_arid,
+    output logic        [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic        [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic        [           2:0] o_axi_arsize,
+    output logic        [           1:0] o_axi_arburst,
+    output logic                         o_axi_arvalid,
+    input  logic                         i_axi_arready,
+    input  logic        [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic        [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic        [AXI_RESP_W-1:0] i_axi_rresp,
+    input  logic                         i_axi_rlast,
+    input  logic                         i_axi_rvalid,
+    output logic                         o_axi_rready
+);
+
+  localparam int CLIENT_W = AXI_ID_W - 1 - DRAM_SUB_W;
+  localparam int ORDER_COUNT_W = $clog2(WRITE_ORDER_DEPTH + 1);
+  localparam logic [DRAM_PORT_W:0] PORT_LIMIT = (DRAM_PORT_W + 1)'(DRAM_PORTS);
+
+  logic        [   DRAM_PORTS-1:0] ar_grant;
+  logic        [  DRAM_PORT_W-1:0] ar_index;
+  logic                            ar_load;
+  logic                            ar_valid_r;
+  logic        [     AXI_ID_W-1:0] ar_id_r;
+  logic        [   AXI_ADDR_W-1:0] ar_addr_r;
+  logic        [    AXI_LEN_W-1:0] ar_len_r;
+  logic        [   DRAM_PORTS-1:0] aw_grant;
+  logic        [  DRAM_PORT_W-1:0] aw_index;
+  logic                            aw_load;
+  logic                            aw_valid_r;
+  logic        [     AXI_ID_W-1:0] aw_id_r;
+  logic        [   AXI_ADDR_W-1:0] aw_addr_r;
+  logic        [    AXI_LEN_W-1:0] aw_len_r;
+  logic                            order_ready;
+  logic                            order_valid;
+  logic        [  DRAM_PORT_W-1:0] order_head;
+  logic        [ORDER_COUNT_W-1:0] order_count;
+  logic                            w_load;
+  logic                            w_valid_r;
+  dram_wbeat_t                     w_r;
+  logic                            r_valid_r;
+  logic        [  DRAM_PORT_W-1:0] r_port_r;
+  logic                            r_known_r;
+  dram_rbeat_t                     r_r;
+  logic                            b_valid_r;
+  logic        [  DRAM_PORT_W-1:0] b_port_r;
+  logic                            b_known_r;
+  dram_bresp_t                     b_r;
+
+  // id of a port's request
+  function automatic logic [AXI_ID_W-1:0] axi_id(input logic [DRAM_PORT_W-1:0] port,
+                                                 input logic [DRAM_TAG_W-1:0] tag);
+    logic [DRAM_PORT_W-1:0] client;
+    client = port - 1'b1;
+    if (port == '0) begin
+      return {AXI_ID_MAP_CACHE, tag};
+    end
+    return {~AXI_ID_MAP_CACHE, client[CLIENT_W-1:0], tag[DRAM_SUB_W-1:0]};
+  endfunction
+
+  // port a response id belongs to; client 7 has no port
+  function automatic logic [DRAM_PORT_W:0] id_port(input logic [AXI_ID_W-1:0] id);
+    if (id[AXI_ID_W-1] == AXI_ID_MAP_CACHE) begin
+      return '0;
+    end
+    return (DRAM_PORT_W + 1)'(id[AXI_ID_W-2-:CLIENT_W]) + 1'b1;
+  endfunction
+
+  function automatic logic [DRAM_TAG_W-1:0] id_tag(input logic [AXI_ID_W-1:0] id);
+    if (id[AXI_ID_W-1] == AXI_ID_MAP_CACHE) begin
+      return id[DRAM_TAG_W-1:0];
+    end
+    return DRAM_TAG_W'(id[DRAM_SUB_W-1:0]);
+  endfunction
+
+  // read address
+  assign ar_load = (|i_ar_valid) && (!ar_valid_r || i_axi_arready);
+
+  dcf_rr_arb #(
+      .N(DRAM_PORTS)
+  ) u_ar_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (i_ar_valid),
+      .i_advance(ar_load),
+      .o_grant  (ar_grant),
+      .o_index  (ar_index)
+  );
+
+  assign o_ar_ready = (ar_load && i_rst_n) ? ar_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_axi_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_addr_r <= i_ar[ar_index].addr;
+      ar_len_r  <= i_ar[ar_index].len;
+      ar_id_r   <= axi_id(ar_index, i_ar[ar_index].tag);
+    end
+  end
+
+  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_arid = ar_id_r;
+  assign o_axi_araddr = ar_addr_r;
+  assign o_axi_arlen = ar_len_r;
+  assign o_axi_arsize = AXI_SIZE_16;
+  assign o_axi_arburst = AXI_BURST_INCR;
+
+  // write address; its data burst follows in the same order
+  assign aw_load = (|i_aw_valid) && (!aw_valid_r || i_axi_awready) && order_ready;
+
+  dcf_rr_arb #(
+      .N(DRAM_PORTS)
+  ) u_aw_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (i_aw_valid),
+      .i_advance(aw_load),
+      .o_grant  (aw_grant),
+      .o_index  (aw_index)
+  );
+
+  assign o_aw_ready = (aw_load && i_rst_n) ? aw_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_r <= 1'b1;
+    end else if (i_axi_awready) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_load) begin
+      aw_addr_r <= i_aw[aw_index].addr;
+      aw_len_r  <= i_aw[aw_index].len;
+      aw_id_r   <= axi_id(aw_index, i_aw[aw_index].tag);
+    end
+  end
+
+  assign o_axi_awvalid = aw_valid_r;
+  assign o_axi_awid = aw_id_r;
+  assign o_axi_awaddr = aw_addr_r;
+  assign o_axi_awlen = aw_len_r;
+  assign o_axi_awsize = AXI_SIZE_16;
+  assign o_axi_awburst = AXI_BURST_INCR;
+
+  dcf_fifo #(
+      .WIDTH(DRAM_PORT_W),
+      .DEPTH(WRITE_ORDER_DEPTH)
+  ) u_write_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(aw_load),
+      .o_ready(order_ready),
+      .i_data (aw_index),
+      .o_valid(order_valid),
+      .i_ready(w_load && i_w[order_head].last),
+      .o_data (order_head),
+      .o_count(order_count)
+  );
+
+  // write data
+  assign w_load = order_valid && i_w_valid[order_head] && (!w_valid_r || i_axi_wready);
+
+  always_comb begin
+    o_w_ready = '0;
+    o_w_ready[order_head] = w_load;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (w_load) begin
+      w_valid_r <= 1'b1;
+    end else if (i_axi_wready) begin
+      w_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_load) begin
+      w_r <= i_w[order_head];
+    end
+  end
+
+  assign o_axi_wvalid = w_valid_r;
+  assign o_axi_wdata  = w_r.data;
+  assign o_axi_wstrb  = w_r.strb;
+  assign o_axi_wlast  = w_r.last;
+
+  // read data by id
+  assign o_axi_rready = i_rst_n && (!r_valid_r || !r_known_r || i_r_ready[r_port_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else if (o_axi_rready) begin
+      r_valid_r <= i_axi_rvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_axi_rready) begin
+      r_port_r  <= DRAM_PORT_W'(id_port(i_axi_rid));
+      r_known_r <= id_port(i_axi_rid) < PORT_LIMIT;
+      r_r.tag   <= id_tag(i_axi_rid);
+      r_r.data  <= i_axi_rdata;
+      r_r.resp  <= i_axi_rresp;
+      r_r.last  <= i_axi_rlast;
+    end
+  end
+
+  always_comb begin
+    o_r_valid = '0;
+    o_r_valid[r_port_r] = r_valid_r && r_known_r;
+  end
+
+  assign o_r = r_r;
+
+  // write responses by id
+  assign o_axi_bready = i_rst_n && (!b_valid_r || !b_known_r || i_b_ready[b_port_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else if (o_axi_bready) begin
+      b_valid_r <= i_axi_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_axi_bready) begin
+      b_port_r  <= DRAM_PORT_W'(id_port(i_axi_bid));
+      b_known_r <= id_port(i_axi_bid) < PORT_LIMIT;
+      b_r.tag   <= id_tag(i_axi_bid);
+      b_r.resp  <= i_axi_bresp;
+    end
+  end
+
+  always_comb begin
+    o_b_valid = '0;
+    o_b_valid[b_port_r] = b_valid_r && b_known_r;
+  end
+
+  assign o_b = b_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  for (genvar port = 1; port < DRAM_PORTS; port++) begin : g_client
+    assert property (i_ar_valid[port] |-> i_ar[port].tag[DRAM_TAG_W-1:DRAM_SUB_W] == '0)
+    else $error("DRAM client %0d read tag beyond its sub id", port - 1);
+
+    assert property (i_aw_valid[port] |-> i_aw[port].tag[DRAM_TAG_W-1:DRAM_SUB_W] == '0)
+    else $error("DRAM client %0d write tag beyond its sub id", port - 1);
+  end
+
+  for (genvar port = 0; port < DRAM_PORTS; port++) begin : g_port
+    assert property (i_ar_valid[port] && !o_ar_ready[port] |=> i_ar_valid[port] && $stable(
+        i_ar[port]
+    ))
+    else $error("DRAM port %0d read request changed while stalled", port);
+
+    assert property (i_aw_valid[port] && !o_aw_ready[port] |=> i_aw_valid[port] && $stable(
+        i_aw[port]
+    ))
+    else $error("DRAM port %0d write request changed while stalled", port);
+  end
+
+  assert property (o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      o_axi_araddr
+  ) && $stable(
+      o_axi_arid
+  ) && $stable(
+      o_axi_arlen
+  ))
+  else $error("AR changed while stalled");
+
+  assert property (o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      o_axi_awaddr
+  ) && $stable(
+      o_axi_awid
+  ) && $stable(
+      o_axi_awlen
+  ))
+  else $error("AW changed while stalled");
+
+  assert property (o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wlast
+  ))
+  else $error("W changed while stalled");
+
+  assert property (r_valid_r |-> r_known_r)
+  else $error("read response for an id with no client");
+
+  assert property (b_valid_r |-> b_known_r)
+  else $error("write response for an id with no client");
+
+  assert property ($onehot0(o_r_valid) && $onehot0(o_b_valid))
+  else $error("response routed to two ports");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> o_ar_ready == '0 && o_aw_ready == '0
+                   && o_w_ready == '0 && !o_axi_rready && !o_axi_bready)
+  else $error("DRAM port takes a transfer in reset");
+
+  cover property (aw_load && order_valid && !w_load);
+  cover property (int'(order_count) == WRITE_ORDER_DEPTH && |i_aw_valid);
+  cover property (r_valid_r && r_known_r && !i_r_ready[r_port_r]);
+`endif
+
+endmodule
