@@ -1,0 +1,430 @@
+import random
+
+import pytest
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from tb.buffers import BufferError, BufferManager, SlotData
+from tb.formats import (
+    BUFFER_MSG,
+    COMPLETION,
+    DIE_ERASE,
+    DIE_ERASE_FAIL,
+    DIE_ERASED,
+    DIE_HEADER,
+    DIE_OK,
+    DIE_PROGRAM,
+    DIE_PROGRAM_FAIL,
+    DIE_READ,
+    DIE_SLOT,
+    DIE_STATUS,
+    DIE_UNCORRECTABLE,
+    HOST_CMD,
+    MAP_RECORD,
+    CONTROL_RECORD,
+    OOB_NONE,
+    READ_RESULT,
+    ROOT_HEADER,
+    SOURCE_DRAM,
+    SOURCE_HANDLE,
+    SOURCE_PAD,
+    STATUS_OK,
+    STATUS_POISONED,
+    STATUS_UNCORRECTABLE,
+    STATUS_UNWRITTEN,
+    SUMMARY_HEADER,
+    UNIT_ALLOC,
+    UNIT_FRONTEND,
+    WRITE_HANDLE,
+    Ppa,
+    position_ppa,
+)
+from tb.model import (
+    DieWordLine,
+    Geometry,
+    ModelError,
+    ReferenceModel,
+    bucket,
+    bucket_thresholds,
+    member_positions,
+    pacing_grant,
+    stream_order,
+    summaries_needed,
+    weight,
+)
+from tb.nand import SCALED, ChannelControllers, NandArray, NandError
+
+SMALL = Geometry(dies=4, planes=2, sbs=16, wls=8, lbas=3000)
+
+
+class Dram:
+    def __init__(self):
+        self.mem = SparseMemory(1 << 34)
+
+    def read(self, address, length):
+        return self.mem.read(address, length)
+
+    def write(self, address, data):
+        self.mem.write(address, bytes(data))
+
+
+def test_format_widths_match_the_package():
+    widths = {
+        HOST_CMD: 59,
+        WRITE_HANDLE: 24,
+        READ_RESULT: 44,
+        COMPLETION: 12,
+        BUFFER_MSG: 17,
+        DIE_HEADER: 128,
+        DIE_SLOT: 128,
+        DIE_STATUS: 120,
+        MAP_RECORD: 128,
+        CONTROL_RECORD: 128,
+        SUMMARY_HEADER: 128,
+        ROOT_HEADER: 128,
+    }
+    for form, width in widths.items():
+        assert form.width == width, form.name
+    word = HOST_CMD.pack(op=1, tag=0xA5, lba=0x1234_5678, nlb=7, cold=1)
+    assert word >> 57 == 1 and (word >> 49) & 0xFF == 0xA5 and (word >> 17) & 0xFFFF_FFFF == 0x1234_5678
+    assert HOST_CMD.unpack(word).nlb == 7
+    with pytest.raises(ValueError):
+        HOST_CMD.pack(tag=256)
+
+
+def test_ppa_and_bitmap_index_follow_the_interface():
+    ppa = Ppa(die=5, plane=3, block=700, page=2045, slot=2)
+    assert Ppa.unpack(ppa.pack()) == ppa
+    assert ppa.pack() == (5 << 25) | (3 << 23) | (700 << 13) | (2045 << 2) | 2
+    index = ppa.bitmap_index
+    assert index >> 21 == 700
+    assert index == (700 << 21) | (2045 << 10) | (5 << 4) | (3 << 2) | 2
+    assert Ppa.from_bitmap_index(index) == ppa
+    assert position_ppa(5, 700, 681, 47) == Ppa(5, 3, 700, 2045, 3)
+    assert position_ppa(0, 9, 0, 13).position == 13
+
+
+def test_victim_weights_and_buckets():
+    assert weight(0) == 64_520
+    assert weight(63) == 257
+    assert all(weight(b) > weight(b + 1) for b in range(63))
+    capacity = SMALL.capacity
+    thresholds = bucket_thresholds(capacity)
+    for count in range(capacity + 1):
+        assert bucket(count, capacity) == sum(count >= threshold for threshold in thresholds)
+    assert bucket(capacity, capacity) == 63
+
+
+def test_summary_slots_and_die_word_line_fill():
+    assert summaries_needed(0) == 1
+    assert summaries_needed(255) == 1
+    assert summaries_needed(256) == 2
+    assert member_positions(0b0101) == list(range(12)) + list(range(24, 36))
+
+    dwl = DieWordLine(member_positions(0b1111))
+    taken = []
+    while (position := dwl.take_data()) is not None:
+        taken.append(position)
+    assert taken == list(range(47))
+    assert dwl.summary_positions == [47]
+    assert not dwl.full
+    while dwl.take_record():
+        pass
+    assert dwl.records == 255
+    assert dwl.full
+
+    dwl = DieWordLine(member_positions(0b0001))
+    for _ in range(5):
+        assert dwl.take_data() is not None
+    records = 0
+    while dwl.take_record():
+        records += 1
+    assert dwl.records == 5 + records
+    assert dwl.data == list(range(5))
+    assert dwl.summary_positions[0] == 11
+    assert len(dwl.data) + len(dwl.summary_positions) + len(dwl.padding_positions) == 12
+
+
+def test_stream_order_and_pacing():
+    members = {0: 0b11, 1: 0, 2: 0b01}
+    assert stream_order(members, 2) == [(0, 0), (0, 2), (1, 0), (1, 2)]
+    assert pacing_grant(768, 100, 8, 8) == 768 - 112
+    assert pacing_grant(768, 100, 6, 8) == 768 - 112 - 2 * 12
+    assert pacing_grant(768, 760, 8, 8) == 0
+
+
+def test_buffer_reference_counts():
+    buffers = BufferManager()
+    handle = buffers.alloc_host(42)
+    buffers.give_to_block(handle)
+    buffers.retain(handle)
+    assert buffers.result_to_host(handle).tag == 42
+    buffers.host_release(handle)
+    buffers.release(handle)
+    with pytest.raises(BufferError, match="double release or unknown"):
+        buffers.release(handle)
+    with pytest.raises(BufferError, match="use after free"):
+        buffers.fetch(handle)
+
+    buffers = BufferManager()
+    with pytest.raises(BufferError):
+        buffers.release(1234)
+    held = buffers.alloc_host(7)
+    buffers.give_to_block(held)
+    buffers.forfeit()
+    assert buffers.block_held() == {}
+    with pytest.raises(BufferError, match="use after free"):
+        buffers.fetch(held)
+
+
+def program_beats(die, block, wl, planes, slots, unit=UNIT_ALLOC, index=0):
+    header = DIE_HEADER.pack(kind=DIE_PROGRAM, die=die, unit=unit, index=index, planes=planes, block=block, page=3 * wl)
+    return [header] + [DIE_SLOT.pack(**slot) for slot in slots]
+
+
+def data_slot(handle, lba, seq):
+    return {"source": SOURCE_HANDLE, "handle": handle, "oob_lba": lba, "oob_seq": seq}
+
+
+def pad_slot():
+    return {"source": SOURCE_PAD, "oob_lba": OOB_NONE}
+
+
+class Bench:
+    def __init__(self, geometry=SMALL, seed=5):
+        self.geometry = geometry
+        self.nand = NandArray(geometry.dies, geometry.planes, geometry.sbs, geometry.wls)
+        self.buffers = BufferManager()
+        self.dram = Dram()
+        self.channels = ChannelControllers(geometry, self.nand, self.buffers, self.dram, SCALED, random.Random(seed))
+        self.cycle = 0
+        self.received = []
+
+    def send(self, die, beats):
+        for position, beat in enumerate(beats):
+            while True:
+                self.step()
+                if self.channels.ready_driven >> die & 1:
+                    break
+            self.channels.sample_beat(1, die, int(position == 0), int(position == len(beats) - 1), beat)
+
+    def step(self, status_ready=1):
+        self.cycle += 1
+        self.channels.advance(self.cycle)
+        if self.channels.presenting is not None and status_ready:
+            status = DIE_STATUS.unpack(self.channels.presenting.word)
+            self.channels.sample_status(1)
+            self.received.append((self.cycle, status))
+        self.channels.drive_die_inputs()
+        self.channels.status_word(False)
+
+    def run(self, cycles):
+        for _ in range(cycles):
+            self.step()
+
+
+def test_program_read_and_priority_suspend():
+    bench = Bench()
+    handles = [bench.buffers.alloc_host(100 + k) for k in range(24)]
+    for handle in handles:
+        bench.buffers.give_to_block(handle)
+    slots = [data_slot(handles[k], 10 + k, 500 + k) for k in range(23)] + [
+        {"source": SOURCE_DRAM, "dram_addr": 0x40_0000, "oob_lba": OOB_NONE}
+    ]
+    bench.dram.write(0x40_0000, b"\x5a" * 4096)
+    bench.send(1, program_beats(1, 3, 0, 0b11, slots))
+    bench.run(200)
+
+    # a host read of an erased page during the program suspends it
+    read = DIE_HEADER.pack(kind=DIE_READ, die=1, unit=UNIT_FRONTEND, index=9, priority_read=1, planes=0b10, block=3, page=20, slots=0b0100)
+    bench.send(1, [read])
+    bench.run(400)
+    assert [status.index for _, status in bench.received] == [9]
+    assert bench.received[0][1].result == DIE_ERASED
+    bench.run(2000)
+    program = [status for _, status in bench.received if status.unit == UNIT_ALLOC]
+    assert len(program) == 1 and program[0].result == DIE_OK and program[0].last == 1
+    program_done = [cycle for cycle, status in bench.received if status.unit == UNIT_ALLOC][0]
+    assert program_done >= 24 * SCALED.transfer + SCALED.program + SCALED.read
+
+    # plane 1 lower page slot 1 is position 13
+    ppa = position_ppa(1, 3, 0, 13)
+    read = DIE_HEADER.pack(kind=DIE_READ, die=1, unit=UNIT_FRONTEND, index=4, priority_read=1, planes=1 << ppa.plane, block=3, page=ppa.page, slots=1 << ppa.slot)
+    bench.received.clear()
+    bench.send(1, [read])
+    bench.run(300)
+    (_, status), = bench.received
+    assert status.result == DIE_OK and status.oob_lba == 10 + 13 and status.oob_seq == 513
+    assert bench.buffers.data(status.handle).tag == 113
+    summary = bench.nand.slot(position_ppa(1, 3, 0, 23))
+    assert summary[0].payload == b"\x5a" * 4096 and summary[1] == OOB_NONE
+
+
+def test_failures_and_bad_blocks():
+    bench = Bench()
+    bench.nand.add_factory_bad(0, 1, 4)
+    bench.nand.fail_program(2, 0b01, block=4, wl=0)
+    for die in (0, 2):
+        bench.send(die, program_beats(die, 4, 0, 0b11, [pad_slot()] * 24))
+    bench.run(4000)
+    results = {status.die: status for _, status in bench.received}
+    assert results[0].result == DIE_PROGRAM_FAIL and results[0].failed_planes == 0b10
+    assert results[2].result == DIE_PROGRAM_FAIL and results[2].failed_planes == 0b01
+    assert bench.nand.read(Ppa(2, 0, 4, 1, 0)).result == DIE_UNCORRECTABLE
+    assert bench.nand.read(Ppa(2, 1, 4, 1, 0)).result == DIE_OK
+    assert bench.nand.read(Ppa(0, 1, 4, 0, 0)).result == DIE_ERASED
+
+    with pytest.raises(NandError, match="not erased"):
+        bench.nand.program(2, 0b10, 4, 0, [(None, OOB_NONE, 0)] * 12)
+
+    bench.nand.fail_erase(2, 0b10, block=4)
+    bench.received.clear()
+    bench.send(2, [DIE_HEADER.pack(kind=DIE_ERASE, die=2, unit=UNIT_ALLOC, planes=0b11, block=4)])
+    bench.run(4000)
+    (_, status), = bench.received
+    assert status.result == DIE_ERASE_FAIL and status.failed_planes == 0b10
+    assert bench.nand.read(Ppa(2, 0, 4, 1, 0)).result == DIE_ERASED
+    assert bench.nand.read(Ppa(2, 1, 4, 1, 0)).result == DIE_UNCORRECTABLE
+
+    bench.nand.program(3, 0b01, 5, 1, [(SlotData(tag=k), k, k + 1) for k in range(12)])
+    lost = []
+    bench.nand.loss_listeners.append(lambda ppa, data, lba, sticky: lost.append((lba, sticky)))
+    bench.nand.inject_uncorrectable(Ppa(3, 0, 5, 3, 1), sticky=False)
+    bench.nand.inject_uncorrectable(Ppa(3, 0, 5, 4, 2), sticky=True)
+    assert bench.nand.read(Ppa(3, 0, 5, 3, 1)).result == DIE_UNCORRECTABLE
+    assert bench.nand.read(Ppa(3, 0, 5, 3, 1)).result == DIE_OK
+    assert bench.nand.read(Ppa(3, 0, 5, 4, 2)).result == DIE_UNCORRECTABLE
+    assert bench.nand.read(Ppa(3, 0, 5, 4, 2)).result == DIE_UNCORRECTABLE
+    assert lost == [(1, False), (6, True), (6, True)]
+
+
+def test_protocol_errors_are_caught():
+    bench = Bench()
+    bench.run(2)
+    with pytest.raises(NandError, match="without a program header"):
+        bench.channels.sample_beat(1, 0, 0, 0, DIE_SLOT.pack(**pad_slot()))
+    bench = Bench()
+    bench.run(2)
+    bench.channels.held_dies.add(1)
+    bench.step()
+    with pytest.raises(NandError, match="ready bit was low"):
+        bench.channels.sample_beat(1, 1, 1, 1, DIE_HEADER.pack(kind=DIE_ERASE, die=1, planes=1, block=2))
+    bench = Bench()
+    bench.run(2)
+    with pytest.raises(NandError, match="priority"):
+        bench.channels.sample_beat(1, 0, 1, 1, DIE_HEADER.pack(kind=DIE_READ, die=0, unit=2, priority_read=1, planes=1, block=2, slots=1))
+
+
+def test_reset_drops_queued_programs_without_fetching():
+    bench = Bench()
+    bench.channels.queue_limit = 8
+    handles = []
+    for k in range(3):
+        slots = []
+        for _ in range(24):
+            handle = bench.buffers.alloc_host(k)
+            bench.buffers.give_to_block(handle)
+            handles.append(handle)
+            slots.append(data_slot(handle, k, k + 1))
+        bench.send(0, program_beats(0, 6, k, 0b11, slots, index=k))
+    bench.run(50)
+    assert not bench.channels.die_idle(0)
+    bench.channels.reset()
+    bench.buffers.forfeit()
+    bench.run(4000)
+    assert bench.received == []
+    assert bench.channels.die_idle(0)
+    assert bench.nand.slot(position_ppa(0, 6, 0, 0)) is not None
+    assert bench.nand.slot(position_ppa(0, 6, 1, 0)) is None
+    assert bench.buffers.errors == []
+
+
+def test_power_cut_tears_unconfirmed_programs():
+    bench = Bench(seed=9)
+    bench.send(3, program_beats(3, 7, 2, 0b11, [pad_slot()] * 24))
+    bench.run(SCALED.program // 2)
+    bench.channels.power_cut()
+    states = {bench.nand.read(Ppa(3, plane, 7, 6 + level, 0)).result for plane in range(2) for level in range(3)}
+    assert states <= {DIE_OK, DIE_UNCORRECTABLE, DIE_ERASED}
+    assert len(states) > 1
+    assert all(bench.channels.die_idle(die) for die in range(4))
+
+
+def test_model_reads_flushes_and_cuts():
+    model = ReferenceModel(SMALL)
+    first = model.accept_write(10, [1, 2])
+    (before,) = model.accept_read(11, 1)
+    second = model.accept_write(11, [3])
+    (after,) = model.accept_read(11, 1)
+    model.check_result(before, STATUS_OK, 2, "old data")
+    model.check_result(after, STATUS_OK, 3, "new data")
+    with pytest.raises(ModelError):
+        model.check_result(after, STATUS_OK, 2, "stale data")
+    model.complete(first, 100)
+    token = model.accept_flush(100)
+    model.complete(second, 101)
+    model.flush_done(token)
+    model.power_cut()
+    (cut,) = model.accept_read(11, 1)
+    model.check_result(cut, STATUS_OK, 2, "flushed data")
+    model.check_result(cut, STATUS_OK, 3, "later write")
+    with pytest.raises(ModelError):
+        model.check_result(cut, STATUS_UNWRITTEN, None, "lost flushed data")
+    (trimmed,) = model.accept_read(500, 1)
+    model.check_result(trimmed, STATUS_UNWRITTEN, None, "never written")
+
+    model.media_loss(10, 1, sticky=True)
+    (lost,) = model.accept_read(10, 1)
+    model.check_result(lost, STATUS_POISONED, None, "poisoned")
+    model.check_result(lost, STATUS_UNCORRECTABLE, None, "uncorrectable")
+
+
+def test_model_detects_a_stale_relocation():
+    model = ReferenceModel(SMALL)
+    model.accept_write(5, [1])
+    model.accept_write(5, [2])
+    model.observe_data_slot(5, 1, 10)
+    model.observe_data_slot(5, 2, 11)
+    model.observe_data_slot(5, 2, 12)
+    with pytest.raises(ModelError, match="newer"):
+        model.observe_data_slot(5, 1, 13)
+
+
+def test_model_invariants():
+    model = ReferenceModel(SMALL)
+    model.accept_write(0, [7, 8])
+    model.accept_trim(1, 1)
+    ppa = Ppa(1, 0, 4, 0, 0)
+    other = Ppa(1, 0, 4, 0, 1)
+    contents = {ppa: (SlotData(tag=7), 0, 1), other: (SlotData(tag=8), 1, 2)}
+    entries = {lba: 0 for lba in range(SMALL.lbas)}
+    entries[0] = ppa.pack()
+    assert model.check_invariants(entries, {ppa.bitmap_index}, contents.get, {4: 1}) == []
+    problems = model.check_invariants(entries, {ppa.bitmap_index, other.bitmap_index}, contents.get, {4: 1})
+    assert any("no mapped LBA" in problem for problem in problems)
+    assert any("count is 1" in problem for problem in problems)
+    entries[1] = other.pack()
+    problems = model.check_invariants(entries, {ppa.bitmap_index, other.bitmap_index}, contents.get, None)
+    assert any("LBA 0x1" in problem for problem in problems)
+    entries[1] = ppa.pack()
+    problems = model.check_invariants(entries, {ppa.bitmap_index}, contents.get, None)
+    assert any("one slot" in problem for problem in problems)
+
+
+def test_model_orphans_from_dram_poison():
+    model = ReferenceModel(SMALL)
+    model.accept_write(20, [9])
+    model.dram_poison(range(20, 24))
+    ppa = Ppa(0, 1, 6, 3, 2)
+    entries = {lba: 0 for lba in range(SMALL.lbas)}
+    for lba in range(20, 24):
+        entries[lba] = 1 << 31
+    contents = {ppa: (SlotData(tag=9), 20, 4)}
+    assert model.check_invariants(entries, {ppa.bitmap_index}, contents.get, {6: 1}) == []
+    (read,) = model.accept_read(21, 1)
+    model.check_result(read, STATUS_POISONED, None, "poisoned unmapped entry")
+
+
+def test_geometry_rules():
+    assert SMALL.check() == []
+    assert Geometry.full().check() == []
+    assert Geometry(4, 2, 16, 8, 11_000).check() == ["NUM_LBAS leaves less than 7% overprovisioning"]

@@ -1,0 +1,98 @@
+import cocotb
+
+from tb.env import Environment
+from tb.formats import OP_FLUSH, OP_READ, OP_TRIM, OP_WRITE, STATUS_OK, STATUS_UNWRITTEN
+from tb.model import Geometry
+from tb.runner import run_top
+
+GEOMETRY = Geometry.full()
+MISS_TARGET = 8
+HIT_TARGET = 2
+DRAM_LATENCY = 200
+LINE = 16
+
+
+async def formatted(dut, read_latency=20):
+    env = Environment(dut, read_latency=read_latency)
+    await env.start()
+    await env.reset()
+    await env.format()
+    return env
+
+
+async def read_rate(env, lbas):
+    """Issues one-block reads back to back and returns cycles per result over the middle of the run."""
+    commands = [env.host.submit(OP_READ, lba, 1) for lba in lbas]
+    await env.drain()
+    for command in commands:
+        if command.results[0][0] not in (STATUS_OK, STATUS_UNWRITTEN):
+            raise AssertionError(f"{command.describe()} gave status {command.results[0][0]}")
+    cycles = sorted(cycle for command in commands for cycle in command.result_cycles)
+    skip = len(cycles) // 8
+    window = cycles[skip : len(cycles) - skip]
+    return (window[-1] - window[0]) / (len(window) - 1)
+
+
+@cocotb.test()
+async def lookup_rate(dut):
+    env = await formatted(dut, read_latency=DRAM_LATENCY)
+
+    # every lookup misses: each read touches a map line nothing has touched since format
+    base = 1 << 24
+    misses = [base + LINE * k for k in range(2048)]
+    miss_rate = await read_rate(env, misses)
+    dut._log.info(f"lookups with every one missing, DRAM latency {DRAM_LATENCY}: one every {miss_rate:.2f} cycles")
+
+    # every lookup hits: the last 64 lines fetched above, read entry by entry
+    hits = [base + LINE * line + offset for offset in range(LINE) for line in range(2048 - 64, 2048)]
+    hit_rate = await read_rate(env, hits)
+    dut._log.info(f"lookups with every one hitting: one every {hit_rate:.2f} cycles")
+
+    assert miss_rate <= MISS_TARGET, f"missing lookups: one every {miss_rate:.2f} cycles, target {MISS_TARGET}"
+    assert hit_rate <= HIT_TARGET, f"hitting lookups: one every {hit_rate:.2f} cycles, target {HIT_TARGET}"
+    await env.finish(lbas=misses[:256])
+
+
+@cocotb.test()
+async def read_latency(dut):
+    env = await formatted(dut)
+    write = env.host.submit(OP_WRITE, 777, 1)
+    await env.drain()
+    await env.flush()
+    await env.wait_until(lambda: not env.buffers.block_held(), 200_000, "the written slot to be confirmed")
+    await env.wait_until(env.channels.all_idle, 200_000, "every die idle")
+
+    samples = []
+    for _ in range(4):
+        read = env.host.submit(OP_READ, 777, 1)
+        await env.drain()
+        assert read.results[0] == (STATUS_OK, write.data_tags[0])
+        samples.append(env.block_read_latency(read))
+    dut._log.info(f"block's own read latency: {min(samples)} to {max(samples)} cycles (command to die beat plus status to result)")
+    assert samples and all(sample > 0 for sample in samples)
+    await env.finish(lbas=[777])
+
+
+@cocotb.test()
+async def write_read_trim_flush(dut):
+    env = await formatted(dut)
+    host = env.host
+    lbas = [0, 15, 16, 1 << 20, GEOMETRY.lbas - 40, 1_234_567_000]
+    for lba in lbas:
+        host.submit(OP_WRITE, lba, 32)
+    await env.drain()
+    for lba in lbas:
+        host.submit(OP_READ, lba, 32)
+    host.submit(OP_TRIM, lbas[3] + 4, 8)
+    host.submit(OP_WRITE, lbas[4] + 30, 10)
+    host.submit(OP_FLUSH, 0, 1)
+    await env.drain()
+    touched = sorted({lba + offset for lba in lbas for offset in range(40) if lba + offset < GEOMETRY.lbas})
+    for lba in touched:
+        host.submit(OP_READ, lba, 1)
+    await env.drain()
+    await env.finish(lbas=touched)
+
+
+def test_top_full():
+    run_top("test_top_full", "full", GEOMETRY)
