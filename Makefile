@@ -17,6 +17,8 @@ BUILDS := $(addprefix common.,$(COMMON_TOPS))
 BUILDS += alloc.dcf_write_alloc
 BUILDS += valid.dcf_valid_tracker
 BUILDS += port.dcf_die_port port.dcf_dram_port
+BUILDS += regs.dcf_apb_regs
+BUILDS += mount.dcf_format
 
 # packages under rtl/ checked on their own
 PACKAGES := dcf_pkg
@@ -36,7 +38,7 @@ make_list = mkdir -p $(BUILD_DIR)/lists && { echo rtl/dcf_pkg.sv; cat rtl/common
   if [ $(call build_name,$(1)) != common ]; then cat rtl/$(call build_name,$(1)).f; fi; } \
   > $(call build_list,$(1))
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model mutants clean
 
 all: lint test elab
 
@@ -74,6 +76,9 @@ model.%:
 	$(RUMUR) --output $(BUILD_DIR)/model/$*.c $(MODEL_DIR)/$*.m
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -16,6 +16,8 @@ TABLE = ROOT / "dv" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
 TIMEOUT = 1200
+NOTICE = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mutants.py applies to a copy\n"
+          "# of the tree and runs against the named test, which must fail. The shipped RTL never has them.\n")
 MAX_WAIVED = 2
 
 # fixed operator list, tried in this order on each drawn line
@@ -47,11 +49,13 @@ def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
+        handle.write(NOTICE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
