@@ -1,0 +1,214 @@
+module tb_format
+  import dcf_pkg::*;
+#(
+    parameter int NUM_DIES = 12,
+    parameter int NUM_SBS  = 16,
+    parameter int NUM_WLS  = 4,
+    parameter int NUM_LBAS = 1001,
+    parameter int BURSTS   = 8
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   start,
+    input  logic                   precleared,
+    input  logic [DRAM_PAGE_W-1:0] map_page,
+    input  logic [DRAM_PAGE_W-1:0] bitmap_page,
+    input  logic [DRAM_PAGE_W-1:0] read_count_page,
+    output logic                   busy,
+    output logic                   done,
+    output logic                   fail,
+    output logic [            3:0] fail_cause,
+    output logic                   tracker_start,
+    input  logic                   tracker_busy,
+    output logic                   alloc_start,
+    output logic                   dram_error_valid,
+    output logic                   dram_error_write,
+    output logic [   AXI_ID_W-1:0] dram_error_id,
+    output logic [ AXI_ADDR_W-1:0] dram_error_addr,
+    input  logic [           15:0] error_at,
+    output logic [   AXI_ID_W-1:0] axi_awid,
+    output logic [ AXI_ADDR_W-1:0] axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] axi_awlen,
+    output logic [            2:0] axi_awsize,
+    output logic [            1:0] axi_awburst,
+    output logic                   axi_awvalid,
+    input  logic                   axi_awready,
+    output logic [ AXI_DATA_W-1:0] axi_wdata,
+    output logic [ AXI_STRB_W-1:0] axi_wstrb,
+    output logic                   axi_wlast,
+    output logic                   axi_wvalid,
+    input  logic                   axi_wready,
+    input  logic [   AXI_ID_W-1:0] axi_bid,
+    input  logic [ AXI_RESP_W-1:0] axi_bresp,
+    input  logic                   axi_bvalid,
+    output logic                   axi_bready,
+    output logic [   AXI_ID_W-1:0] axi_arid,
+    output logic [ AXI_ADDR_W-1:0] axi_araddr,
+    output logic [  AXI_LEN_W-1:0] axi_arlen,
+    output logic [            2:0] axi_arsize,
+    output logic [            1:0] axi_arburst,
+    output logic                   axi_arvalid,
+    input  logic                   axi_arready,
+    input  logic [   AXI_ID_W-1:0] axi_rid,
+    input  logic [ AXI_DATA_W-1:0] axi_rdata,
+    input  logic [ AXI_RESP_W-1:0] axi_rresp,
+    input  logic                   axi_rlast,
+    input  logic                   axi_rvalid,
+    output logic                   axi_rready
+);
+
+  localparam int FORMAT_PORT = 1 + int'(DRAM_CLIENT_MOUNT);
+
+  logic                          hold_r = 1'b1;
+  logic                          unit_rst_n;
+
+  logic         [DRAM_PORTS-1:0] ar_valid;
+  logic         [DRAM_PORTS-1:0] ar_ready;
+  dram_cmd_t    [DRAM_PORTS-1:0] ar;
+  logic         [DRAM_PORTS-1:0] aw_valid;
+  logic         [DRAM_PORTS-1:0] aw_ready;
+  dram_cmd_t    [DRAM_PORTS-1:0] aw;
+  logic         [DRAM_PORTS-1:0] w_valid;
+  logic         [DRAM_PORTS-1:0] w_ready;
+  dram_wbeat_t  [DRAM_PORTS-1:0] w;
+  logic         [DRAM_PORTS-1:0] r_valid;
+  logic         [DRAM_PORTS-1:0] r_ready;
+  dram_rbeat_t                   r;
+  logic         [DRAM_PORTS-1:0] b_valid;
+  logic         [DRAM_PORTS-1:0] b_ready;
+  dram_bresp_t                   b;
+  fatal_cause_e                  cause;
+  dram_error_t                   dram_error;
+  logic                          format_aw_valid;
+  dram_cmd_t                     format_aw;
+  logic                          format_w_valid;
+  dram_wbeat_t                   format_w;
+  logic                          format_b_ready;
+  logic         [          15:0] responses_r;
+  logic         [AXI_RESP_W-1:0] bresp;
+
+  // With random initial state the simulator can see a clock edge at time zero, before the test
+  // drives reset, so the units are held in reset for that edge.
+  always_ff @(posedge clk) begin
+    hold_r <= 1'b0;
+  end
+
+  assign unit_rst_n = rst_n && !hold_r;
+
+  // the format engine is the only client
+  always_comb begin
+    ar_valid = '0;
+    ar = '0;
+    aw_valid = '0;
+    aw = '0;
+    w_valid = '0;
+    w = '0;
+    r_ready = '0;
+    b_ready = '0;
+    aw_valid[FORMAT_PORT] = format_aw_valid;
+    aw[FORMAT_PORT] = format_aw;
+    w_valid[FORMAT_PORT] = format_w_valid;
+    w[FORMAT_PORT] = format_w;
+    b_ready[FORMAT_PORT] = format_b_ready;
+  end
+
+  dcf_format #(
+      .NUM_DIES(NUM_DIES),
+      .NUM_SBS (NUM_SBS),
+      .NUM_WLS (NUM_WLS),
+      .NUM_LBAS(NUM_LBAS),
+      .BURSTS  (BURSTS)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (unit_rst_n),
+      .i_start           (start),
+      .i_precleared      (precleared),
+      .i_map_page        (map_page),
+      .i_bitmap_page     (bitmap_page),
+      .i_read_count_page (read_count_page),
+      .o_busy            (busy),
+      .o_done            (done),
+      .o_fail            (fail),
+      .o_fail_cause      (cause),
+      .o_tracker_start   (tracker_start),
+      .i_tracker_busy    (tracker_busy),
+      .o_alloc_start     (alloc_start),
+      .o_dram_aw_valid   (format_aw_valid),
+      .i_dram_aw_ready   (aw_ready[FORMAT_PORT]),
+      .o_dram_aw         (format_aw),
+      .o_dram_w_valid    (format_w_valid),
+      .i_dram_w_ready    (w_ready[FORMAT_PORT]),
+      .o_dram_w          (format_w),
+      .i_dram_b_valid    (b_valid[FORMAT_PORT]),
+      .o_dram_b_ready    (format_b_ready),
+      .i_dram_b          (b),
+      .o_dram_error_valid(dram_error_valid),
+      .o_dram_error      (dram_error)
+  );
+
+  assign fail_cause = cause;
+  assign dram_error_write = dram_error.write;
+  assign dram_error_id = dram_error.id;
+  assign dram_error_addr = dram_error.addr;
+
+  // error response on write response number error_at, counted from 1 after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      responses_r <= '0;
+    end else if (axi_bvalid && axi_bready) begin
+      responses_r <= responses_r + 1'b1;
+    end
+  end
+
+  assign bresp = (responses_r + 1'b1 == error_at) ? 2'b10 : axi_bresp;
+
+  dcf_dram_port u_dram_port (
+      .i_clk        (clk),
+      .i_rst_n      (unit_rst_n),
+      .i_ar_valid   (ar_valid),
+      .o_ar_ready   (ar_ready),
+      .i_ar         (ar),
+      .i_aw_valid   (aw_valid),
+      .o_aw_ready   (aw_ready),
+      .i_aw         (aw),
+      .i_w_valid    (w_valid),
+      .o_w_ready    (w_ready),
+      .i_w          (w),
+      .o_r_valid    (r_valid),
+      .i_r_ready    (r_ready),
+      .o_r          (r),
+      .o_b_valid    (b_valid),
+      .i_b_ready    (b_ready),
+      .o_b          (b),
+      .o_axi_awid   (axi_awid),
+      .o_axi_awaddr (axi_awaddr),
+      .o_axi_awlen  (axi_awlen),
+      .o_axi_awsize (axi_awsize),
+      .o_axi_awburst(axi_awburst),
+      .o_axi_awvalid(axi_awvalid),
+      .i_axi_awready(axi_awready),
+      .o_axi_wdata  (axi_wdata),
+      .o_axi_wstrb  (axi_wstrb),
+      .o_axi_wlast  (axi_wlast),
+      .o_axi_wvalid (axi_wvalid),
+      .i_axi_wready (axi_wready),
+      .i_axi_bid    (axi_bid),
+      .i_axi_bresp  (bresp),
+      .i_axi_bvalid (axi_bvalid),
+      .o_axi_bready (axi_bready),
+      .o_axi_arid   (axi_arid),
+      .o_axi_araddr (axi_araddr),
+      .o_axi_arlen  (axi_arlen),
+      .o_axi_arsize (axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .i_axi_rid    (axi_rid),
+      .i_axi_rdata  (axi_rdata),
+      .i_axi_rresp  (axi_rresp),
+      .i_axi_rlast  (axi_rlast),
+      .i_axi_rvalid (axi_rvalid),
+      .o_axi_rready (axi_rready)
+  );
+
+endmodule

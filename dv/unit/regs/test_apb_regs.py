@@ -1,0 +1,587 @@
+import random
+from dataclasses import dataclass
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb_tools.runner import get_results, get_runner
+from cocotbext.apb import ApbBus, ApbMaster
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD_DIR = REPO / "build" / "unit_regs"
+SEED = 11
+
+NUM_DIES = 4
+NUM_PLANES = 2
+NUM_SBS = 32
+NUM_WLS = 6
+NUM_LBAS = 8192
+
+
+@dataclass(frozen=True)
+class Reg:
+    name: str
+    access: str
+    reset: int
+    fields: dict
+
+
+# Register map of the interface specification (Registers), fields as (msb, lsb).
+REGISTERS = {
+    0x000: Reg("ID", "RO", 0x4443_4601, {"ID": (31, 0)}),
+    0x004: Reg(
+        "GEOMETRY",
+        "RO",
+        (NUM_SBS << 16) | (NUM_PLANES << 8) | NUM_DIES,
+        {"NUM_SBS": (26, 16), "NUM_PLANES": (10, 8), "NUM_DIES": (6, 0)},
+    ),
+    0x008: Reg("WORD_LINES", "RO", NUM_WLS, {"NUM_WLS": (9, 0)}),
+    0x00C: Reg("LBAS", "RO", NUM_LBAS, {"NUM_LBAS": (31, 0)}),
+    0x010: Reg("CONTROL", "W1S", 0, {"PRECLEARED": (3, 3), "CHECKPOINT": (2, 2), "MOUNT": (1, 1), "FORMAT": (0, 0)}),
+    0x014: Reg(
+        "STATUS",
+        "RO",
+        0x100,
+        {
+            "ROOT_SB": (9, 9),
+            "DIES_IDLE": (8, 8),
+            "GC_ACTIVE": (7, 7),
+            "THROTTLED": (6, 6),
+            "STOPPED": (5, 5),
+            "CHECKPOINT_PENDING": (4, 4),
+            "CHECKPOINTING": (3, 3),
+            "MOUNTING": (2, 2),
+            "FORMATTING": (1, 1),
+            "MOUNTED": (0, 0),
+        },
+    ),
+    0x018: Reg("FREE_POOL", "RO", 0, {"count": (10, 0)}),
+    0x01C: Reg("STREAM_HOT", "RO", 0, {"open": (31, 31), "wl": (19, 10), "sb": (9, 0)}),
+    0x020: Reg("STREAM_COLD", "RO", 0, {"open": (31, 31), "wl": (19, 10), "sb": (9, 0)}),
+    0x024: Reg("STREAM_GC", "RO", 0, {"open": (31, 31), "wl": (19, 10), "sb": (9, 0)}),
+    0x028: Reg("CHECKPOINT_SEQ", "RO", 0, {"s0": (31, 0)}),
+    0x02C: Reg("ROOT_SEQ", "RO", 0, {"root_seq": (31, 0)}),
+    0x030: Reg("NEXT_SEQ", "RO", 0, {"seq": (31, 0)}),
+    0x034: Reg("QUARANTINED", "RO", 0, {"count": (10, 0)}),
+    0x038: Reg("FATAL_CAUSE", "RO", 0, {"cause": (3, 0)}),
+    0x040: Reg("MAP_BASE", "RW", 0, {"base": (21, 0)}),
+    0x044: Reg("BITMAP_BASE", "RW", 0, {"base": (21, 0)}),
+    0x048: Reg("BAD_BLOCK_BASE", "RW", 0, {"base": (21, 0)}),
+    0x04C: Reg("READ_COUNT_BASE", "RW", 0, {"base": (21, 0)}),
+    0x050: Reg("JOURNAL_BASE", "RW", 0, {"base": (21, 0)}),
+    0x054: Reg("SORT_BASE", "RW", 0, {"base": (21, 0)}),
+    0x058: Reg("SORT_SIZE", "RW", 0, {"size": (21, 0)}),
+    0x05C: Reg("SCRATCH_BASE", "RW", 0, {"base": (21, 0)}),
+    0x080: Reg("GC_START", "RW", 8, {"count": (10, 0)}),
+    0x084: Reg("GC_STOP", "RW", 12, {"count": (10, 0)}),
+    0x088: Reg("RESERVE", "RW", 2, {"count": (10, 0)}),
+    0x08C: Reg("ERASE_GATE_TIMEOUT", "RW", 333_333, {"cycles": (31, 0)}),
+    0x090: Reg("READ_DISTURB", "RW", 50_000, {"count": (15, 0)}),
+    0x094: Reg("CORRECTED_LIMIT", "RW", 96, {"corrected": (7, 0)}),
+    0x098: Reg("EPOCH_CLOSES", "RW", 16, {"closes": (15, 0)}),
+    0x09C: Reg("CHECKPOINT_OPENS", "RW", 64, {"opens": (15, 0)}),
+    0x0A0: Reg("SEQ_SPAN_MARK", "RW", 0x0010_0000, {"span": (31, 0)}),
+    0x120: Reg("ERR_DRAM_ADDR", "RO", 0, {"addr": (31, 0)}),
+    0x124: Reg("ERR_DRAM_INFO", "RO", 0, {"write": (31, 31), "id": (13, 8), "addr": (1, 0)}),
+    0x128: Reg("ERR_MEDIA_PPA", "RO", 0, {"ppa": (30, 0)}),
+    0x12C: Reg("ERR_MEDIA_INFO", "RO", 0, {"unit": (6, 4), "result": (2, 0)}),
+}
+
+# Counters and interrupt registers of the map. They come with the statistics work, and their
+# offsets answer as unmapped until then.
+LATER_REGISTERS = {
+    0x100: "ERR_DRAM_READ",
+    0x104: "ERR_DRAM_WRITE",
+    0x108: "ERR_ECC_CORRECTED",
+    0x10C: "ERR_ECC_DOUBLE",
+    0x110: "ERR_PROGRAM_FAIL",
+    0x114: "ERR_ERASE_FAIL",
+    0x118: "ERR_UNCORRECTABLE",
+    0x11C: "ERR_SUMMARY_LOST",
+    0x200: "HOST_READS",
+    0x204: "HOST_WRITES",
+    0x208: "HOST_TRIMS",
+    0x20C: "HOST_FLUSHES",
+    0x210: "HOST_READ_BLOCKS",
+    0x214: "HOST_WRITE_BLOCKS",
+    0x218: "SLOTS_DATA",
+    0x21C: "SLOTS_RELOCATION",
+    0x220: "SLOTS_PADDING",
+    0x224: "SLOTS_SUMMARY",
+    0x228: "SLOTS_CHECKPOINT",
+    0x22C: "NAND_READS",
+    0x230: "NAND_PROGRAMS",
+    0x234: "NAND_ERASES",
+    0x238: "RELOCATIONS",
+    0x23C: "CAS_FAILED",
+    0x240: "POISONED",
+    0x244: "MAP_HITS",
+    0x248: "MAP_MISSES",
+    0x300: "INT_STATUS",
+    0x304: "INT_ENABLE",
+    0x308: "INT_SET",
+}
+
+# configuration outputs of the RW registers
+CONFIG_PORTS = {
+    "MAP_BASE": "map_base",
+    "BITMAP_BASE": "bitmap_base",
+    "BAD_BLOCK_BASE": "bad_block_base",
+    "READ_COUNT_BASE": "read_count_base",
+    "JOURNAL_BASE": "journal_base",
+    "SORT_BASE": "sort_base",
+    "SORT_SIZE": "sort_size",
+    "SCRATCH_BASE": "scratch_base",
+    "GC_START": "gc_start",
+    "GC_STOP": "gc_stop",
+    "RESERVE": "reserve",
+    "ERASE_GATE_TIMEOUT": "erase_gate_timeout",
+    "READ_DISTURB": "read_disturb",
+    "CORRECTED_LIMIT": "corrected_limit",
+    "EPOCH_CLOSES": "epoch_closes",
+    "CHECKPOINT_OPENS": "checkpoint_opens",
+    "SEQ_SPAN_MARK": "seq_span_mark",
+}
+
+LAYOUT = {"MAP_BASE", "BITMAP_BASE", "BAD_BLOCK_BASE", "READ_COUNT_BASE", "JOURNAL_BASE", "SORT_BASE",
+          "SORT_SIZE", "SCRATCH_BASE"}
+
+FORMAT, MOUNT, CHECKPOINT, PRECLEARED = 1, 2, 4, 8
+MOUNTED, FORMATTING, MOUNTING, CHECKPOINTING, CHECKPOINT_PENDING, STOPPED = 1, 2, 4, 8, 16, 32
+
+INPUTS = (
+    "root_sb dies_idle gc_active throttled checkpointing free_pool quarantined stream_open hot_wl hot_sb "
+    "cold_wl cold_sb gc_wl gc_sb checkpoint_seq root_seq next_seq tables_ready format_done format_fail "
+    "format_cause mount_done mount_fail mount_cause stop_valid stop_cause dram_error_valid dram_error_write "
+    "dram_error_id dram_error_addr media_error_valid media_error_unit media_error_result media_error_ppa"
+).split()
+
+PULSES = ("format_start", "mount_start", "checkpoint_start", "command_error")
+
+
+def offset_of(name):
+    return next(offset for offset, reg in REGISTERS.items() if reg.name == name)
+
+
+def field_mask(reg):
+    mask = 0
+    for msb, lsb in reg.fields.values():
+        mask |= ((1 << (msb - lsb + 1)) - 1) << lsb
+    return mask
+
+
+def place(reg, **values):
+    word = 0
+    for name, value in values.items():
+        msb, lsb = reg.fields[name]
+        assert value < (1 << (msb - lsb + 1)), f"{name} value too wide"
+        word |= value << lsb
+    return word
+
+
+def lanes(strb):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        dut.dies_idle.value = 1
+        dut.tables_ready.value = 1
+        dut.rst_n.value = 0
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start(start_high=False))
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+        self.pulses = {name: 0 for name in PULSES}
+        self.wait_states = 0
+        self.reset_ready = 0
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                if int(dut.apb_pready.value):
+                    self.reset_ready += 1
+                for name in PULSES:
+                    assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+                continue
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value) and not int(dut.apb_pready.value):
+                self.wait_states += 1
+            for name in PULSES:
+                self.pulses[name] += int(getattr(dut, name).value)
+
+    async def reset(self, cycles=4):
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles, rising=False)
+        self.dut.rst_n.value = 1
+        await FallingEdge(self.dut.clk)
+
+    async def read(self, offset, error=False):
+        return await self.apb.read(offset, error_expected=error)
+
+    async def write(self, offset, value, strb=0xF, error=False):
+        await self.apb.write(offset, value, strb=strb, error_expected=error)
+
+    async def pulse(self, name, **payload):
+        await FallingEdge(self.dut.clk)
+        for key, value in payload.items():
+            getattr(self.dut, key).value = value
+        getattr(self.dut, name).value = 1
+        await FallingEdge(self.dut.clk)
+        getattr(self.dut, name).value = 0
+
+    async def expect(self, name, value):
+        reg = REGISTERS[offset_of(name)]
+        got = await self.read(offset_of(name))
+        assert got == value, f"{reg.name} reads {got:#x}, expected {value:#x}"
+
+    async def check_pulses(self, **expected):
+        await ClockCycles(self.dut.clk, 3, rising=False)
+        for name in PULSES:
+            assert self.pulses[name] == expected.get(name, 0), (
+                f"{name} pulsed {self.pulses[name]} times, expected {expected.get(name, 0)}"
+            )
+
+    def finish(self):
+        assert self.wait_states == 0, f"{self.wait_states} wait states"
+        assert self.reset_ready == 0, f"PREADY high in {self.reset_ready} reset cycles"
+
+
+async def start(dut):
+    random.seed(SEED)
+    bench = Bench(dut)
+    await bench.reset(cycles=5)
+    return bench
+
+
+@cocotb.test()
+async def reset_values(dut):
+    bench = await start(dut)
+    for offset, reg in REGISTERS.items():
+        await bench.expect(reg.name, reg.reset)
+    for name, port in CONFIG_PORTS.items():
+        got = int(getattr(dut, port).value)
+        assert got == REGISTERS[offset_of(name)].reset, f"{port} is {got:#x} after reset"
+    await bench.check_pulses()
+    bench.finish()
+
+
+@cocotb.test()
+async def rw_registers(dut):
+    bench = await start(dut)
+    model = {reg.name: reg.reset for reg in REGISTERS.values() if reg.access == "RW"}
+    rw = [offset for offset, reg in REGISTERS.items() if reg.access == "RW"]
+    for _ in range(12):
+        for offset in rw:
+            reg = REGISTERS[offset]
+            value = random.getrandbits(32)
+            strb = random.choice([0xF, 0x0, random.randrange(16)])
+            await bench.write(offset, value, strb=strb)
+            old = model[reg.name]
+            model[reg.name] = ((old & ~lanes(strb)) | (value & lanes(strb))) & field_mask(reg)
+            await bench.expect(reg.name, model[reg.name])
+
+    # nothing written through another offset
+    for offset in rw:
+        name = REGISTERS[offset].name
+        await bench.expect(name, model[name])
+        got = int(getattr(dut, CONFIG_PORTS[name]).value)
+        assert got == model[name], f"{CONFIG_PORTS[name]} output {got:#x}, register {model[name]:#x}"
+    await bench.check_pulses()
+    bench.finish()
+
+
+@cocotb.test()
+async def ro_registers(dut):
+    bench = await start(dut)
+
+    # writes to RO registers are ignored without an error
+    for offset, reg in REGISTERS.items():
+        if reg.access == "RO":
+            await bench.write(offset, random.getrandbits(32))
+            await bench.expect(reg.name, reg.reset)
+
+    # values from the units
+    for _ in range(8):
+        values = {
+            "root_sb": random.getrandbits(1),
+            "dies_idle": random.getrandbits(1),
+            "gc_active": random.getrandbits(1),
+            "throttled": random.getrandbits(1),
+            "checkpointing": random.getrandbits(1),
+            "free_pool": random.getrandbits(11),
+            "quarantined": random.getrandbits(11),
+            "stream_open": random.getrandbits(3),
+            "hot_wl": random.getrandbits(10),
+            "hot_sb": random.getrandbits(10),
+            "cold_wl": random.getrandbits(10),
+            "cold_sb": random.getrandbits(10),
+            "gc_wl": random.getrandbits(10),
+            "gc_sb": random.getrandbits(10),
+            "checkpoint_seq": random.getrandbits(32),
+            "root_seq": random.getrandbits(32),
+            "next_seq": random.getrandbits(32),
+        }
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        status = REGISTERS[offset_of("STATUS")]
+        hot, cold, gc = (REGISTERS[offset_of(name)] for name in ("STREAM_HOT", "STREAM_COLD", "STREAM_GC"))
+        await bench.expect(
+            "STATUS",
+            place(
+                status,
+                ROOT_SB=values["root_sb"],
+                DIES_IDLE=values["dies_idle"],
+                GC_ACTIVE=values["gc_active"],
+                THROTTLED=values["throttled"],
+                CHECKPOINTING=values["checkpointing"],
+            ),
+        )
+        await bench.expect("FREE_POOL", values["free_pool"])
+        await bench.expect("QUARANTINED", values["quarantined"])
+        for index, (name, reg) in enumerate((("hot", hot), ("cold", cold), ("gc", gc))):
+            word = place(reg, open=values["stream_open"] >> index & 1, wl=values[f"{name}_wl"], sb=values[f"{name}_sb"])
+            await bench.expect(reg.name, word)
+        await bench.expect("CHECKPOINT_SEQ", values["checkpoint_seq"])
+        await bench.expect("ROOT_SEQ", values["root_seq"])
+        await bench.expect("NEXT_SEQ", values["next_seq"])
+
+    # error details hold the last report
+    dram_info = REGISTERS[offset_of("ERR_DRAM_INFO")]
+    media_info = REGISTERS[offset_of("ERR_MEDIA_INFO")]
+    for _ in range(4):
+        write, ident, addr = random.getrandbits(1), random.getrandbits(6), random.getrandbits(34)
+        await bench.pulse("dram_error_valid", dram_error_write=write, dram_error_id=ident, dram_error_addr=addr)
+        dut.dram_error_addr.value = random.getrandbits(34)
+        await bench.expect("ERR_DRAM_ADDR", addr & 0xFFFF_FFFF)
+        await bench.expect("ERR_DRAM_INFO", place(dram_info, write=write, id=ident, addr=addr >> 32))
+
+        unit, result, ppa = random.randrange(7), random.randrange(5), random.getrandbits(31)
+        await bench.pulse("media_error_valid", media_error_unit=unit, media_error_result=result, media_error_ppa=ppa)
+        dut.media_error_ppa.value = random.getrandbits(31)
+        await bench.expect("ERR_MEDIA_PPA", ppa)
+        await bench.expect("ERR_MEDIA_INFO", place(media_info, unit=unit, result=result))
+    await bench.check_pulses()
+    bench.finish()
+
+
+@cocotb.test()
+async def unmapped_offsets(dut):
+    bench = await start(dut)
+    rw = {offset: random.getrandbits(32) & field_mask(reg) for offset, reg in REGISTERS.items() if reg.access == "RW"}
+    for offset, value in rw.items():
+        await bench.write(offset, value)
+
+    for offset in range(0, 0x1000, 4):
+        if offset in REGISTERS:
+            continue
+        name = LATER_REGISTERS.get(offset, "offset")
+        got = await bench.read(offset, error=True)
+        assert got == 0, f"unmapped {name} {offset:#05x} reads {got:#x}"
+        await bench.write(offset, 0xFFFF_FFFF, error=True)
+
+    # misaligned addresses next to registers
+    for offset in sorted(REGISTERS):
+        for low in (1, 2, 3):
+            got = await bench.read(offset + low, error=True)
+            assert got == 0, f"misaligned {offset + low:#05x} reads {got:#x}"
+            await bench.write(offset + low, 0xFFFF_FFFF, error=True)
+
+    for offset, value in rw.items():
+        await bench.expect(REGISTERS[offset].name, value)
+    await bench.expect("CONTROL", 0)
+    await bench.expect("STATUS", REGISTERS[offset_of("STATUS")].reset)
+    await bench.check_pulses()
+    bench.finish()
+
+
+@cocotb.test()
+async def format_control(dut):
+    bench = await start(dut)
+    control = offset_of("CONTROL")
+
+    # a request while tables clear waits for them
+    dut.tables_ready.value = 0
+    await bench.write(control, FORMAT | PRECLEARED)
+    await bench.expect("CONTROL", FORMAT | PRECLEARED)
+    await bench.expect("STATUS", 0x100 | FORMATTING)
+    await bench.check_pulses()
+    dut.tables_ready.value = 1
+    await bench.check_pulses(format_start=1)
+    assert int(dut.format_precleared.value) == 1
+
+    # refused while format runs, and layout writes ignored
+    await bench.write(control, FORMAT)
+    await bench.check_pulses(format_start=1, command_error=1)
+    await bench.write(control, MOUNT)
+    await bench.check_pulses(format_start=1, command_error=2)
+    await bench.write(control, CHECKPOINT)
+    await bench.check_pulses(format_start=1, command_error=3)
+    await bench.write(offset_of("MAP_BASE"), 0x1234)
+    await bench.expect("MAP_BASE", 0)
+    await bench.write(offset_of("GC_START"), 20)
+    await bench.expect("GC_START", 20)
+
+    # format done mounts the block
+    await bench.pulse("format_done")
+    await bench.expect("STATUS", 0x100 | MOUNTED)
+    await bench.expect("CONTROL", 0)
+    assert int(dut.mounted.value) == 1
+    await bench.write(offset_of("SCRATCH_BASE"), 0x55)
+    await bench.expect("SCRATCH_BASE", 0)
+
+    # mounted: format and mount refused, checkpoint accepted
+    await bench.write(control, FORMAT)
+    await bench.write(control, MOUNT)
+    await bench.check_pulses(format_start=1, command_error=5)
+    await bench.write(control, CHECKPOINT)
+    await bench.check_pulses(format_start=1, command_error=5, checkpoint_start=1)
+
+    # one request held while a checkpoint runs
+    dut.checkpointing.value = 1
+    await bench.write(control, CHECKPOINT)
+    await bench.write(control, CHECKPOINT)
+    await bench.expect("CONTROL", CHECKPOINT)
+    await bench.expect("STATUS", 0x100 | MOUNTED | CHECKPOINTING | CHECKPOINT_PENDING)
+    await bench.check_pulses(format_start=1, command_error=5, checkpoint_start=1)
+    dut.checkpointing.value = 0
+    await bench.check_pulses(format_start=1, command_error=5, checkpoint_start=2)
+    await bench.expect("CONTROL", 0)
+
+    # byte lane 0 disabled: no request and no error
+    await bench.write(control, CHECKPOINT, strb=0xE)
+    await bench.check_pulses(format_start=1, command_error=5, checkpoint_start=2)
+
+    # a stream stop
+    await bench.pulse("stop_valid", stop_cause=2)
+    await bench.expect("FATAL_CAUSE", 2)
+    await bench.expect("STATUS", 0x100 | MOUNTED | STOPPED)
+    bench.finish()
+
+
+@cocotb.test()
+async def mount_control(dut):
+    bench = await start(dut)
+    control = offset_of("CONTROL")
+
+    # both in one write, and PRECLEARED alone, change nothing
+    await bench.write(control, FORMAT | MOUNT)
+    await bench.check_pulses(command_error=1)
+    await bench.write(control, PRECLEARED)
+    await bench.expect("CONTROL", 0)
+    await bench.check_pulses(command_error=1)
+    await bench.write(control, CHECKPOINT)
+    await bench.check_pulses(command_error=2)
+
+    # a failed mount leaves the block unmounted with its cause
+    await bench.write(control, MOUNT)
+    await bench.check_pulses(command_error=2, mount_start=1)
+    await bench.expect("STATUS", 0x100 | MOUNTING)
+    await bench.expect("CONTROL", MOUNT)
+    await bench.pulse("mount_fail", mount_cause=3)
+    await bench.expect("FATAL_CAUSE", 3)
+    await bench.expect("STATUS", 0x100)
+    assert int(dut.mounted.value) == 0
+
+    # a failed format likewise
+    await bench.write(control, FORMAT)
+    await bench.check_pulses(command_error=2, mount_start=1, format_start=1)
+    assert int(dut.format_precleared.value) == 0
+    await bench.pulse("format_fail", format_cause=7)
+    await bench.expect("FATAL_CAUSE", 7)
+    await bench.expect("STATUS", 0x100)
+
+    # mount again
+    await bench.write(control, MOUNT)
+    await bench.check_pulses(command_error=2, mount_start=2, format_start=1)
+    await bench.pulse("mount_done")
+    await bench.expect("STATUS", 0x100 | MOUNTED)
+    bench.finish()
+
+
+@cocotb.test()
+async def first_cycle_after_reset(dut):
+    bench = await start(dut)
+    gc_start = offset_of("GC_START")
+    await bench.write(gc_start, 99)
+    await bench.write(offset_of("MAP_BASE"), 0x777)
+    await bench.write(offset_of("CONTROL"), FORMAT)
+    await bench.check_pulses(format_start=1)
+
+    # setup phase in the cycle whose closing edge first sees reset released
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    read = cocotb.start_soon(bench.read(gc_start))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    assert await read == REGISTERS[gc_start].reset
+    await bench.expect("MAP_BASE", 0)
+    await bench.expect("STATUS", 0x100)
+
+    # setup phase in the cycle after that edge, a write then a read back
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    dut.rst_n.value = 1
+    await bench.write(gc_start, 42)
+    await bench.expect("GC_START", 42)
+
+    # the same for a request, which runs once the tables are ready
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    dut.rst_n.value = 1
+    await bench.write(offset_of("CONTROL"), MOUNT)
+    await bench.check_pulses(format_start=1, mount_start=1)
+    bench.finish()
+
+
+def test_apb_regs():
+    runner = get_runner("verilator")
+    sources = [REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", "regs.f"):
+        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines() if line.strip()]
+    sources.append(Path(__file__).with_name("tb_apb_regs.sv"))
+    runner.build(
+        sources=sources,
+        hdl_toplevel="tb_apb_regs",
+        parameters={
+            "NUM_DIES": NUM_DIES,
+            "NUM_PLANES": NUM_PLANES,
+            "NUM_SBS": NUM_SBS,
+            "NUM_WLS": NUM_WLS,
+            "NUM_LBAS": NUM_LBAS,
+        },
+        build_args=[
+            "--assert",
+            "--x-assign",
+            "unique",
+            "--x-initial",
+            "unique",
+            str(REPO / "rtl" / "lint" / "verilator.vlt"),
+        ],
+        build_dir=BUILD_DIR,
+        always=True,
+    )
+    results = runner.test(
+        test_module="test_apb_regs",
+        hdl_toplevel="tb_apb_regs",
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+        seed=SEED,
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests == 7, f"{num_tests} cocotb tests ran"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

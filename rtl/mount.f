@@ -1,0 +1,1 @@
+rtl/mount/dcf_format.sv

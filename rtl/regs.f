@@ -1,0 +1,1 @@
+rtl/regs/dcf_apb_regs.sv
