@@ -10,7 +10,7 @@ REPO = Path(__file__).resolve().parents[3]
 BUILD_ROOT = REPO / "build" / "unit_alloc"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def steady_traffic(dut):
     env = await start(dut, Config(), seed=11)
     await env.run(12000)
@@ -23,7 +23,7 @@ async def steady_traffic(dut):
     assert stats["retains"] == stats["hits"] and stats["extras"] > 20 and stats["pads"] > 5, stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def backpressure(dut):
     config = Config(ready_rate=0.3, write_rate=0.8, reloc_rate=0.4, query_rate=0.6,
                     map_delay=80, program_delay=200)
@@ -34,7 +34,7 @@ async def backpressure(dut):
     assert env.stats["programs"] > 20 and env.stats["switches"] >= 3, env.stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def summary_overflow(dut):
     # records that set no slot fill the hot die word lines past one summary
     config = Config(extra_rate=0.95, gc_extra_rate=0.3, write_rate=0.03, reloc_rate=0.05,
@@ -46,7 +46,7 @@ async def summary_overflow(dut):
     assert env.stats["multi_summary"] > 3 and env.stats["extras"] > 1000, env.stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def program_failures(dut):
     # a failed die keeps its slots, so each stream stops once it comes back to that die
     config = Config(program_fail_rate=0.15)
@@ -57,7 +57,7 @@ async def program_failures(dut):
     assert env.stats["program_fail"] >= 1 and env.stats["releases"] > 50, env.stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def erase_failures_and_dram_errors(dut):
     config = Config(erase_fail_rate=0.2, dram_error_rate=0.3, bad_plane_rate=0.2)
     env = await start(dut, config, seed=15)
@@ -67,7 +67,7 @@ async def erase_failures_and_dram_errors(dut):
     assert env.stats["erase_fail"] >= 3 and env.stats["dram_error"] >= 2, env.stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def reset_under_traffic(dut):
     env = await start(dut, Config(), seed=16)
     for length in (1500, 700, 2500):

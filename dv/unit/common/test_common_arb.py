@@ -54,7 +54,7 @@ async def step(dut, model, requests, advance, where):
     return expected if take else None
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def constant_request_rotates(dut):
     size = int(dut.N.value)
     await start(dut)
@@ -71,7 +71,7 @@ async def constant_request_rotates(dut):
             assert min(last_grant) > turn - size, f"turn {turn}: {last_grant}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def random_requests(dut):
     size = int(dut.N.value)
     await start(dut)
@@ -97,7 +97,7 @@ async def random_requests(dut):
             waited = [0] * size
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def reset_under_traffic(dut):
     size = int(dut.N.value)
     await start(dut)

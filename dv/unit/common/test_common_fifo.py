@@ -90,19 +90,19 @@ async def run_traffic(dut, cycles, in_rate, out_rate, reset_rate):
     return stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def backpressure(dut):
     stats = await run_traffic(dut, cycles=6000, in_rate=0.7, out_rate=0.4, reset_rate=0.0)
     assert stats["push"] > 1000 and stats["full"] > 100, stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def drain_fast(dut):
     stats = await run_traffic(dut, cycles=3000, in_rate=0.3, out_rate=0.9, reset_rate=0.0)
     assert stats["pop"] > 500, stats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def reset_under_traffic(dut):
     stats = await run_traffic(dut, cycles=6000, in_rate=0.6, out_rate=0.5, reset_rate=0.01)
     assert stats["reset"] > 20 and stats["first_push"] > 10, stats

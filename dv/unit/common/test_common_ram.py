@@ -32,7 +32,7 @@ def shape(dut):
     return int(dut.DEPTH.value), int(dut.WIDTH.value)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def sp_random_access(dut):
     depth, width = shape(dut)
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
@@ -64,7 +64,7 @@ async def sp_random_access(dut):
     assert reads > CYCLES // 2
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def r1w_random_access(dut):
     depth, width = shape(dut)
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())

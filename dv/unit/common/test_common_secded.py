@@ -54,7 +54,7 @@ def mask_of(positions):
     return mask
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def clean_words(dut):
     for data in data_words():
         await apply(dut, data, 0)
@@ -64,7 +64,7 @@ async def clean_words(dut):
         assert not dut.o_single.value and not dut.o_double.value, f"error flagged on {data:#010x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def every_single_error(dut):
     checked = 0
     for data in data_words():
@@ -79,7 +79,7 @@ async def every_single_error(dut):
     assert checked == len(data_words()) * CODE_BITS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=1000, timeout_unit="us")
 async def every_double_error(dut):
     pairs = list(itertools.combinations(range(CODE_BITS), 2))
     assert len(pairs) == 741

@@ -228,7 +228,7 @@ async def start(dut):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def clear_exact(dut):
     bench = await start(dut)
     bench.fill()
@@ -242,7 +242,7 @@ async def clear_exact(dut):
     bench.check_memory(words)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def precleared(dut):
     bench = await start(dut)
     bench.fill()
@@ -252,7 +252,7 @@ async def precleared(dut):
     bench.check_memory([])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def write_error(dut):
     bench = await start(dut)
     bench.fill()
@@ -274,7 +274,7 @@ async def write_error(dut):
     bench.check_memory(cleared_words(bench.g))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def reset_mid_clear(dut):
     bench = await start(dut)
     bench.fill()

@@ -196,7 +196,7 @@ async def start(dut, seed):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def no_command_before_dies_idle(dut):
     bench = await start(dut, 1)
     for client in range(CLIENTS):
@@ -220,7 +220,7 @@ async def no_command_before_dies_idle(dut):
     assert sum(len(items) for items in bench.delivered) == 1 + 3 * (CLIENTS - 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def arbitration_under_die_ready(dut):
     bench = await start(dut, 2)
     bench.idle = (1 << NUM_DIES) - 1
@@ -255,7 +255,7 @@ async def arbitration_under_die_ready(dut):
     assert not bench.die_open
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def status_routing(dut):
     bench = await start(dut, 3)
     bench.idle = (1 << NUM_DIES) - 1
@@ -274,7 +274,7 @@ async def status_routing(dut):
         assert bench.status_seen[unit] == sent[unit], f"statuses of unit {unit} lost or reordered"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def read_epoch_drain(dut):
     """The front end reports each host read from its lookup to its end."""
     bench = await start(dut, 4)

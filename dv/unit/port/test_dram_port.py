@@ -136,7 +136,7 @@ async def start(dut, seed, busy=0.3):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def reads_routed_by_id(dut):
     bench = await start(dut, 1)
     expected = [[] for _ in range(PORTS)]
@@ -160,7 +160,7 @@ async def reads_routed_by_id(dut):
         assert axi_id == requests[addr], f"read of {addr:#x} carried id {axi_id:#x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def writes_follow_their_address(dut):
     bench = await start(dut, 2)
     expected = {}
@@ -189,7 +189,7 @@ async def writes_follow_their_address(dut):
         assert axi_id == requests[addr], f"write of {addr:#x} carried id {axi_id:#x}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def round_robin_reads(dut):
     bench = await start(dut, 3, busy=0.0)
     bench.response_ready = 1.0

@@ -264,7 +264,7 @@ async def start(dut):
     return bench
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def reset_values(dut):
     bench = await start(dut)
     for offset, reg in REGISTERS.items():
@@ -276,7 +276,7 @@ async def reset_values(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def rw_registers(dut):
     bench = await start(dut)
     model = {reg.name: reg.reset for reg in REGISTERS.values() if reg.access == "RW"}
@@ -301,7 +301,7 @@ async def rw_registers(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def ro_registers(dut):
     bench = await start(dut)
 
@@ -375,7 +375,7 @@ async def ro_registers(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def unmapped_offsets(dut):
     bench = await start(dut)
     rw = {offset: random.getrandbits(32) & field_mask(reg) for offset, reg in REGISTERS.items() if reg.access == "RW"}
@@ -405,7 +405,7 @@ async def unmapped_offsets(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def format_control(dut):
     bench = await start(dut)
     control = offset_of("CONTROL")
@@ -469,7 +469,7 @@ async def format_control(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def mount_control(dut):
     bench = await start(dut)
     control = offset_of("CONTROL")
@@ -509,7 +509,7 @@ async def mount_control(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def first_cycle_after_reset(dut):
     bench = await start(dut)
     gc_start = offset_of("GC_START")

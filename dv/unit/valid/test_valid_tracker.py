@@ -281,7 +281,7 @@ def hot_targets(blocks, pages_per_block):
     return pick
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def format_clears_state(dut):
     dead = (5, 13)
     harness = await start(dut, 11, dead=dead)
@@ -306,7 +306,7 @@ async def format_clears_state(dut):
     assert int(dut.pool_count.value) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def random_sets_and_clears(dut):
     harness = await start(dut, 21)
     harness.latency(0.3)
@@ -367,7 +367,7 @@ async def random_sets_and_clears(dut):
     assert harness.errors == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def double_clear_race(dut):
     """The host moves an LBA away from P while GC's compare-and-swap for P fails and clears P."""
     harness = await start(dut, 31)
@@ -403,7 +403,7 @@ async def double_clear_race(dut):
     assert model.counts[5] == 0 and model.counts[6] == len(targets)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def pool_grants_and_reserve(dut):
     harness = await start(dut, 41)
     dut.close_epoch.value = 0x5A
@@ -504,7 +504,7 @@ async def pool_grants_and_reserve(dut):
     assert harness.pool_low == reserve, f"pool fell to {harness.pool_low}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def reset_in_traffic(dut):
     harness = await start(dut, 51)
     harness.latency(0.3)
