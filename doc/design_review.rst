@@ -1,0 +1,214 @@
+=============
+Design review
+=============
+
+Before design work the plan was reviewed by reviewers who had only the requirements and the plan
+and who had to show a failing case for every fault they reported. That review gave fifteen findings
+(DR-1 to DR-15). A second reading of the plan against the requirements, with no simulation, gave six
+more cases (R2-1 to R2-6). The plan was fixed for each of them. The fixes are rules of the design
+specification, and the section named in the fix column holds the rule. Each row names the test of
+the test plan that covers it, and says "not yet written" until that test exists.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test
+   * - DR-1
+     - LBA A is flushed in slot X of superblock B and a checkpoint commits. A host overwrite (or a
+       GC move) takes B's count to zero, B goes straight to the free pool, a stream erases and
+       reuses it, and the cut comes before the overwriting record is durable. Mount maps A to the
+       erased X. A host read that looked up X before the erase can also reach the die after it.
+     - data loss
+     - Every superblock reaches the pool through the erase gate, which waits for protection to
+       end, for its clearing records to be durable and for a read-epoch flip to drain. Victims
+       are held in a collecting state. (Erase gate)
+     - not yet written: ``test_gate_zero_count_cut``, ``test_gate_read_epoch``
+   * - DR-2
+     - A refresh of V queued while V is being collected survives V's erase and reuse. It then
+       starts when V closes with programs and bitmap sets still in flight, misses slots, and V is
+       erased with live data.
+     - data loss
+     - A refresh carries the erase generation and is dropped after an erase. It starts only on a
+       closed superblock whose programs are confirmed and whose map operations have returned. A
+       victim with a nonzero count after its walk is quarantined. (Refresh, Victim walk)
+     - not yet written: ``test_refresh_during_gc``, ``test_refresh_after_close``
+   * - DR-3
+     - After a program failure a flush, erase gate or checkpoint waits for the word line that
+       journals the failed records again but not for the re-driven data. A cut before the
+       re-drive programs leaves the map on a failed slot while the previous copy may be erased.
+       A host read of the failed PPA meanwhile returns uncorrectable and its poison beats the
+       re-drive.
+     - data loss
+     - A failed slot stays unconfirmed until its re-driven copy programs, reads of it are served
+       from the handle, and a barrier waits for the copies, whose die word lines are padded and
+       issued at once. (Program failure, Barriers)
+     - not yet written: ``test_program_fail_flush_cut``, ``test_program_fail_gc_erase_cut``,
+       ``test_read_failed_slot``
+   * - DR-4
+     - The host moves X from P to Q, clearing P, while GC's compare-and-swap for P is in flight.
+       It fails and GC clears P again, so the count drops by two. Repeated, a superblock reaches
+       zero while it still holds valid slots.
+     - count corruption, then data loss
+     - A count changes only when the read-modify-write flips the bit. GC clears the victim bit
+       after every failed compare-and-swap, which also removes orphans. (Valid tracking)
+     - not yet written: ``test_gc_cas_race``
+   * - DR-5
+     - The host hot stream fills its last word line with the pool at the reserve and cannot open
+       a successor. A trim's record has nowhere to go, the victim's erase waits for it and the
+       pool never grows. An open record placed in the new superblock itself cannot be found by
+       mount.
+     - hang or loss of flushed data
+     - A stream takes its successor and journals the OPEN records in its own superblock before
+       its last word line. Host streams open only above RESERVE + 1, a trim or poison is accepted
+       only with a record place reserved, and such records fall back to the GC stream while the
+       hot stream waits. (Opening and closing, Record routing)
+     - not yet written: ``test_reserve_trim_flush``, ``test_cut_after_open``
+   * - DR-6
+     - After a mount the streams open fresh superblocks whose open records have nowhere to go. A
+       write flushed there is lost at a second cut before the next checkpoint.
+     - data loss
+     - Mount commits a root before it reports mounted, and that root names, as a resume
+       position, the superblock where each stream continues, fresh or not, so the next mount
+       scans it. (Resume)
+     - not yet written: ``test_double_cut``
+   * - DR-7
+     - A deallocate of an unmapped range takes a sequence number per LBA without records, so
+       neither the record-count trigger nor the throttle fires, and a later flushed record falls
+       outside the sort area or past 2^31.
+     - data loss
+     - Only changes take sequence numbers, so they are dense, and the trigger and throttle use
+       the span from the last committed S0. (Sequence numbers, Throttle)
+     - not yet written: ``test_unmapped_trim_span``, ``test_throttle``
+   * - DR-8
+     - Reset cuts a program between its header and its slot beats. A mount read is taken as the
+       next slot beat, and queued programs later fetch buffers that were forfeited and reused.
+     - corruption and hang
+     - The die side of the port resets with the block and drops partial and queued commands, and
+       the block sends no die command until every die reports idle. (Reset)
+     - not yet written: ``test_reset_mid_program``, ``test_reset_first_cycle``
+   * - DR-9
+     - A cold or GC stream stops receiving writes while its open superblock is read heavily. The
+       refresh waits for a close that never comes, and reads turn uncorrectable.
+     - data loss
+     - A refresh of an open superblock closes it at once, padding its filling die word line.
+       (Opening and closing)
+     - not yet written: ``test_refresh_idle_open``
+   * - DR-10
+     - A read-disturb threshold per superblock low enough to protect one hot block makes uniform
+       random reads relocate about 62 million slots a second at 3.4 million reads a second.
+     - write path overrun
+     - Read counts are kept per block in DRAM, and a refresh is queued when one block reaches
+       READ_DISTURB. (Read counts)
+     - not yet written: ``test_read_disturb_uniform``, ``test_read_disturb_hot_block``
+   * - DR-11
+     - Full checkpoints rewrite superblocks 0 and 1, so one of them is erased every second
+       checkpoint, hundreds of times the wear of a data superblock, and its bad blocks soon leave
+       no room.
+     - wear-out, then hang
+     - Checkpoint images go to superblocks from the free pool. Superblocks 0 and 1 hold an
+       append-only log of roots, one die word line each, searched at mount. (Checkpoint, Roots)
+     - not yet written: ``test_root_wrap``, ``test_cut_during_root``
+   * - DR-12
+     - Pacing counted only data slots while summary and padding slots also use space, so the
+       pool lost about one superblock every 47 victims and the GC stream's opens then ate the
+       reserve.
+     - target miss
+     - Grants count every slot on member planes on both sides, with a margin below GC_START, and
+       the GC stream takes from the reserve only for a re-drive. (Pacing)
+     - not yet written: ``test_wa_random_overwrite``
+   * - DR-13
+     - With 256 commands at 3.4 million reads a second a read may take 75 us, but a 50 us read
+       queued behind 1.5 ms programs averages about 125 us, about 2 million reads a second.
+     - target miss
+     - Host reads go first at the die port and carry a priority flag that lets the channel
+       controller suspend a program or erase. The NAND model's timings are stated in the
+       interface specification. (Die port)
+     - not yet written: ``test_read_rate``
+   * - DR-14
+     - Record A: P0 to P1 is lost in a cut while the later record A: P1 to P2 is durable. Replay
+       clears P1 and sets P2, and P0, set in the checkpoint's bitmap, stays set.
+     - count invariant broken after most cuts
+     - Replay clears both the record's old PPA and the PPA the map holds. (Replay)
+     - not yet written: ``test_random_cuts``
+   * - DR-15
+     - A second write-back error during the checkpoint drain leaves DRAM stale and the checkpoint
+       commits anyway. Separately, an uncorrectable summary ends a die's scan and loses the
+       durable word lines after it.
+     - data loss
+     - A write-back error during the drain abandons the checkpoint without a root. Mount counts
+       and skips an uncorrectable summary and ends a superblock only at a word line that reads
+       erased on every die. (Checkpoint, Scan)
+     - not yet written: ``test_ckpt_dram_error_cut``, ``test_mount_bad_summary``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - case that held for the plan
+     - severity
+     - fix
+     - test
+   * - R2-1
+     - After a cut, mount replayed flushed LBAs onto slots whose program had failed or had been
+       torn, because the failed word line's records were journaled again and a torn word line's
+       summary page could still read clean.
+     - data loss
+     - Records that set a slot of a failed word line are not journaled again. Each live slot is
+       re-driven by compare-and-swap, whose record supersedes the lost one, and a record whose
+       slot failed is durable only with the record that next changes its LBA. Mount reads each
+       die's tail word line in full and drops it if any page fails, and a MOUNT_PAD with
+       PREV_DROPPED keeps a dropped word line dropped. (Program failure, Tail check)
+     - not yet written: ``test_cut_torn_tail``, ``test_program_fail_cut``
+   * - R2-2
+     - A program failure on the die word line holding a successor's open records caused them to
+       be journaled again in the successor itself, where mount never looks for them.
+     - data loss
+     - OPEN records are journaled in the stream's own superblock, in the first die word line of
+       its word line W-2, and again in its next die word line if that one fails. The stream
+       programs nothing in the successor until they are durable, and stops with a fatal interrupt
+       if no die word line is left. (Opening and closing)
+     - not yet written: ``test_program_fail_open_records``
+   * - R2-3
+     - The root search probed one die word line at a time, stopped at a die that the root log
+       skips, and mounted an obsolete checkpoint.
+     - data loss
+     - Each probe reads the root slot of every die that is not excluded, a word line is empty
+       only if all of them read erased, and the newest root is chosen by root sequence over the
+       last non-empty word line and the one before it, in both root superblocks. (Root search)
+     - not yet written: ``test_root_search_excluded_die``
+   * - R2-4
+     - Every mount opened three fresh superblocks, so a few short power cycles emptied the free
+       pool.
+     - hang
+     - Each stream resumes where its scan ended after one MOUNT_PAD word line, and opens a fresh
+       superblock only when fewer than two word lines remain after it. (Resume)
+     - not yet written: ``test_repeated_short_mounts``
+   * - R2-5
+     - A program failure on the last word line of the GC destination needed re-drive slots from
+       the GC stream, whose slot table entries for that die were still held by the failed slots,
+       so the stream waited on itself.
+     - hang
+     - Failed slots move to a 96-entry holding table, which frees the stream's entries at once.
+       If it is full the stream passes over that die, and re-drive destinations are padded and
+       issued at once. (Holding table)
+     - not yet written: ``test_program_fail_gc_last_wl``
+   * - R2-6
+     - The front end took handles only for active commands, and a controller sent a handle of a
+       younger overlapping write ahead of the older write's handles, which blocked the handle
+       port for every write.
+     - hang
+     - For overlapping writes every handle of the older must precede every handle of the
+       younger, which acceptance order meets, and an assertion at the port checks it. (Writes)
+     - not yet written: ``test_handle_order``

@@ -1,0 +1,1635 @@
+=================================
+Decorah-FTL design specification
+=================================
+
+Decorah-FTL is the flash translation layer of a 7.68 TB enterprise NVMe SSD, built as one
+synchronous block in SystemVerilog for ASAP7 at 333 MHz (3.0 ns). It owns the map from 4 KiB
+logical blocks (LBAs) to physical slots, allocates NAND space to host writes and relocations,
+tracks which slots hold valid data, collects garbage, handles media errors and rebuilds its
+state after a power cut. It serves 64 TLC dies on 16 channels through channel controllers, keeps
+its map in DRAM behind an on-chip cache, and leaves policy to firmware through APB registers.
+
+The NVMe controller, buffer manager, channel controllers with their LDPC engines, and DRAM are
+outside the block. What is seen at the ports (port lists, beat formats, the DRAM layout, the
+record, summary and root formats, the NAND timings of the testbench model and the register map)
+is given in the interface specification. This document gives the behaviour behind the ports.
+
+.. contents::
+   :local:
+   :depth: 1
+
+
+Geometry and addresses
+======================
+
+Geometry
+--------
+
+Every size derives from five top-level parameters. Field widths never change with them, so a
+reduced build uses the same formats as the full-size one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - parameter
+     - full size
+     - meaning
+   * - ``NUM_DIES`` (D)
+     - 64
+     - dies, die d on channel d mod 16
+   * - ``NUM_PLANES`` (P)
+     - 4
+     - planes per die
+   * - ``NUM_SBS`` (B)
+     - 1,024
+     - blocks per plane, which is also the number of superblocks
+   * - ``NUM_WLS`` (W)
+     - 682
+     - word lines per block
+   * - ``NUM_LBAS`` (N)
+     - 1,875,000,000
+     - host LBAs of 4 KiB
+
+A page is 16 KiB and holds four 4 KiB slots, and the slot is the mapping unit. Word line w
+holds pages 3w (lower), 3w+1 (middle) and 3w+2 (upper). Pages 3W and above are never written, so
+at full size pages 2,046 and 2,047 stay erased. A die word line is one word line of one die
+across its planes, 12P slots, and is written by one multi-plane one-shot program. Superblock b
+is block b of every plane of every die. Superblocks 0 and 1 are root superblocks and hold only
+checkpoint roots. Every other superblock holds host data, relocated data or checkpoint data and
+cycles through the free pool.
+
+The legal range of each parameter is given in the interface specification (Parameters and
+geometry).
+
+Physical addresses
+------------------
+
+A physical slot address (PPA) is 31 bits with the fields die, plane, block, page and slot,
+laid out as in the interface specification (Parameters and geometry). The block field is the
+superblock number. Inside a die word line a slot has the position k (0 to 12P-1) defined there,
+which orders the slots by plane, then page level, then slot. Only positions on member planes (see
+below) are used.
+
+Members
+-------
+
+The members of a superblock are its (die, plane) blocks that were good when the superblock was
+last opened. The member mask is 256 bits, with bit 4d+p for die d and plane p. A die with at
+least one member plane is a member die. The good-plane slot count of a member die is
+S_d = 12 x (member planes of d), and the capacity of the superblock is C_b = W x (sum of S_d),
+which counts every slot that can be programmed, whether it ends up holding data, a summary or
+padding.
+
+Map entries
+-----------
+
+A map entry is 32 bits, a poison flag and a PPA, in the format of the interface specification. The
+all-zero entry means unmapped, which is safe because PPA 0 lies in root superblock 0 and never
+holds host data. An entry is mapped when it is nonzero and not poisoned. The map holds N entries,
+one per LBA, and the map index is the LBA.
+
+Sequence numbers
+----------------
+
+Every change of a map entry takes the next 32-bit sequence number at the commit stage of the map
+cache. Numbers are compared modulo 2^32: a is newer than b when (a - b) mod 2^32 lies in 1 to
+2^31 - 1. The S0 of a checkpoint is the next number to be given when it starts, so every change
+numbered below S0 is in its image. The span from the S0 of the last committed checkpoint to the
+next number is kept below the sort-area size (see `Throttle`_), which is far below 2^31, so the
+comparison is never ambiguous.
+
+Policy settings
+---------------
+
+The rules below name firmware settings by their registers: ``RESERVE``, ``GC_START``,
+``GC_STOP``, ``EPOCH_CLOSES``, ``CHECKPOINT_OPENS``, ``SEQ_SPAN_MARK``, ``ERASE_GATE_TIMEOUT``,
+``READ_DISTURB``, ``CORRECTED_LIMIT`` and ``SORT_SIZE``. Their fields, reset values and the limits
+that firmware must keep are in the register map of the interface specification. The mount sort
+area holds SORT_ENTRIES = 256 x SORT_SIZE records.
+
+
+Units
+=====
+
+The block is a set of units around one serialization point, the map arbiter. The top level,
+``dcf_top``, only instantiates and connects them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - unit
+     - module
+     - job
+   * - command front end
+     - ``dcf_cmd_frontend``, ``dcf_cmd_table``, ``dcf_cmd_conflict`` and submodules
+     - in-flight command table, conflict check, splitting, read results, completions, flush
+   * - map arbiter
+     - ``dcf_map_arbiter``
+     - takes map operations from the five clients, keeps per-client order, applies the
+       journal throttle
+   * - map cache
+     - ``dcf_map_cache`` and submodules
+     - 8-way cache of map lines with SECDED, 32 MSHRs, 8 write-back slots, the single commit stage
+       and sequence numbers
+   * - write allocator
+     - ``dcf_write_alloc``, ``dcf_stream``, ``dcf_slot_table`` and submodules
+     - three streams, die word line assembly, summary slots, program and erase issue, handle
+       hold and release, in-flight read query, holding table
+   * - valid tracker
+     - ``dcf_valid_tracker``, ``dcf_sb_state``, ``dcf_free_pool`` and submodules
+     - DRAM bitmap read-modify-write, 22-bit counts, per-superblock state, free pool, erase
+       gate and its read-epoch flips
+   * - victim selector
+     - ``dcf_victim_select``
+     - cost-benefit lists, epochs and generations, victim choice in fixed time
+   * - GC engine
+     - ``dcf_gc_engine``
+     - victim walk, reads, compare-and-swap relocation, pacing grants
+   * - health manager
+     - ``dcf_health``
+     - bad-block table, read counts, retirement, re-drive, poisoning, refresh requests
+   * - journal
+     - ``dcf_journal``
+     - record staging, summary headers, durable sequence, barriers, throttle
+   * - checkpoint
+     - ``dcf_checkpoint``
+     - checkpoint image, roots
+   * - mount sequencer
+     - ``dcf_mount``, ``dcf_format``
+     - root search, checkpoint load, summary scan, tail check, replay, rebuild, resume, format
+   * - registers
+     - ``dcf_apb_regs``
+     - APB registers, statistics, interrupt
+   * - die port
+     - ``dcf_die_port``
+     - die command arbitration and beat framing, status routing, read-epoch counts
+   * - DRAM port
+     - ``dcf_dram_port``
+     - AXI4 arbitration and ID routing
+
+The common pieces are a single-port and a 1R1W RAM wrapper (a behavioural model in simulation,
+an ASAP7 fakeram macro in synthesis for arrays over 4,096 bits), a FIFO, a round-robin arbiter,
+and the SECDED encoder and decoder.
+
+On-chip storage
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - storage
+     - size
+     - placement
+   * - map cache data
+     - 2,048 lines x 16 entries x 39 bits
+     - 16 single-port 2048x39 macros, one per entry offset
+   * - map cache tags
+     - 256 sets x 8 ways x (19-bit tag, valid, dirty)
+     - single-port macro, one set per word
+   * - map cache victim pointers
+     - 256 x 3 bits
+     - flops
+   * - map cache waiting lists
+     - 64 entries (client, request ID, kind, offset, new and expected entry, next pointer)
+     - 1R1W macros, being over 4,096 bits
+   * - map cache write-back slots
+     - 8 x 16 entries x 32 bits
+     - flops
+   * - stream slot tables
+     - 3 x 64 dies x 48 positions x 16-bit handle
+     - single-port macros
+   * - holding table
+     - 96 x (PPA, handle, destination)
+     - flops
+   * - counts and superblock state
+     - 1,024 entries
+     - macros
+   * - list links
+     - 1,024 x 20 bits
+     - macro
+   * - in-flight commands
+     - 256 entries
+     - flops
+
+Command front end
+-----------------
+
+The front end accepts read, write, trim and flush commands, holds up to 256 of them, checks
+conflicts, splits commands into per-block or per-line map operations, and produces read results
+and completions. It takes write handles and passes each block of a write to the write allocator.
+For a read it looks up the entry, asks the allocator whether the slot is still unconfirmed, and
+either returns the held handle or issues a one-slot read to the die. The rules are in
+`Host commands`_.
+
+Map arbiter and map cache
+-------------------------
+
+The arbiter takes operations from five clients (front end, allocator, GC engine, health manager,
+mount sequencer) by round robin and passes them to the cache in one stream. Operations of one
+client keep their order. The cache holds 2,048 lines of 16 entries, each entry with a (39,32)
+Hsiao SECDED code, and commits every entry change in one stage. The rules are in
+`Map operations`_.
+
+Write allocator
+---------------
+
+The allocator runs the three streams (host hot, host cold, GC destination). It assigns slots,
+builds die word lines, asks the journal for summary slots, issues programs and erases, holds
+every buffer handle until its program succeeds, and answers the in-flight read query. It also
+keeps the holding table of failed slots. The rules are in `Streams and die word lines`_ and
+`Program failure`_.
+
+Valid tracker
+-------------
+
+The valid tracker applies set and clear operations to the bitmap in DRAM, keeps the 22-bit
+count and the state of each superblock, and runs the erase gate, which flips the read epoch. The
+rules are in `Valid tracking`_ and `Erase gate`_.
+
+Victim selector
+---------------
+
+The selector keeps every eligible superblock on one of 512 lists and returns a victim in a fixed
+number of cycles. The rules are in `Victim selection`_.
+
+GC engine
+---------
+
+The GC engine walks a victim, reads its valid slots, relocates each by compare-and-swap and
+grants host slots while the free pool is low. The rules are in `Garbage collection`_.
+
+Health manager
+--------------
+
+The health manager sees every die status. It keeps the bad-block table and read counts in DRAM,
+retires blocks, drives re-drives and poisons, and queues refreshes. The rules are in
+`Media errors`_.
+
+Journal
+-------
+
+The journal receives every record from the commit stage and every control record, stages them
+in DRAM in the summary areas of die word lines, tracks durability and runs barriers. The rules
+are in `Journal and durability`_.
+
+Checkpoint unit
+---------------
+
+The checkpoint unit writes the checkpoint image to free superblocks, runs the closing barrier
+and appends roots. The rules are in `Checkpoint`_ and `Roots`_.
+
+Mount sequencer
+---------------
+
+The mount sequencer finds the newest root, loads the checkpoint, scans and replays the journal,
+rebuilds counts and state, resumes the streams and commits the mount root. It also runs format.
+The rules are in `Mount`_ and `Format`_.
+
+Registers
+---------
+
+The register unit holds the policy settings, the DRAM layout bases, the mount and format
+controls, statistics and the interrupt status and mask. It drives ``o_irq`` as the OR of the
+unmasked status bits.
+
+Die port
+--------
+
+The die port arbitrates die commands from the units that use the dies. A command is presented
+only for a die whose ready bit is set, so a busy die never blocks another. Host reads go first
+and carry the priority flag that lets the channel controller suspend a program or erase on that
+die. The port routes each status to the unit named by ``ctx[15:13]`` and holds the counters of
+outstanding host reads per read epoch.
+
+DRAM port
+---------
+
+The DRAM port arbitrates the AXI4 master between the map cache and the other DRAM clients and
+routes responses by ID, using the ID map of the interface specification (DRAM port). A client
+that reads an address it has written waits for the write response first.
+
+
+Unit interfaces
+===============
+
+Every channel between units is valid/ready unless it is marked as having no backpressure. A unit
+that issues requests whose responses have no backpressure holds a credit, room for the response,
+before it issues. Struct types are in the unit-interface part of ``dcf_pkg``.
+
+Source files
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - folder
+     - modules
+   * - ``rtl/frontend/``
+     - ``dcf_cmd_frontend`` and its table, conflict and other parts
+   * - ``rtl/map/``
+     - ``dcf_map_arbiter``, ``dcf_map_cache`` and submodules
+   * - ``rtl/alloc/``
+     - ``dcf_write_alloc``, ``dcf_stream``, ``dcf_slot_table`` and submodules
+   * - ``rtl/valid/``
+     - ``dcf_valid_tracker``, ``dcf_sb_state``, ``dcf_free_pool`` and submodules
+   * - ``rtl/gc/``
+     - ``dcf_victim_select``, ``dcf_gc_engine``
+   * - ``rtl/health/``
+     - ``dcf_health``
+   * - ``rtl/journal/``
+     - ``dcf_journal``, ``dcf_checkpoint``
+   * - ``rtl/mount/``
+     - ``dcf_mount``, ``dcf_format``
+   * - ``rtl/regs/``
+     - ``dcf_apb_regs``
+   * - ``rtl/port/``
+     - ``dcf_die_port``, ``dcf_dram_port``
+   * - ``rtl/``
+     - ``dcf_top``
+
+Map arbiter and cache
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - channel
+     - direction
+     - content
+   * - ``req[c]``
+     - client c to arbiter
+     - ``map_req_t``, one valid/ready channel per client (0 front end, 1 allocator, 2 GC, 3
+       health, 4 mount). Round robin, at most one accepted per cycle. A trim covers ``lba`` to
+       ``{lba[30:4], last}``, other operations use ``lba`` only.
+   * - ``resp``
+     - cache to clients
+     - ``map_resp_t`` broadcast with no backpressure, selected by its client field. A trim gives
+       one response per entry of its range, in entry order. A lookup gives ``changed`` = 0 and
+       the entry in ``previous``. Update, compare-and-swap and trim give the entry before the
+       operation in ``previous``, and ``changed`` = 1 when the entry was written, in which case
+       ``seq`` is valid. Compare-and-swap success is ``changed``.
+   * - ``record``
+     - cache to journal
+     - ``map_record_t``, one per change, in sequence order
+   * - ``valid_op``
+     - cache to valid tracker
+     - ``valid_op_t``, one per change, in sequence order (clear the previous PPA if mapped, set
+       the new PPA if mapped). The commit stage stalls while either this or ``record`` is not
+       ready.
+   * - ``seq_next``
+     - cache out
+     - the next sequence number to be given, 32 bits
+   * - ``drain_flip``, ``drain_done``
+     - journal and cache
+     - a flip pulse starts a new acceptance epoch, and done is asserted when every operation
+       accepted before the last flip has returned. One flip is outstanding at a time.
+
+The map cache owns AXI IDs 0 to 31. The allocator's request ID is {stream 2, die 6, position 6,
+2 spare bits}, 16 bits.
+
+Front end
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - channel
+     - direction
+     - content
+   * - host ports
+     - top level
+     - command, handle, result and completion as in the interface specification
+   * - map client 0
+     - to arbiter
+     - lookups for reads and trims for trims, ID = read-tracker or trim index
+   * - ``write_block``
+     - to allocator
+     - ``write_block_t`` {tag, offset, lba, handle, stream}
+   * - ``block_done``
+     - from allocator
+     - {tag}, no backpressure, one per write block whose update has returned
+   * - ``query``
+     - to allocator
+     - {ppa}, valid/ready. The answer ``query_answer_t`` {hit, handle} comes exactly
+       ``QUERY_LATENCY`` cycles after acceptance, with no backpressure. On a hit the retain is
+       already queued on the buffer stream ahead of any later release of that handle.
+   * - ``die_read``
+     - to die port
+     - one-slot host read, context unit front end with the read-tracker index, priority flag set
+   * - read epoch
+     - to die port
+     - the front end tags each read with the epoch bit current when its lookup is accepted,
+       counts it as outstanding in that epoch from then on, and reports its end when its die
+       status returns or its result is given without a die read
+   * - ``barrier``
+     - to journal
+     - ``barrier_req_t`` {target_seq}, target = ``seq_next`` at flush acceptance, and a
+       ``barrier_done`` pulse back, in request order
+   * - ``poison``
+     - to health manager
+     - ``poison_req_t`` {lba, ppa} for an uncorrectable host read
+   * - ``mounted``, configuration
+     - from mount and registers
+     - mounted flag and settings
+
+Write allocator
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - channel
+     - direction
+     - content
+   * - ``relocation``
+     - from GC engine
+     - ``relocation_t`` {lba, victim ppa, handle}
+   * - ``relocation_done``
+     - to GC engine
+     - {victim ppa, lba, success}, no backpressure
+   * - map client 1
+     - to arbiter
+     - update for host blocks, compare-and-swap for relocations (expected = victim PPA) and
+       re-drives (expected = failed PPA)
+   * - buffer stream
+     - top level
+     - retain on a query hit, release on program success for every slot of the die word line
+       that carries a handle, or at once for a dead failed slot
+   * - programs, erases
+     - to die port
+     - context unit allocator, status back
+   * - ``pool_req``, ``pool_grant``
+     - valid tracker
+     - {stream} and {sb}. The tracker enforces the reserve rules for the stream named.
+   * - member mask
+     - DRAM
+     - read from the bad-block table as DRAM client allocator, ``id[4:2]`` = 6
+   * - ``dwl_open``
+     - to journal
+     - {stream, die, sb, wl} when a die word line is started
+   * - ``dwl_seal``, ``dwl_staged``
+     - journal
+     - ``dwl_seal_t`` {stream, die, data slots, records, summary slots}. ``dwl_staged_t``
+       comes back when every record of that die word line is in DRAM, with the staging page of
+       its first summary slot (summary slot j is staged at that page + j), and the program is
+       issued after it
+   * - ``dwl_done``
+     - to journal and valid tracker
+     - {stream, die, sb, wl, ok}
+   * - control records
+     - to journal
+     - OPEN records as ``control_record_t``
+   * - ``pad``
+     - from journal
+     - {stream, die}, pad and seal the filling die word line now
+   * - ``sb_closed``
+     - to valid tracker
+     - the last die word line of a superblock has been confirmed
+
+Journal
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - channel
+     - direction
+     - content
+   * - ``record``
+     - from cache
+     - map records
+   * - control records
+     - from allocator, health manager, mount
+     - OPEN and RETIRE as ``control_record_t``
+   * - staging
+     - DRAM client journal
+     - two staging buffers per stream and die
+   * - ``durable_seq``
+     - out
+     - the durable sequence, 32 bits
+   * - ``barrier``
+     - from front end, valid tracker, checkpoint
+     - target sequence, done when ``durable_seq`` is the target or newer
+
+A map record whose new entry is mapped goes to the die word line of that PPA, the stream being
+found from the superblock. Every other record goes as in `Record routing`_. The journal follows
+the host hot stream's filling die word line from ``dwl_open``.
+
+Valid tracker
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - channel
+     - direction
+     - content
+   * - ``valid_op``
+     - from cache
+     - set and clear
+   * - ``victim_clear``
+     - from GC engine
+     - {ppa}, clear after a failed relocation or poison
+   * - replay operations
+     - from mount
+     - the replay clears and set
+   * - bitmap
+     - DRAM client valid
+     - read-modify-write through the coalescing buffer
+   * - pool, ``sb_closed``, erase gate
+     - allocator, GC engine, journal
+     - as above
+   * - count and state read port
+     - registers, victim selector, GC engine
+     - 22-bit counts and per-superblock state
+
+Die port
+--------
+
+Clients are the front end (host reads, served first), allocator (programs, erases), GC engine
+(reads), health manager, checkpoint and mount sequencer (reads into DRAM, programs from DRAM).
+Each client presents one command's beats in order with first and last flags. A client's header
+beat is eligible only when its die is ready and not locked by another client's partly sent
+command. Statuses go back by context unit on a valid/ready channel to each client. The port
+sends no command until every ``i_die_idle`` bit has been seen set after reset.
+
+The port keeps one count of outstanding host reads per read epoch. A read enters the count of
+the epoch the front end tagged it with at lookup acceptance, and leaves it when the front end
+reports its end. ``epoch_flip`` from the erase gate changes the current epoch, and
+``epoch_drained`` is asserted while the count of the other epoch is zero. One flip is outstanding
+at a time.
+
+DRAM port
+---------
+
+The map cache's IDs 0 to 31 pass through, and every other client gets ID {1, client 3 bits, sub 2
+bits}. An AW and its W burst are granted together. R and B are routed by ID.
+
+Map operations
+==============
+
+Operations
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - operation
+     - effect
+     - result
+   * - lookup
+     - none
+     - the entry
+   * - update
+     - entry := new
+     - the old entry
+   * - compare-and-swap
+     - entry := new only if entry = expected (all 32 bits)
+     - success and the old entry
+   * - trim
+     - every entry in the range within one line := unmapped
+     - the old entries
+   * - replay
+     - entry := new, with the replay clears (see `Replay`_)
+     - none, mount only
+
+An operation changes an entry when the new value differs from the old one. A failed
+compare-and-swap and a trim of an unmapped entry change nothing, take no sequence number and
+produce no record and no valid-tracker operation. Every change other than replay takes the next
+sequence number and produces one map record (sequence, LBA, old entry, new entry) for the journal
+and one valid-tracker operation: clear the old PPA if the old entry was mapped, and set the new
+PPA if the new entry is mapped. Results return to the client with its own request ID.
+
+Ordering
+--------
+
+Operations on one LBA take effect in acceptance order (see `Pipeline`_). Operations on
+different lines may complete in any order (hits under misses), and their sequence numbers follow
+commit order, not acceptance order. Sequence numbers are dense: each names exactly one record.
+
+Cache organization
+------------------
+
+A line is 16 entries (64 bytes, four AXI beats). The set is lba[11:4], the tag lba[30:12] and
+the offset lba[3:0]. The data macros are one per offset, so an operation reads or writes one
+macro at address {way, set}, and a victim line is read from all 16 at once. Each tag word holds
+the 8 ways of one set (tag, valid, dirty), and each set has a 3-bit round-robin pointer for
+victim choice.
+
+Pipeline
+--------
+
+One operation enters the pipeline per access slot of two cycles. The even cycle of a slot is the
+access cycle of the single-port macros (tag read, data read), and the odd cycle is the service
+cycle (data writes, tag writes, fill beats). This gives one lookup hit every 2 cycles. With t the
+even cycle in which an operation reads the tag macro, the stages are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 82
+
+   * - stage
+     - cycle
+     - work
+   * - A
+     - t-1
+     - grant: the replay engine first, then the clients by round robin. A client whose operation
+       is in T0 or T1 is not granted in the next slot.
+   * - T0
+     - t
+     - tag macro read of the set, MSHR CAM on the line address lba[30:4] (32 entries) and
+       write-back CAM (8 slots)
+   * - T1
+     - t+1
+     - tag word bypass, 8 tag compares of 19 bits, reserved-way mask from the MSHRs of the set,
+       victim choice and the outcome (hit, join, allocate or reject). MSHR, waiting-list and
+       write-back slot updates are registered at the end of the cycle.
+   * - D
+     - t+2
+     - data read of one macro for a hit or a replay, of all 16 for a victim line
+   * - E
+     - t+3
+     - data bypass from W, SECDED decode and correction, evaluation (the compare-and-swap
+       compare), SECDED encode of the new entry
+   * - C
+     - t+4
+     - commit: the sequence number of a change, the result with its request ID, the journal
+       record and the valid-tracker operation
+   * - W
+     - t+5
+     - data macro write of the changed or corrected entry, tag word write
+
+An operation is accepted, which is the handshake of its request, when it leaves T1 with any
+outcome but reject. A trim passes as one operation per entry of its range, in entry order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - condition at T1
+     - outcome
+   * - MSHR CAM hit
+     - join: the operation is appended to the tail of that MSHR's waiting list. It needs 2 free
+       waiting-list entries.
+   * - tag hit, no MSHR
+     - hit: the operation goes on to D. An update, compare-and-swap or trim sets the dirty bit of
+       its way at T1.
+   * - miss, no MSHR
+     - allocate: the operation takes a free MSHR, a victim way and, for a dirty victim, a
+       write-back slot, and heads the new waiting list. It needs 2 free MSHRs and 2 free
+       waiting-list entries.
+   * - a needed resource is missing
+     - reject: nothing changes, and the client keeps its request, which is granted again later
+
+A miss without resources is rejected rather than stalled, so it never holds up hits, joins or
+replays behind it.
+
+Commit stage
+------------
+
+Operations reach C in pipeline order, which is acceptance order for hits and list order for
+replays. For each operation C decides whether the entry changes (an update always, a
+compare-and-swap when the entry equals the expected value, a trim when the old entry is not
+zero), gives a change the next sequence number, and sends the result, the journal record and the
+valid-tracker operation. W then writes the entry and the tag word. C stalls while ``record`` or
+``valid_op`` is not ready. An error poison or an ECC correction written at W takes no sequence
+number and produces no record.
+
+Hazards and bypasses
+--------------------
+
+- Tag word. Every operation in D, E, C and W carries the whole tag word of its set as it will
+  be after that operation. T1 takes the tag word of the youngest older operation of the same set
+  in E or W, and the macro output only when there is none. Tag words are written only at W, in
+  operation order, so a write made from an older view is always followed by those of the younger
+  operations. There is no tag stall.
+- Dirty bit. It is set at T1 for every update, compare-and-swap and trim that hits, whether or
+  not the entry changes, so that a victim chosen in the next slot already sees it. A failed
+  compare-and-swap or a trim of an unmapped entry can therefore cause one needless write-back.
+- Same-entry read-modify-write. The operation in E read its macro before the write of the
+  operation one slot ahead, which is in W. The new entry in the W register is forwarded into E
+  when {way, set, offset} matches. The bypass is per offset lane, so it also covers a victim line
+  read that overlaps the write of an older hit on that line. There is no data stall.
+- Victim line. A victim is read at D of the allocating operation, before any fill beat of the new
+  line is written into that way. The victim way's tag is rewritten at allocation (new tag, valid
+  clear), so an operation to the evicted line misses, finds its write-back slot in the write-back
+  CAM and waits for the write response in a new MSHR.
+- Refetch. When E meets a double-bit error in a clean line, T1 is held for one slot and
+  evaluated again, so the operation behind sees the new MSHR. No client is granted in that slot.
+  The hold is needed because the MSHR CAM is read at T0, before E allocates the refetch MSHR in
+  the same slot.
+
+Misses, waiting lists and replay
+--------------------------------
+
+There are 32 MSHRs, each with one four-beat AXI read whose ID is {0, MSHR index}. One MSHR is
+kept free for a refetch after a double-bit error in a clean line, so ordinary misses use 31.
+
+Waiting lists are linked lists in a shared buffer of 64 entries, with a head and a tail per MSHR,
+a next pointer per entry and a free list. An entry holds the client, request ID, kind, offset,
+new entry and expected entry. One entry is kept free for the refetch, and a join or an
+allocation that finds fewer than 2 free entries is rejected.
+
+Fill beats are written straight into the four macros of the beat at address {way, set} in any
+cycle in which those macros are not read at D or written at W, and RREADY is held low otherwise.
+No fill buffer is needed, and beats of different IDs may interleave.
+
+When its last beat is written, the MSHR enters the replay queue (32 entries, in fill completion
+order). The replay engine issues one waiting operation per slot and has priority at A. A replayed
+operation skips the CAMs and the tag compare, uses the MSHR's way, sets the valid bit in its tag
+word (and the dirty bit for a poisoned fill or for its own update, compare-and-swap or trim), and
+then runs from D to W like a hit. The MSHR is freed when its last entry is issued. An append at
+T1 and a pop in the same cycle are ordered append first, so an operation that joined in the slot
+before the pop is replayed after it. An operation to the line after the MSHR is freed hits
+through the tag word of the replayed operation ahead of it.
+
+Victims and write-back
+----------------------
+
+A way is reserved while an MSHR of its set holds it. The victim is the lowest invalid unreserved
+way, else the next unreserved way from the set's round-robin pointer. Round robin needs no state
+update on hits, and host reads over a 7.5 GB map have almost no reuse in the 128 KiB of the
+cache, so a replacement order based on use would gain little. If all 8 ways of the set are
+reserved, the miss is rejected until one MSHR of the set is freed.
+
+There are 8 write-back slots, each holding the 16 decoded entries of a dirty victim and writing
+them in one four-beat burst with the ID {0, slot}. A miss with a dirty victim and no free slot is
+rejected. The fill of a line that sits in a write-back slot is issued only after that slot's
+write response has arrived. A slot whose write is refused twice keeps the line and its data, and
+a later miss on that line takes its fill from the slot instead of DRAM, marks the line dirty and
+frees the slot. A checkpoint drain writes such a slot again as well, because DRAM must hold every
+change up to S0, and an error response there fails the checkpoint.
+
+Errors in the map
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - event
+     - action
+   * - single-bit error met at E
+     - corrected, counted, and the corrected entry is written at W with the line marked dirty,
+       so the correction reaches DRAM
+   * - double-bit error met at E, clean line
+     - the line is invalidated at W, and the operation heads a new MSHR (the spare) on the same
+       way, with T1 held for one slot
+   * - double-bit error met at E, dirty line or replayed operation
+     - the entry is poisoned with PPA 0 and written at W, the operation goes on with the
+       poisoned entry as its old entry, and ``ECC_DOUBLE`` is raised
+   * - double-bit error in a victim line
+     - a dirty victim writes that entry back poisoned, and a clean victim is dropped
+   * - SLVERR or DECERR on a fill beat
+     - as the interface specification states for the DRAM port, with the poisoned entries written
+       by the fill beat and the dirty bit set by the line's first replayed operation
+   * - error response to a write-back
+     - as the interface specification states for the DRAM port, and after the second error the
+       slot keeps the line (see `Victims and write-back`_)
+
+A replayed operation poisons instead of refetching because a refetch would have to undo the
+replay, and the window is only the few cycles after a fill. An entry poisoned by a DRAM or SECDED
+error takes no sequence number and makes no record, because its previous value is unknown. Its
+previous slot stays set in the bitmap as an orphan until GC reads that slot, fails its
+compare-and-swap and clears it. The reference model tracks orphans and includes them when it checks
+the valid counts.
+
+Throttle
+--------
+
+The throttle acts at admission, never at the commit stage. The arbiter grants a host update or
+trim, a GC or refresh compare-and-swap, or a poison only while the next sequence number minus the
+last committed S0, plus the operations granted but not yet committed that can change an entry,
+is below SORT_ENTRIES - 65,536. Lookups and re-drive compare-and-swaps are never held, and the
+margin leaves room for the re-drives of a full holding table. The commit stage never waits for
+sequence space, because a checkpoint that would end the throttle may wait for a die word line
+that cannot be issued while one of its updates is held at commit.
+
+
+Host commands
+=============
+
+What is seen at the host ports (the error statuses and their order, conflicts, the order of write
+handles, read results, completion statuses and the scope of a flush) is specified in the
+interface specification (Host side). This chapter gives how the front end meets it.
+
+Table and conflicts
+-------------------
+
+A command that does not complete at once with an error status takes a free entry of the
+256-entry table. The conflict check compares it with every entry in parallel, pipelined over as
+many stages as timing needs, and the table accepts one command per cycle. A conflicting command
+waits in its entry without blocking younger commands and becomes active once no older
+conflicting command is in flight.
+
+Writes
+------
+
+The front end takes a handle only while its command is active, so a handle of a waiting write
+holds the handle port. This is the reason for the handle order rule of the interface
+specification. Each block goes to the allocator on ``write_block`` with the hot stream, or the
+cold stream when the command's cold hint is set. The allocator assigns a slot, issues the update
+and returns ``block_done`` when the update has returned. The write completes when every block is
+done. Its data may still await its program, and the allocator holds its handles until then.
+
+Reads
+-----
+
+A read is split into one lookup per block. The PPA of a mapped entry goes to the in-flight query
+(see `In-flight read query`_), which answers ``QUERY_LATENCY`` cycles later. On a hit the retain
+is already queued and the result carries the held handle. Otherwise the front end issues a
+one-slot read to the die with the priority flag and forwards the handle from the die status. A
+die status ``UNCORRECTABLE`` or ``ERASED`` gives an ``UNCORRECTABLE`` result and a poison request
+to the health manager (see `Media errors`_). Each read takes the read epoch that is current when
+its lookup is accepted (see `Read epochs`_).
+
+Trims
+-----
+
+A trim is split into trim operations of at most one line each. The arbiter grants each one only
+after the journal has reserved its record places (see `Record routing`_).
+
+Flush
+-----
+
+At acceptance a flush takes as its target the next sequence number to be given (``seq_next``),
+asks the journal for a barrier with that target, and completes when the barrier does (see
+`Barriers`_). Every change of a write or trim that completed before that cycle is numbered below
+the target.
+
+
+Streams and die word lines
+==========================
+
+Streams
+-------
+
+There are three streams, each with its own open superblock: host hot, host cold and GC
+destination. GC relocations and re-drives use the GC stream. A stream writes its superblock in
+word-line order: word line 0 on dies 0 to D-1, then word line 1, and so on. It passes over a die
+that is not a member die or that has been skipped after a program failure, and it passes over a
+die whose failed slots could not move to the holding table (see `Holding table`_). A die word
+line passed over stays erased.
+
+A stream has one die word line filling at a time. It may have at most one die word line per die
+awaiting program status, so a stream that reaches a die whose previous die word line has not
+completed waits for it. The slot table of a stream is therefore indexed by die and position, 48
+positions for each of the 64 dies, which is 3,072 handles or 12 MiB per stream.
+
+Slot assignment
+---------------
+
+Within a die word line, data slots fill member positions in increasing k and summary slots take
+member positions from the highest k downwards. The highest member position (highest member
+plane, upper page, slot 3) is always a summary slot. With r records placed in a die word line it
+needs max(1, ceil(r / 255)) summary slots. Each data slot reserves one record place, and a
+record that belongs to no slot of the die word line reserves one as well. A die word line with
+``data`` data slots and ``r`` reserved records can take another data slot only while
+(data + 1) + max(1, ceil((r + 1) / 255)) <= S_d, and another record only while
+data + max(1, ceil((r + 1) / 255)) <= S_d. When neither fits the die word line is full. Member
+positions between the last data slot and the first summary slot are padding.
+
+Die word line program
+---------------------
+
+A die word line is programmed when it is full or padded by a barrier, and only once every map
+operation for its slots has returned and every record of its summary has been written to DRAM
+(write response received). The program carries one slot beat for every member position: the
+buffer handle for a data slot, the DRAM address of a summary slot, or padding. Each data beat
+carries the out-of-band LBA and sequence number of the slot's record. A data slot whose
+compare-and-swap failed is still programmed from its handle and is never marked valid. The
+out-of-band values of such a slot, of summary slots and of padding are given with the
+``die_slot_t`` beat in the interface specification.
+
+When the die reports success the allocator releases every handle of that die word line on the
+buffer port, including the handles of slots overwritten meanwhile, and tells the valid tracker
+and journal. The handling of a failure is in `Program failure`_.
+
+Opening and closing
+-------------------
+
+A stream opens a superblock by taking one from the free pool, reading its member planes from the
+bad-block table, erasing every member block and dropping from the members any block whose erase
+fails (see `Erase failure`_). The per-block read counts of the superblock restart at 0.
+
+Host streams take a superblock only while the free pool holds more than RESERVE + 1. The GC
+stream takes one while the pool holds more than RESERVE, and takes one from the reserve only for
+a re-drive destination or for records that have no other place (see `Record routing`_). The
+checkpoint takes superblocks under the host rule.
+
+A stream S acquires its successor T before it assigns its first die word line of word line W-2.
+The successor's member mask is journaled as four OPEN records (see the interface specification
+for their fields) in the first die word line that S assigns in word line W-2. The stream
+programs no slot of T until those four records are durable in S. If their die word line fails,
+they are journaled again in the next die word line that S assigns, still in S. If S has no die
+word line left to hold them, the stream stops and raises the fatal interrupt. When S has assigned
+its last die word line, S closes, and the stream continues at word line 0 of T.
+
+A refresh of an open superblock closes it early: the stream pads its filling die word line,
+acquires a successor if it has none, journals the OPEN records in the next die word line it
+assigns in S, and moves to T once they are durable. The rest of S stays erased.
+
+Record routing
+--------------
+
+The record of a change that sets a slot goes to the summary of that slot's die word line. OPEN
+records go to the stream concerned as above. Every other record (a trim, a poison, a RETIRE, a
+record journaled again after a program failure) goes to the filling die word line of the host hot
+stream, or to that of the GC stream while the host hot stream is waiting for a successor. The GC
+stream may open a superblock from the reserve to hold them, because the superblocks that could be
+erased may be waiting at the gate for exactly those records. The arbiter grants an operation that
+can produce such records (a trim or a poison) only after the journal has reserved a place for each
+entry it could change, so a change is never committed without a place for its record.
+
+Records appear in a summary in the order the journal receives them, under the summary header of
+the interface specification (Summary slot).
+
+In-flight read query
+--------------------
+
+The allocator answers, for any PPA, whether the slot is unconfirmed, that is, whether it is a
+data slot of a die word line that is filling or awaiting program status in a stream slot table,
+or a failed slot in the holding table. If it is, the allocator sends retain for its handle before
+it answers.
+
+
+Valid tracking
+==============
+
+The bitmap holds one bit per slot at bit index {block, page, die, plane, slot}, so the bits of one
+superblock are contiguous. The DRAM address of each bit is given in the interface specification
+(DRAM layout). Set and clear are read-modify-writes of 128-bit words. A coalescing buffer keeps
+operations on one word in order. A count changes only when an operation actually flips its bit, so
+a repeated set or clear is harmless. GC bitmap reads pass through the coalescing buffer and see
+every earlier operation.
+
+The invariant is that every mapped entry has its bit set, and every set bit belongs to a mapped
+entry or to an orphan. Each superblock's 22-bit count equals its set bits.
+
+Superblock states
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - state
+     - meaning
+   * - ``FREE``
+     - in the free pool, erased when a stream or the checkpoint opens it
+   * - ``OPEN``
+     - a stream's current superblock
+   * - ``CLOSED``
+     - fully assigned, on a victim list once eligible
+   * - ``COLLECTING``
+     - being walked as a GC or refresh victim
+   * - ``GATED``
+     - count zero, waiting at the erase gate
+   * - ``CHECKPOINT``
+     - holds a checkpoint image
+   * - ``ROOT``
+     - superblocks 0 and 1
+   * - ``QUARANTINE``
+     - reported and never erased
+
+Beside the state each superblock has its count, a protected flag, its close epoch, an erase
+generation that advances at every erase, list links, a refresh-pending flag, and the sequence
+number of the newest record that cleared one of its slots.
+
+Protection
+----------
+
+A superblock is protected from the time a stream opens it until a checkpoint whose S0 was taken
+after every program in it was confirmed has committed its root. Every superblock scanned by a
+mount is protected until the first checkpoint after that mount commits. A protected superblock is
+never erased and is not on a victim list. Superblocks whose protection ends at the same commit
+are enrolled in the order their last program was confirmed.
+
+
+Erase gate
+==========
+
+Every superblock reaches the free pool through the erase gate, whether GC emptied it, host
+overwrites and trims took its count to zero, or a newer checkpoint superseded it. A superblock
+enters the gate (state ``GATED``) when its count reaches zero while it is closed or collecting,
+or when it is a superseded checkpoint superblock. It leaves the gate to ``FREE`` when all of these
+hold:
+
+- it is not protected;
+- its newest clearing sequence number is below the durable sequence;
+- no holding-table entry names it;
+- a read-epoch flip made after it entered the gate has drained.
+
+Read epochs
+-----------
+
+The read epoch is one bit. The gate flips it when a gated superblock needs a flip, and a flip
+drains when no host read of the previous epoch is outstanding. A host read is outstanding from
+the cycle its lookup is accepted until its die status returns, or until its result is
+given when it needs no die read. The front end tags the read with the epoch current at that
+acceptance and reports its end to the counters in the die port. One flip serves every superblock
+that entered the gate before it. Because the epoch is taken at lookup acceptance, a read that
+looked up a slot of the superblock is counted before the flip that follows the clearing change,
+even while it has not yet reached the die.
+
+If a gated superblock waits for durability longer than ERASE_GATE_TIMEOUT cycles, the journal runs
+a barrier with its clearing sequence number plus one as the target. The superblock is erased later,
+when a stream or the checkpoint opens it.
+
+
+Victim selection
+================
+
+The selector keeps every eligible superblock on one of 512 doubly linked lists, indexed by
+utilization bucket (64) and generation (8). A superblock is eligible when it is closed, every
+program in it is confirmed, every map operation for its slots has returned and the valid tracker
+has applied their bitmap operations, no holding-table entry names it, it is not protected, not
+collecting and not quarantined, and its count is nonzero. A victim with a holding-table entry
+would read its failed slot as uncorrectable and poison data that the handle still holds.
+
+Buckets
+-------
+
+Let C = 12 x P x D x W be the nominal superblock capacity of the build, counting every slot with
+all planes good. The bucket of a count v is
+
+   bucket(v) = min(63, floor(64 x v / C))
+
+which is the top six bits of v scaled to 22 bits at this capacity. The hardware compares v with
+a generated table of the 63 thresholds ceil(b x C / 64), b = 1 to 63, and needs no divider. A
+superblock with bad blocks uses the same C.
+
+Epochs and generations
+----------------------
+
+The epoch counter E advances when EPOCH_CLOSES stream superblocks have closed since it last
+advanced. A superblock records E at its close (last die word line assigned). Eight generation
+slots hold the epochs E-7 to E. The age of a generation is E - epoch + 1, from 1 to 8.
+
+When E advances, each bucket list of the generation of epoch E-7 is spliced onto the list of the
+same bucket of epoch E-6, with the older list ahead of the younger (its tail linked to the
+younger list's head). Its slot then serves epoch E+1. A splice of 64 lists takes a fixed number
+of cycles.
+
+Lists
+-----
+
+- Enrolment places a superblock at the tail of list (generation of its close epoch, bucket of
+  its count). If that generation has been spliced away, the oldest generation is used.
+- A count change that changes the bucket moves the superblock to the tail of the list of its new
+  bucket in the same generation.
+- A superblock leaves its list when its count reaches zero (to the gate), when it is chosen as a
+  victim or refresh target, or when it is quarantined.
+
+The head of a list is therefore the superblock that was enrolled or moved onto it least recently,
+with spliced entries ahead of the younger generation's own.
+
+Score and choice
+----------------
+
+The weight of bucket b is the fixed-point value of (1 - u) / (1 + u) at the bucket mid-point
+u = (2b + 1) / 128, as an unsigned 16-bit fraction rounded half up:
+
+   weight(b) = floor((2 x 65536 x (127 - 2b) + (129 + 2b)) / (2 x (129 + 2b)))
+
+so weight(0) = 64,520 and weight(63) = 257. The table is a generated constant. The score of a
+non-empty list is weight(b) x age, an unsigned 20-bit value. The victim is the head of the list
+with the highest score. Ties go to the older generation, then to the lower bucket. Because the
+weight falls strictly with b, only the lowest non-empty bucket of each generation can win, and a
+priority encoder per generation finds it. Selection takes a fixed number of cycles and searches
+no RAM.
+
+
+Garbage collection
+==================
+
+Start and stop
+--------------
+
+Let F be the number of ``FREE`` superblocks. GC becomes active when F <= GC_START and stays active
+until F >= GC_STOP with no victim walk in progress. While active it selects a victim whenever no
+walk is in progress. A pending refresh is walked before any GC victim and also while GC is not
+active. When no superblock is eligible, GC asks for a checkpoint (which ends protections) and
+waits.
+
+Victim walk
+-----------
+
+The victim's state becomes ``COLLECTING``. The engine reads the victim's bitmap in page order and,
+for each (die, plane, page) with valid slots, issues one read with the mask of those slots. For
+each slot read with status ``OK`` it hands the out-of-band LBA, the victim PPA and the read
+buffer's handle to the allocator, which assigns a GC-stream slot and issues a compare-and-swap
+with expected = victim PPA and new = GC slot. The GC slot takes the read buffer's handle as its
+data. On success the map record is made as for any change. On failure the
+LBA was overwritten or trimmed meanwhile, or the slot was an orphan, and the engine clears the
+victim slot's bit. A slot whose out-of-band LBA is N or more is treated as an orphan and cleared,
+and its read buffer is released at once.
+
+An uncorrectable or erased read of a victim slot makes the engine read the summary slots of that
+die word line and find the record whose new entry names the slot. The health manager then
+poisons that LBA by compare-and-swap (expected = victim PPA, new = victim PPA with the poison
+flag). A failed poison clears the bit as above. If the summary is unreadable or holds no such
+record, the victim is quarantined and reported, and the walk goes on.
+
+The walk ends when every read and every relocation has returned and the bitmap operations
+have drained. A victim whose count is then zero goes to the gate. A victim whose count is nonzero
+is quarantined and reported.
+
+Pacing
+------
+
+While GC is active the engine grants host slots. The grant counter starts at zero when GC
+becomes active and is discarded when it stops. At each victim selection (GC or refresh) the
+counter is increased by
+
+   grant = max(0, C_V - (v + (v >> 3)) - M)
+
+where C_V is the victim's capacity over its member planes (every slot that its erase frees, data,
+summary and padding alike), v is its count at selection, v >> 3 allows for the summary and
+padding slots of the GC destination, and M is the margin
+
+   M = (GC_START - F) x (C_V >> 6) when F < GC_START, else 0
+
+with F taken at selection. A host stream that assigns a die word line takes S_d from the counter
+(every slot of that die word line on member planes, whatever it ends up holding), and may assign
+it only while the counter holds at least S_d. GC-stream die word lines take nothing. When the
+counter is short, host slot assignment waits.
+
+Together with the opening rules, this keeps F at or above RESERVE except while a re-drive takes a
+destination from the reserve.
+
+
+Media errors
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - event
+     - action
+   * - program failure
+     - see `Program failure`_
+   * - erase failure
+     - see `Erase failure`_
+   * - uncorrectable or erased host read
+     - the read returns ``UNCORRECTABLE`` and the health manager poisons the LBA by
+       compare-and-swap (expected = the entry the read looked up)
+   * - uncorrectable GC read
+     - as in `Victim walk`_
+   * - corrected-bit count above CORRECTED_LIMIT
+     - the superblock is queued for refresh
+   * - block read count reaches READ_DISTURB
+     - the superblock is queued for refresh
+
+Program failure
+---------------
+
+When a die reports a program failure on a die word line of a stream superblock S:
+
+#. The failing plane's block is marked bad in the bad-block table and a RETIRE record (die,
+   plane, block) is journaled. The die is skipped by its stream for the rest of S.
+#. The records of that die word line that set one of its slots are not journaled again.
+#. Each such slot whose LBA still maps to it is re-driven: the allocator assigns a GC-stream slot
+   and issues a compare-and-swap with expected = the failed PPA and new = the fresh slot. The
+   handle moves with it. On success the new record supersedes the lost one. On failure (the LBA
+   changed meanwhile) the fresh slot is still programmed from the handle and never marked valid,
+   and the handle is released at that program's success. The holding entry then leaves without a
+   release of its own, so every handle is released exactly once.
+#. A failed slot whose LBA no longer maps to it is dead, and its handle is released at once.
+#. Every other record of that die word line (trims, poisons, RETIREs, OPENs, records already
+   journaled again once) is journaled again with its original sequence number. OPEN records go
+   back to S as in `Opening and closing`_, the others as in `Record routing`_.
+#. A die word line holding re-drive destinations is padded and issued at once.
+
+A record whose slot failed is durable only when the record that next changes its LBA is durable.
+Until its re-driven copy has programmed, a failed slot stays unconfirmed, so reads of the failed
+PPA are served from the handle and barriers wait for the copy. Replay clears both a record's old
+PPA and the PPA the map holds (see `Replay`_), so the bit of the copy from before the failure is
+cleared then.
+
+A program failure of a checkpoint or root die word line retires the block and is handled in
+`Checkpoint`_ and `Roots`_.
+
+Holding table
+-------------
+
+Failed slots that are still mapped move to the holding table (failed PPA, handle, destination
+PPA), 96 entries, so the stream's slot table entries of that die are freed at once. The in-flight
+read query checks the holding table beside the stream slot tables. An entry leaves when its
+re-driven copy's program succeeds, and its handle is released then. If the copy's die word line
+fails too, the new failed entry replaces it.
+
+When the table has no room for the slots of a failed die word line, they stay in the stream slot
+table until it has. Their re-drives are issued at once regardless. Until the slots move, the
+stream passes over that die instead of waiting for it, so a destination never waits for the slot
+table entries of its own source.
+
+Erase failure
+-------------
+
+The block is marked bad, a RETIRE record is journaled, and the superblock opens without it. The
+OPEN records carry the mask after the erase.
+
+Refresh
+-------
+
+A refresh request names a superblock and carries its erase generation. It is dropped if the
+superblock has been erased since, and requests for one superblock are merged. A refresh of an
+open superblock closes it early (see `Opening and closing`_). A refresh starts once the
+superblock is closed, every program in it is confirmed and every map operation for its slots has
+returned, and it then walks the superblock as a victim.
+
+Read counts
+-----------
+
+Each block has a 16-bit read count in DRAM, in the format of the interface specification (DRAM
+layout). It is increased by one for every read command to a page of that block (host or GC)
+through a small coalescing buffer.
+
+
+Journal and durability
+======================
+
+Records
+-------
+
+Map records and control records (OPEN and RETIRE) are 16 bytes, in the formats of the interface
+specification (Records and summaries), which also tells how the kind of a record is found. Mount
+acts on control records during its scan instead of replaying them. A MOUNT_PAD die word line is
+marked by the flags of its summary header, not by a record.
+
+Staging
+-------
+
+Records are staged in DRAM in the summary area of their die word line. The journal writes a
+record to DRAM as soon as it has it, and writes the summary headers when the die word line is
+full or padded.
+
+Durable sequence
+----------------
+
+A map record is durable when the die word line holding it has programmed successfully and, if
+it set a slot whose program failed, when the record that next changes its LBA is durable. If that
+later record is already durable when the failure is handled, the lost record is durable at once,
+because nothing later would resolve it. The
+durable sequence is the lowest sequence number whose record is not yet known to be durable, so
+every record numbered below it is durable. It only advances. Flushes and the erase gate compare
+against it.
+
+Barriers
+--------
+
+A barrier with target t waits until every map operation accepted before it has returned, pads
+the filling die word line of every stream that holds a record numbered below t, and completes
+when the durable sequence is t or newer. Re-drive destinations are padded and issued at once, so a
+barrier also covers the copies of slots that failed. Flushes, the erase-gate timeout and the
+checkpoint use barriers.
+
+Checkpoint triggers
+-------------------
+
+A checkpoint starts when CHECKPOINT_OPENS stream superblocks have opened since the last one
+started, on request from a register, when GC finds no eligible victim, and when the span from the
+last committed S0 to the next sequence number reaches SEQ_SPAN_MARK. One checkpoint runs at a time.
+
+
+Checkpoint
+==========
+
+A checkpoint runs these steps while traffic continues:
+
+#. It records S0, the next sequence number to be given, and for each stream its position: the
+   superblock, its member mask and its oldest die word line not yet confirmed (word line and
+   die).
+#. It has the map cache write back every dirty line and the valid tracker drain its bitmap
+   writes, so DRAM holds every change up to S0.
+#. It takes superblocks from the free pool, up to four, erases them and programs the image
+   straight from DRAM in die word line order over member positions, with no summary slots. The
+   image holds the map, the bitmap, the bad-block table, the read counts and the superblock
+   table, with the layout given in the interface specification.
+#. It runs a barrier with the next sequence number to be given as the target.
+#. It appends a root (see `Roots`_). The checkpoint commits when the root's program is confirmed.
+#. The superblocks of the previous checkpoint go to the erase gate, and protections end as in
+   `Protection`_.
+
+The image may contain changes numbered S0 or later. The barrier makes their records durable before
+the root commits, and replay repeats them harmlessly. A second write-back error during step 2, an
+image that would need a fifth superblock, a program or erase failure in the image, or any failure
+before the root commits abandons the checkpoint without a root. Its superblocks go to the gate, and
+the checkpoint failure interrupt is raised.
+
+
+Roots
+=====
+
+Roots are appended to the current root superblock, one die word line per root, in the order word
+line 0 on dies 0 to D-1, then word line 1, and so on, skipping excluded dies. Every root,
+including those that format and mount commit, is programmed by the checkpoint unit. A root
+carries a root sequence number that advances by one for each root, S0, the checkpoint
+superblocks, the stream positions, the resume positions written by mount (see `Resume`_), and the
+64-bit exclusion mask of its root superblock. The root program and the root slot format are given
+in the interface specification (Checkpoint and root).
+
+A die is excluded from a root superblock when its plane 0 block there is bad or fails its erase,
+and a die whose root program fails is excluded for the rest of that use of the superblock, the
+root being written again at the next die word line. When the current root superblock has no die
+word line left, the other one is erased and used from word line 0. Root superblocks never enter
+the free pool.
+
+Root search
+-----------
+
+Mount searches each root superblock in turn.
+
+#. It reads the root slot of every die at word line 0. The readable root with the highest root
+   sequence gives the exclusion mask of that superblock. If none is readable the superblock holds
+   no root.
+#. It binary-searches the word lines for the last non-empty one. At each probe it reads the root
+   slot of every die that is not excluded, and the word line counts as empty only if every such
+   die reads erased.
+#. It reads the roots of the last non-empty word line and of the word line before it, in case the
+   last one holds only torn roots.
+
+The newest root is the readable root with the highest root sequence found over both superblocks.
+A root is readable when the die reports ``OK`` and its magic matches. If no root is readable,
+mount fails and raises its interrupt.
+
+
+Mount
+=====
+
+Mount is started by firmware after reset, once the DRAM layout registers are set. The block sends
+no die command until every die reports idle. Mount reads nothing else from NAND than the roots,
+the chosen checkpoint, the summaries of the scanned superblocks and the tail-check word lines.
+
+Checkpoint load
+---------------
+
+After the root search, mount reads the checkpoint image named by the root into DRAM and
+invalidates the map cache.
+
+Scan
+----
+
+For each stream, mount scans the chain of superblocks that starts at the root's stream position
+and, after it, the chain that starts at each of the stream's resume positions that the earlier
+chains did not reach, in mount order. In each superblock it reads the summaries of every member die
+word line by word line, from the position's word line in the first superblock of a chain and from
+word line 0 in the others. It finishes the superblock after the first word line in which every
+scanned die reads erased, or after word line W-1. A die whose summary reads erased has nothing at
+that word line, and later word lines of that die may still hold data. An uncorrectable summary is
+counted, reported and skipped. The primary summary slot is the highest member position, and its
+header gives the number of further summary slots below it.
+
+Control records are acted on as they are read:
+
+- RETIRE marks the block bad in the bad-block table.
+- OPEN records give a successor and its member mask. When all four chunks of a successor of this
+  stream have been read, the chain continues with that successor after the current superblock.
+- A MOUNT_PAD summary with PREV_DROPPED drops the records of that die's highest programmed word
+  line below it. A die's records are therefore held back until the die's next programmed word
+  line, or the end of its scan, has been read.
+
+The last superblock of the last chain scanned for a stream is where the stream resumes. Every
+scanned superblock is protected.
+
+Tail check
+----------
+
+For each die of each scanned superblock, the tail word line is the highest word line whose
+summary does not read erased. Mount reads it in full (every member plane, all three pages). If
+any page is uncorrectable or erased, the records of that word line are dropped, because its
+program may have been torn by the cut or may have failed. If the tail word line's summary is
+itself uncorrectable, the programmed word line below it is checked in the same way, because its
+PREV_DROPPED flag may have been lost. A program failure always leaves the failed die word line as
+the die's tail in that superblock, since the die is skipped afterwards. When a RETIRE record or
+the bad-block table names a member block of a die in a scanned superblock, the records of that
+die's tail word line are dropped whatever the full read finds, because a failed program can leave
+its summary and pages readable and its records are journaled again elsewhere with the same
+sequence numbers.
+
+Replay
+------
+
+Every map record numbered S0 or later is written to the DRAM sort area at index (sequence - S0).
+Records numbered below S0, or whose index reaches SORT_ENTRIES, are ignored.
+Two readable records with one sequence number cannot occur, because a record is journaled again
+only when its first copy was in a failed die word line, which the tail check drops, and mount
+treats such a pair as an error. Replay then walks the sort
+area in sequence order, skipping holes (an entry whose sequence does not match its index). For
+each record it clears the bit of the record's old PPA if mapped, clears the bit of the PPA the
+map holds at that moment if mapped, sets the bit of the new PPA if mapped, and writes the new
+entry. This removes the orphans that records lost in the cut would leave.
+
+Rebuild
+-------
+
+After replay the counts are rebuilt by a popcount over the bitmap of every superblock. States are
+rebuilt as follows:
+
+- superblocks 0 and 1 are ``ROOT``, and the chosen checkpoint's superblocks are ``CHECKPOINT``;
+- scanned superblocks are ``OPEN`` (the resume superblocks) or ``CLOSED``, and protected;
+- superblocks ``QUARANTINE`` in the image stay so;
+- every other superblock is ``CLOSED`` with a nonzero count and ``FREE`` with a zero count.
+
+Epoch and generations restart at zero. Eligible superblocks are enrolled in increasing superblock
+number. The sequence counter resumes one past the highest sequence number read in any summary,
+dropped records included, or at S0 if there was none, and the durable sequence starts there.
+
+Resume
+------
+
+Each stream resumes in the superblock where its scan ended. Let L be the highest word line written
+on any die of it (-1 if none). If L + 2 <= W - 2, mount programs one MOUNT_PAD die word line at
+word line L + 1 on every member die not skipped after a program failure, each a summary with no
+records and PREV_DROPPED set when that die's tail word line was dropped, and the stream continues
+at word line L + 2. Otherwise the stream opens a fresh superblock, and mount may take it from the
+reserve.
+
+Mount then commits a root and waits for its program before it reports mounted. The root copies
+the checkpoint superblocks, S0 and stream positions of the root it mounted from, keeps that
+root's resume positions, and adds one resume position per stream: the superblock and word line
+where the stream continues, whether in place or in a fresh superblock. A stream holds at most
+eight resume positions, and a mount that would need a ninth takes a checkpoint instead, which
+starts with none. Each mount therefore costs one word line per stream, and a stream opens a fresh
+superblock only when its current one is nearly full.
+
+
+Format
+======
+
+Format prepares a new drive. Firmware first writes the factory bad-block table and the DRAM
+layout registers, then sets ``FORMAT``. Format then runs these steps:
+
+#. Unless ``PRECLEARED`` was set with ``FORMAT``, the format engine (``dcf_format``) clears the
+   DRAM regions that the interface specification lists for format (DRAM layout). With
+   ``PRECLEARED`` it relies on DRAM reading as zero.
+#. It clears the on-chip counts and superblock state and puts every superblock except 0 and 1 in
+   the free pool, leaving out any superblock whose every block is retired. The bad-block table
+   stays as firmware wrote it.
+#. Both root superblocks are erased, and each stream opens its first superblock.
+#. The checkpoint unit takes a checkpoint with the fresh flag set, whose image has no map or
+   bitmap parts because those regions are zero, and commits the first root (root sequence 1,
+   S0 = 1), which names the streams' first superblocks as their positions.
+#. The block reports mounted when that root has programmed.
+
+Format therefore needs the checkpoint unit. A cut at any point after the first root has
+programmed finds a root. A cut between the erase of the root superblocks and that point leaves no
+readable root, so mount fails and the drive is formatted again.
+
+
+Reset
+=====
+
+The block has one clock and one synchronous active-low reset, so a reset always covers the whole
+block. A reset alone keeps DRAM and NAND contents. What each port does during and after reset is
+given in the interface specification (Reset). The die side of the die command port and the AXI
+interconnect are reset with the block, because a channel controller that kept a partly sent
+program would take the next command's header as one of its slot beats.
+
+After reset the map cache, tables and counts are empty and the block is unmounted. It sends no
+die command until every die reports idle, and issues no DRAM access until firmware starts mount
+or format. A die status that arrives before the block has issued a command since reset is a
+protocol error and is asserted.
+
+
+Protocol models
+===============
+
+Two Murphi models check the map protocols at the smallest sizes at which requests collide.
+``make model`` runs them with rumur outside CI, and a model that runs past five minutes is cut
+down. Their findings and the decisions taken while writing them are part of the rules above.
+
+Map cache pipeline model
+------------------------
+
+The pipeline model (``dv/murphi/map_pipeline.m``) steps the map cache one access slot per clock
+rule, with the tag word, the data cells and their ECC state, the stage registers from A to W, the
+MSHRs and their waiting lists, the write-back slots, the replay queue and the clients. DRAM
+returns read bursts in any MSHR order and answers write-backs, and one error can be injected per
+run: an error response on a fill beat, one or two error responses to a write-back, or a
+double-bit error in a valid line. A run starts either empty or warm (line 0 dirty in way 0, line
+1 clean in way 1).
+
+The model checks the order of operations per LBA against acceptance tickets, that every result
+is the value left by the previous operation on that entry, one sequence number per change (the
+changes at idle equal the reference count), that no update is lost or duplicated (the cache, a
+failed write-back slot and DRAM against a flat map updated in acceptance order), that a line is
+written back before it is fetched again (at AR issue and at read data), that each line and each
+way has at most one MSHR, and that a drain is reachable from every state.
+
+The model has one set with 2 ways, 3 lines of 2 entries (6 LBAs, one entry per beat), 3 MSHRs
+and 3 waiting-list entries (one spare each), 1 write-back slot and 2 clients. The host client
+issues lookups, updates and trims, with a trim split into one operation per entry from its first
+entry to the end of the line. The GC client issues compare-and-swap with the unmapped entry as
+expected value. A run has a budget of 3 events, which are client operations and at most one
+injected error. It runs with rumur's deadlock detection off, because the liveness check covers
+it, and takes about 140 s on 8 threads for about 2.9 million states, or about 4 minutes on 2
+cores. The model leaves out:
+
+- the set compare in the CAMs, and round-robin pointers of more than one set
+- the width of the data path, with one macro per beat group
+- the even and odd cycle of a slot. Fill beats are written one per slot and collide only with
+  the W write of the same macro, and their collision with D reads is not modelled.
+- sequence numbers as 32-bit values and their wrap. Density is checked through acceptance
+  tickets and the number of changes at idle.
+- result routing, request IDs, the journal and valid-tracker outputs, interrupts and counters
+- single-bit errors, read bursts of different IDs interleaved beat by beat, and the resend of a
+  failed write-back, a second error taking the slot straight to failed
+- starvation of clients by the replay engine, because liveness is checked only as a reachable
+  drain
+- the spare MSHR and waiting-list entry under a double-bit error with two misses outstanding,
+  which needs more events than the budget
+
+The model met no counterexample in the design as specified here. To show that its checks can
+fail, each of the W-to-E bypass, the tag word bypass, the wait of a fill for its write response,
+the way reservation and the hold after a refetch was removed in turn in a copy of the model, and
+each removal was caught. Every such case is a directed test of the test plan (Protocol model
+counterexamples).
+- the checkpoint drain of dirty lines, reset and the register view
+
+Map-update protocol model
+-------------------------
+
+The map-update model (``dv/murphi/map_protocol.m``) covers two LBAs, three buffer handles and
+four data superblocks on one die, each one die word line of two data slots and a summary of three
+records. Its units are the front end (write, trim, flush, one command per LBA in flight), the
+allocator with a host and a GC stream, the commit stage (update, trim, compare-and-swap), the
+valid tracker, the GC engine, the health manager (program failure, holding table, re-drive), the
+journal with its durability rules and flush barrier, the checkpoint and the erase gate. A power
+cut may come in any state. Every program in flight then ends programmed or torn, and the model
+rebuilds from the checkpoint and the readable summaries what mount would find and checks it
+against the host view. The cut leaves the state as it was, so that a stuck protocol still shows
+as a deadlock.
+
+The model checks that every LBA is unmapped or mapped to exactly one valid slot holding its
+newest data, that the counts equal the set bits and the set bits equal the mapped slots, that
+every held handle has exactly one owner and is never released twice or used after release, and
+that no superblock is erased while the map needs one of its slots. At every cut it checks that
+every write or trim completed before a completed flush reads back, that no mapped slot is
+unreadable or holds another LBA, that no orphan is left, and that no two records have one
+sequence number. Deadlock is checked in every state. A run has two host writes or trims, any
+number of flushes and at most one program failure, and the drive then starts over from erased.
+A run explores about 1.6 million states in about one minute on eight cores (about four CPU
+minutes). The model leaves out:
+
+- sequences that need three host writes or trims before the drive is idle (for example two
+  overwrites of one LBA while GC moves it), which pass five minutes, so they are directed tests
+- a second program failure, so a failing re-drive word line is not explored
+- operation after a mount and a second cut before the next checkpoint, with mount resume,
+  MOUNT_PAD and PREV_DROPPED
+- the fuzzy checkpoint copy, the checkpoint being an atomic snapshot at S0
+- the lag of the bitmap behind the map and the coalescing buffer, bit operations being applied
+  at commit
+- several dies, planes and word lines per superblock, OPEN records, the reserve rules beyond
+  one free superblock for GC and two for the host stream, block retirement, poison,
+  uncorrectable reads and orphans, host reads, the in-flight query and the read epoch, refresh,
+  roots and the root search, and DRAM errors
+- the difference between a lost and a torn program at a cut, both dropping the word line
+
+The model met four counterexamples while it was written. Three were faults of the design as then
+stated and led to the rules on the throttle at admission (`Throttle`_), the fall-back of records
+to the GC stream (`Record routing`_) and a lost record whose successor is already durable
+(`Durable sequence`_). The fourth was a fault of the model. Each is a directed test of the test
+plan (Protocol model counterexamples). To show that the checks can fail, three rules were also
+removed in turn in a copy of the model: the pending-clear condition of the erase gate, the second
+clear of replay and the holding table's hold on a live failed slot's handle. Each removal was
+caught.
+
+
+Performance
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - target
+     - condition
+   * - one read lookup every 2 cycles
+     - every lookup hits
+   * - one read lookup every 8 cycles
+     - every lookup misses, DRAM latency 200 cycles
+   * - write amplification within 5% of the reference model
+     - 7% overprovisioning, fill then uniform random 4 KiB overwrite at reduced geometry
+   * - free pool never below RESERVE
+     - the same run, outside re-drives
+   * - 3.4 million random 4 KiB reads per second
+     - full size, with and without background writes
+
+With 31 MSHRs for ordinary misses, 200 cycles of DRAM latency and the pipeline's own cycles,
+misses allow about one lookup every 7 cycles.
+Write amplification is computed from the slot counters as the interface specification defines
+it (Counters). No logic stage holds more than one
+32-bit add or one 16x16 multiply.

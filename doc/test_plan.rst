@@ -1,0 +1,512 @@
+=========
+Test plan
+=========
+
+Verification rests on one transaction-level reference model in Python, written from the design
+specification and the interface specification without reference to the RTL. The model maps each
+LBA to a data tag and sequence number and runs the same allocation, victim and pacing rules, so
+it produces its own write amplification for a trace. Expected values come from the model or the
+specification, never from the design.
+
+Tests run under pytest through cocotb's Python runner with Verilator, each in its own build
+directory. Builds use ``--assert`` and random initial state (``--x-assign unique
+--x-initial unique``, run with ``+verilator+rand+reset+2``). Random tests use fixed seeds, and
+a failing seed is kept as a directed case. No test exists yet.
+
+Testbench
+=========
+
+The top-level testbench wraps ``dcf_top`` in a thin shell that renames the AXI and APB ports for
+cocotbext-axi and cocotbext-apb. Its models are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - model
+     - behaviour and checks
+   * - NVMe host
+     - issues commands and handles with random backpressure on every output, checks every read
+       result and completion against the reference model
+   * - buffer manager
+     - reference counts per handle, flags a use after free, a double release, a release of an
+       unknown handle and a handle still held at the end of a test
+   * - channel controllers and NAND
+     - out-of-band LBA and sequence per slot, the timings of the interface specification,
+       plane-parallel reads, suspend on priority reads, injected program and erase failures,
+       uncorrectable reads and corrected-bit counts, a log of every page read, and a power cut
+       that loses unconfirmed programs and corrupts the other pages of a word line being
+       programmed
+   * - DRAM
+     - AxiRam on a sparse memory, with injected SLVERR and DECERR on chosen reads and writes
+   * - registers
+     - cocotbext-apb master
+
+Every top-level test checks, after each mount and at its end:
+
+- every LBA is unmapped, poisoned, or mapped to exactly one slot whose bitmap bit is set;
+- the counts equal the set bits, and the set bits equal the mapped LBAs plus the orphans the
+  model knows of;
+- every write acknowledged before a completed flush reads back its data after any cut;
+- no relocation replaced a newer mapping (the model checks every relocation record against the
+  LBA's history).
+
+Geometries
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 10 14 30
+
+   * - name
+     - D
+     - P
+     - B
+     - W
+     - N
+     - use
+   * - ``small``
+     - 4
+     - 2
+     - 32
+     - 6
+     - 8,192
+     - directed and random tests, cuts
+   * - ``wa``
+     - 2
+     - 2
+     - 512
+     - 4
+     - 87,700
+     - write amplification
+   * - ``full``
+     - 64
+     - 4
+     - 1,024
+     - 682
+     - 1,875,000,000
+     - directed cases, lookup and read rates
+
+For ``wa`` the data slots of superblocks 2 to B-1 with every plane good are
+(B - 2) x D x (12P - 1) x W = 93,840, and N = floor(93,840 / 1.07) gives 7% overprovisioning.
+
+Directed tests
+==============
+
+Host port and front end
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_write_read_flush``
+     - bring-up: write, read back, flush, on ``small`` and ``full``
+   * - ``test_status_errors``
+     - not mounted, duplicate tag with the original still running, zero length, range past N,
+       each with the status order of the specification
+   * - ``test_conflicts``
+     - overlapping write, trim and read combinations, younger non-conflicting commands pass a
+       waiting one, results match the model order
+   * - ``test_handle_order``
+     - two overlapping writes with handles in acceptance order complete; a testbench that
+       violates the rule trips the port assertion (R2-6)
+   * - ``test_read_status``
+     - reads whose blocks are unwritten, poisoned, uncorrectable and good in every mix; each result
+       status as the entry demands, and the completion ``UNCORRECTABLE`` if any block was, else
+       ``POISONED`` if any was, else ``OK``
+   * - ``test_read_inflight``
+     - read of a slot still awaiting its program is served from the handle with a retain ahead
+       of the release
+   * - ``test_flush_scope``
+     - commands in flight at the flush are not covered, those completed before it are, checked
+       with a cut right after the flush completes
+   * - ``test_backpressure``
+     - each output held not ready for long random stretches, no loss or reorder across the
+       buffer stream
+
+Map cache
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_lookup_rate_hit``
+     - lookups that all hit, one accepted every 2 cycles
+   * - ``test_lookup_rate_miss``
+     - lookups that all miss, DRAM latency 200 cycles, one every 8 cycles or better
+   * - ``test_map_dram_error``
+     - SLVERR and DECERR on a fill poison the four entries of the beat and raise the interrupt;
+       one write error retries, two raise the interrupt
+   * - ``test_map_single_bit``
+     - a single-bit error is corrected, counted and written back
+   * - ``test_map_double_bit``
+     - a double-bit error in a clean line refetches; in a dirty line poisons that entry and the
+       orphan is cleared later by GC
+   * - ``test_throttle``
+     - a run that reaches the span limit holds changes but not lookups (DR-7)
+   * - ``test_unmapped_trim_span``
+     - a large trim of unmapped LBAs takes no sequence numbers; write, flush, cut, mount (DR-7)
+   * - ``test_map_refetch_spare``
+     - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
+       takes the spare MSHR with no stall and no hang
+   * - ``test_map_replay_priority``
+     - clients issue back to back while a fill completes; the waiting list replays within its
+       length plus one slot
+   * - ``test_map_list_full``
+     - joins until the waiting-list buffer has one free entry, then one more join; it is
+       rejected, and the client is accepted after the replay
+   * - ``test_map_ways_reserved``
+     - all 8 ways of a set pending fill, then a miss to a ninth line; it is rejected until a
+       fill and its replay end, and hits to other sets go on
+   * - ``test_map_fill_order``
+     - fills returned out of MSHR order; each waiting list replays in its own order and results
+       carry their request IDs
+   * - ``test_map_fill_error_beat``
+     - error response on one fill beat; the four entries of that beat read poisoned and are
+       written back poisoned, and the other entries are intact
+   * - ``test_map_write_back_failed``
+     - two error responses to one write-back, then a miss on that line; the interrupt is
+       raised, no AR is sent for the line, its entries come from the failed slot and the line
+       is dirty again
+   * - ``test_map_trim_line``
+     - trim of a whole line with one entry unmapped; one sequence number per mapped entry and
+       none for the unmapped one
+
+Streams, GC and the erase gate
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_gate_zero_count_cut``
+     - overwrite the last valid slot of a closed superblock, force its reuse, cut before the
+       record's word line programs, mount, read back (DR-1)
+   * - ``test_gate_read_epoch``
+     - host read held at a busy die across its victim's erase, and a second read whose lookup was
+       accepted but whose die read is not yet issued when the superblock enters the gate; the
+       erase waits for both (DR-1)
+   * - ``test_gc_cas_race``
+     - host overwrite against relocation of the same LBA, counts checked against the model
+       (DR-4)
+   * - ``test_trim_during_relocation``
+     - trim of an LBA whose relocation is in flight; the compare-and-swap fails and the bit is
+       cleared once
+   * - ``test_gc_uncorrectable``
+     - uncorrectable victim slot read, LBA found in the summary and poisoned; a second case with
+       the summary unreadable quarantines the victim
+   * - ``test_victim_choice``
+     - constructed lists across generations and buckets, including ties and a splice; the
+       victim matches the model's choice every time
+   * - ``test_reserve_trim_flush``
+     - run with the pool at the reserve plus one, with trims, flushes and an uncorrectable GC
+       read; no hang, records fall back to the GC stream (DR-5)
+   * - ``test_cut_after_open``
+     - cut right after a stream moves to its successor, mount, read back (DR-5)
+   * - ``test_refresh_during_gc``
+     - refresh requested while the same superblock is collected, then the superblock reused and
+       filled; the stale request is dropped (DR-2)
+   * - ``test_refresh_after_close``
+     - refresh right after close with updates in flight starts only after they return (DR-2)
+   * - ``test_refresh_idle_open``
+     - read disturb and high corrected-bit counts on an idle open superblock close it at once
+       (DR-9)
+   * - ``test_read_disturb_uniform``
+     - uniform random reads below READ_DISTURB trigger no refresh (DR-10)
+   * - ``test_read_disturb_hot_block``
+     - one hot block triggers exactly one refresh (DR-10)
+
+Media errors
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_program_fail_flush_cut``
+     - program failure while a flush waits, then cut, mount, read back (DR-3)
+   * - ``test_program_fail_gc_erase_cut``
+     - program failure on a GC destination word line, the victim's erase, cut, mount (DR-3)
+   * - ``test_read_failed_slot``
+     - host read of a failed slot during its re-drive is served from the handle (DR-3)
+   * - ``test_program_fail_gc_last_wl``
+     - program failure on the last word line of a GC destination, with and without a full
+       holding table; no hang, every LBA readable (R2-5)
+   * - ``test_program_fail_open_records``
+     - program failure of the die word line holding OPEN records; they are journaled again in
+       the same superblock, cut, mount follows the successor (R2-2)
+   * - ``test_program_fail_cut``
+     - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
+       LBA maps to the failed slot (R2-1)
+   * - ``test_redrive_cas_fails``
+     - write A, fail its word line, overwrite A before the re-drive compare-and-swap; the
+       compare-and-swap fails, its copy is programmed and releases the handle once, the holding
+       entry leaves, and a flush waits until the overwrite record is durable
+   * - ``test_retired_tail_dropped``
+     - program failure on one plane of a die word line whose summary plane programs, then a cut
+       and mount; the tail word line's records are dropped because the block is retired, and no
+       two records with one sequence number are replayed
+   * - ``test_overwrite_pending_program``
+     - overwrite while the previous copy awaits program status, with that program then passing
+       or failing; the dead failed slot releases its handle at once
+   * - ``test_erase_fail_open``
+     - erase failure at open; the superblock opens without the block and the OPEN mask says so
+
+Checkpoint, roots and mount
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_cut_during_checkpoint``
+     - cut at random points of a checkpoint, image and root included; mount uses the previous
+       root
+   * - ``test_ckpt_dram_error_cut``
+     - DRAM write error twice during the drain abandons the checkpoint; cut, mount (DR-15)
+   * - ``test_mount_bad_summary``
+     - uncorrectable summary in the middle of a die's log is skipped and later word lines are
+       replayed (DR-15)
+   * - ``test_root_wrap``
+     - many checkpoints at ``small`` so the root log moves between superblocks 0 and 1 (DR-11)
+   * - ``test_cut_during_root``
+     - cut during a root program, the torn root is ignored (DR-11)
+   * - ``test_root_search_excluded_die``
+     - a root superblock with an excluded die and with stale roots in a block that failed its
+       erase; mount picks the newest root (R2-3)
+   * - ``test_cut_torn_tail``
+     - cut during a program with the summary page readable; the tail check drops the word line,
+       a second mount still drops it through PREV_DROPPED (R2-1)
+   * - ``test_double_cut``
+     - cut, mount, write and flush, cut again before any checkpoint, mount, read back (DR-6)
+   * - ``test_repeated_short_mounts``
+     - twenty cuts each shortly after mount reports mounted; the free pool does not shrink, and
+       the ninth mount without a checkpoint takes one (R2-4)
+   * - ``test_mount_reads``
+     - the NAND read log of a mount holds only roots, the checkpoint, summaries and the tail-check
+       word lines
+   * - ``test_format``
+     - format on a fresh NAND model, cut at once, mount finds the first root; format with
+       ``PRECLEARED`` on a zeroed DRAM; format of a used NAND model whose root superblock 1 holds
+       roots with higher root sequences, then cut and mount, which must find the new root
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_reset_idle``
+     - reset alone; every valid and ready output low during reset, unmounted after it
+   * - ``test_reset_mid_program``
+     - reset between a program's header and its slot beats and with programs queued, then mount;
+       the buffer manager sees no use after free (DR-8)
+   * - ``test_reset_traffic``
+     - reset in the middle of mixed traffic, then mount
+   * - ``test_reset_first_cycle``
+     - a host command and an APB access in the first cycle after reset ends; the command
+       completes with ``NOT_READY`` and the register access completes (DR-8)
+
+Random tests
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - content
+   * - ``test_random_traffic``
+     - mixed reads, writes, trims and flushes with random backpressure on ``small``, several
+       seeds
+   * - ``test_random_errors``
+     - the same with random program, erase, uncorrectable and DRAM errors
+   * - ``test_random_cuts``
+     - cuts at random cycles followed by mount, invariants checked after every mount (DR-14)
+   * - ``test_wa_random_overwrite``
+     - ``wa`` geometry: sequential fill, then uniform random 4 KiB overwrites of 3N blocks;
+       write amplification over the last 2N blocks within 5% of the model's, and the free pool
+       sampled every cycle never below RESERVE (DR-12)
+   * - ``test_read_rate``
+     - ``full`` geometry: random 4 KiB reads with and without background writes, read rate and
+       the block's own cycles per read reported (DR-13)
+
+The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
+settings at reset values, and the model uses the same settings. Write amplification is taken
+from the slot counters as the interface specification defines it (Counters).
+
+Unit testbenches
+================
+
+Only the hardest units get a testbench of their own: the map cache (ordering under misses,
+MSHR and write-back hazards, SECDED and DRAM errors), the victim selector (list operations,
+splices and choice against the model's rule), and the write allocator (die word line assembly,
+summary slot counts, holding table).
+
+Cover points
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - unit
+     - cover points
+   * - front end
+     - command waits on a conflict; younger command passes a waiting one; duplicate tag; handle
+       port held by a waiting command; all 256 entries in use
+   * - map cache
+     - hit under miss; all 31 MSHRs for misses busy; refetch in the spare MSHR; operation waits
+       in an MSHR; join and replay pop in one cycle; miss rejected for a full waiting-list
+       buffer, for no write-back slot and for every way reserved; fill waits
+       for a write-back response; write-back retry; slot kept after a second write-back error
+       and serving the next fill; tag word and W-to-E bypass taken; single-bit, clean, dirty,
+       replayed and victim-line double-bit errors; throttle engaged
+   * - allocator
+     - in-flight hit in a slot table and in the holding table; die word line with 1 and with more
+       than one summary slot; die word line padded by a barrier; stream waits on a die; stream
+       passes over a die for a full holding table; host stream waits for the pool; GC stream
+       takes from the reserve for a re-drive; OPEN records journaled again
+   * - journal
+     - record falls back to the GC stream; barrier with nothing to pad; durable sequence held by
+       a failed slot
+   * - valid tracker
+     - repeated set or clear leaves the count; gate waits on protection, on durability and on a
+       read epoch; gate timeout barrier
+   * - victim selector
+     - splice at epoch end; enrolment into the oldest generation; bucket move; tie decided by
+       generation; no eligible victim
+   * - GC engine
+     - pacing counter short; margin taken; failed relocation; orphan cleared; victim quarantined
+       for a nonzero count and for an unreadable summary
+   * - health manager
+     - refresh of an open superblock; refresh dropped by generation; merged refresh requests;
+       read count saturates
+   * - checkpoint and mount
+     - checkpoint abandoned; root superblock switch; excluded root die; uncorrectable summary
+       skipped; tail dropped; PREV_DROPPED applied; resume in place; fresh superblock named by a
+       resume position; ninth resume position replaced by a checkpoint; sort-area hole; record
+       journaled again after a program failure; tail dropped for a retired block
+
+Formal properties
+=================
+
+Each property is written once for SymbiYosys, as an immediate or single-expression clocked
+assertion, and once as concurrent SVA run in Verilator. The proof depth of a bounded proof is
+stated beside it when it is run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - property
+     - unit
+     - statement
+   * - compare-and-swap commit
+     - map cache
+     - an entry is written by a compare-and-swap only if its value at the commit stage equals the
+       expected value, and a failed one writes nothing and takes no sequence number
+   * - one update per written block
+     - front end and allocator
+     - every write block produces exactly one update and one ``block_done``
+   * - GC progress
+     - GC engine
+     - with die statuses and map responses returning within a bound, a victim walk ends within a
+       stated number of cycles
+   * - dense sequence numbers
+     - map cache
+     - each record's sequence number is one more than the previous record's
+   * - per-LBA order
+     - map cache
+     - operations on one LBA take effect in acceptance order
+   * - count on flip
+     - valid tracker
+     - a count changes by one exactly when a bit flips
+   * - erase gate
+     - valid tracker
+     - no superblock leaves the gate while protected, while its clearing sequence is not below
+       the durable sequence, or before a read-epoch flip after its entry has drained
+   * - handle ownership
+     - allocator
+     - every held handle is released exactly once, and a dead failed slot releases at once
+   * - holding table
+     - allocator
+     - no entry is lost or duplicated, and an entry leaves only on its copy's success or failure
+
+Protocol model counterexamples
+==============================
+
+The first four cases are counterexamples that the map-update model met while it was written.
+The first three were faults of the design as then stated, and the fourth was a fault of the
+model whose scenario is still worth a test. They run at the top level on ``small``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - test
+     - stimulus
+     - expected
+   * - ``test_throttle_commit_hang``
+     - SEQ_SPAN_MARK and the sort area set low, two writes whose blocks land in one die word
+       line so that the throttle limit is reached between their commits, then a flush
+     - both writes and the flush complete, a checkpoint commits, and nothing hangs
+   * - ``test_records_no_place``
+     - free pool at RESERVE + 1 with the hot stream at the end of its superblock, a trim, and a
+       program failure on the die word line that holds the trim record, then a flush
+     - the record is journaled again in the GC stream, the flush completes, the gated
+       superblocks are erased and host writes resume
+   * - ``test_lost_record_superseded``
+     - write A, then trim A with its record forced into the GC stream's die word line, which
+       programs before A's word line reports a program failure, then a flush and a cut
+     - the flush completes, and after mount A reads as unwritten
+   * - ``test_gc_skip_cleared_slot``
+     - a victim with LBA A valid, A overwritten before GC reaches its slot
+     - GC skips the slot, the victim's count is zero after the walk and it passes the erase gate
+
+The remaining cases are those that the map cache pipeline model caught when a rule of the
+pipeline was removed. The model met no counterexample in the design itself. They run on the map
+cache testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - test
+     - stimulus
+     - expected
+   * - ``test_map_data_bypass``
+     - two operations on one entry in consecutive slots, an update then a lookup as hits, and
+       the same pair waiting on one fill and replayed back to back (a compare-and-swap then a
+       lookup)
+     - the lookup returns the updated entry in both cases
+   * - ``test_map_tag_bypass``
+     - a miss that evicts dirty line L, then an update of L in the next slot
+     - the update misses, waits for the write response of L, refills L, and the map ends with
+       the update
+   * - ``test_map_fill_after_write_back``
+     - evict dirty line L with its write response held back, then a lookup of L
+     - no AR for L before the write response, and the lookup returns the written-back entry
+   * - ``test_map_way_reservation``
+     - two misses to different lines of one empty set in consecutive slots
+     - the lines take different ways and both are valid after their fills
+   * - ``test_map_refetch_hold``
+     - a double-bit error injected into an entry of a clean line, a lookup of that entry and, in
+       the next slot, a compare-and-swap of it
+     - one AR for the line, the lookup returns the DRAM entry, and the compare-and-swap sees the
+       refetched entry
