@@ -19,6 +19,7 @@ BUILDS += valid.dcf_valid_tracker
 BUILDS += port.dcf_die_port port.dcf_dram_port
 BUILDS += regs.dcf_apb_regs
 BUILDS += mount.dcf_format
+BUILDS += map.dcf_map_cache map.dcf_map_arbiter
 
 # packages under rtl/ checked on their own
 PACKAGES := dcf_pkg
@@ -26,6 +27,10 @@ PACKAGES := dcf_pkg
 # Murphi models under dv/murphi/
 MODELS := map_protocol map_pipeline
 MODEL_DIR := dv/murphi
+# The pipeline model ends every run in a quiescent state with no rule enabled, so rumur's own deadlock
+# check is off there and deadlock freedom is its liveness property that a drain is reachable from
+# every state.
+RUMUR_FLAGS_map_pipeline := --deadlock-detection off
 
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
@@ -73,7 +78,7 @@ model: $(addprefix model.,$(MODELS))
 model.%:
 	@test -f $(MODEL_DIR)/$*.m || { echo "missing model $(MODEL_DIR)/$*.m"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/model
-	$(RUMUR) --output $(BUILD_DIR)/model/$*.c $(MODEL_DIR)/$*.m
+	$(RUMUR) $(RUMUR_FLAGS_$*) --output $(BUILD_DIR)/model/$*.c $(MODEL_DIR)/$*.m
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 

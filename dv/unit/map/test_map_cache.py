@@ -1,0 +1,401 @@
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb_tools.runner import get_results, get_runner
+from cocotbext.axi import AxiResp
+
+from map_env import CAS, CLIENTS, LINE_ENTRIES, LOOKUP, POISON, TRIM, UPDATE, Harness, lba_of, line_in_set
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD_DIR = REPO / "build" / "unit_map"
+SEED = 11
+
+
+async def setup(dut, seed=SEED, read_latency=20):
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    harness = Harness(dut, seed=seed, read_latency=read_latency)
+    await harness.reset()
+    harness.start()
+    await harness.load_seq(1)
+    return harness
+
+
+def hot_lines():
+    # twelve lines share each of two sets, so joins, evictions and refills of one line all happen
+    return [line_in_set(tag, 3) for tag in range(12)] + [line_in_set(tag, 200) for tag in range(12)] + [
+        line_in_set(5, 77)]
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_random_traffic(dut):
+    """Random operations from every client on a few hot lines, with backpressure on the journal and
+    valid-tracker channels; DRAM equals the reference map after a clean."""
+    harness = await setup(dut)
+    lines = hot_lines()
+    harness.preload(lines)
+    harness.record_ready = 0.7
+    harness.valid_op_ready = 0.8
+    for burst in range(6):
+        harness.dram.read_latency = harness.rng.choice((3, 20, 60))
+        harness.dram.backpressure(0.3 if burst % 2 else 0.0, harness.rng)
+        for _ in range(250):
+            harness.random_op(harness.rng.randrange(CLIENTS), lines)
+        await harness.wait_idle()
+    await harness.clean()
+    harness.check_dram()
+    dut._log.info("random traffic: %d results, %d records, %d fills, %d write-backs",
+                  harness.counts["responses"], harness.counts["records"], harness.dram.reads,
+                  harness.dram.writes)
+    assert harness.dram.writes > 20, "traffic forced too few write-backs"
+    assert int(dut.seq_next.value) == harness.next_seq
+
+
+async def warm(harness, lines, client=0):
+    for line in lines:
+        harness.issue(client, LOOKUP, lba_of(line))
+    await harness.wait_idle()
+
+
+def cycles_per_accept(harness, start):
+    accepts = harness.accepts[start:]
+    return (accepts[-1] - accepts[0]) / (len(accepts) - 1)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_lookup_rate_hit(dut):
+    """Lookups that all hit: one accepted every 2 cycles."""
+    harness = await setup(dut)
+    lines = [line_in_set(1, set_index) for set_index in range(0, 256, 8)]
+    harness.preload(lines)
+    await warm(harness, lines)
+    fills = harness.dram.reads
+
+    start = len(harness.accepts)
+    for _ in range(80):
+        for client in range(CLIENTS):
+            harness.issue(client, LOOKUP, lba_of(harness.rng.choice(lines), harness.rng.randrange(16)))
+    await harness.wait_idle()
+    many = cycles_per_accept(harness, start)
+
+    start = len(harness.accepts)
+    for _ in range(200):
+        harness.issue(0, LOOKUP, lba_of(harness.rng.choice(lines), harness.rng.randrange(16)))
+    await harness.wait_idle()
+    single = cycles_per_accept(harness, start)
+
+    dut._log.info("hit rate: %.2f cycles per lookup from five clients, %.2f from one client", many, single)
+    assert harness.dram.reads == fills, "a warmed lookup missed"
+    assert many <= 2.0, f"{many:.2f} cycles per lookup on hits"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_lookup_rate_miss(dut):
+    """Lookups that all miss with 200 cycles of DRAM latency: one every 8 cycles or better."""
+    harness = await setup(dut, read_latency=200)
+    lines = [line_in_set(tag, set_index) for tag in range(2, 4) for set_index in range(256)]
+    harness.rng.shuffle(lines)
+    start = len(harness.accepts)
+    for index, line in enumerate(lines[:400]):
+        harness.issue(index % CLIENTS, LOOKUP, lba_of(line, harness.rng.randrange(16)))
+    await harness.wait_idle()
+    rate = cycles_per_accept(harness, start)
+    dut._log.info("miss rate: %.2f cycles per lookup at %d cycles DRAM latency, %d fills", rate,
+                  harness.dram.read_latency, harness.dram.reads)
+    assert harness.dram.reads == 400, "lookups to fresh lines did not all miss"
+    assert rate <= 8.0, f"{rate:.2f} cycles per lookup on misses"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_map_dram_error(dut):
+    """SLVERR and DECERR on fill beats poison the four entries of each failing beat, raise the
+    interrupt and reach DRAM through the dirty line."""
+    harness = await setup(dut)
+    line = line_in_set(7, 40)
+    harness.preload([line])
+    harness.dram.fail_read(line, [AxiResp.OKAY, AxiResp.SLVERR, AxiResp.OKAY, AxiResp.DECERR])
+    for offset in list(range(4, 8)) + list(range(12, 16)):
+        harness.ref[lba_of(line, offset)] = POISON
+    for offset in range(LINE_ENTRIES):
+        harness.issue(offset % CLIENTS, LOOKUP, lba_of(line, offset))
+    harness.issue(1, UPDATE, lba_of(line, 5), desired=0x1234)
+    await harness.wait_idle()
+    assert harness.counts["dram_error"] == 2, f"{harness.counts['dram_error']} DRAM error pulses"
+    await harness.clean()
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_map_writeback_error(dut):
+    """One write-back error is retried; two leave the slot failed, raise the interrupt, and the
+    next miss on the line takes its fill from the slot."""
+    harness = await setup(dut)
+    first = line_in_set(3, 50)
+    second = line_in_set(4, 51)
+    harness.preload([first, second])
+    harness.issue(0, UPDATE, lba_of(first, 2), desired=0x111)
+    harness.issue(1, UPDATE, lba_of(second, 9), desired=0x222)
+    await harness.wait_idle()
+    harness.dram.fail_write(first, 1)
+    harness.dram.fail_write(second, 2)
+    await harness.clean()
+    assert harness.counts["writeback_fail"] == 1, "second write-back error not reported"
+    assert harness.counts["dram_error"] == 1, "DRAM error pulses other than the second write error"
+    harness.check_dram([lba_of(first, offset) for offset in range(LINE_ENTRIES)])
+    assert harness.dram.entry(lba_of(second, 9)) != 0x222, "failed write-back reached DRAM"
+
+    reads = harness.dram.reads
+    for offset in range(LINE_ENTRIES):
+        harness.issue(offset % CLIENTS, LOOKUP, lba_of(second, offset))
+    await harness.wait_idle()
+    assert harness.dram.reads == reads, "line with a failed slot was fetched from DRAM"
+    await harness.clean()
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_map_single_bit(dut):
+    """A single-bit error is corrected, counted and written back."""
+    harness = await setup(dut)
+    line = line_in_set(9, 60)
+    harness.preload([line])
+    await warm(harness, [line])
+    lba = lba_of(line, 6)
+    harness.flip_data(lba, [13])
+    harness.issue(2, LOOKUP, lba)
+    await harness.wait_idle()
+    assert harness.counts["ecc_corrected"] == 1, "correction not counted"
+    writes = harness.dram.writes
+    await harness.clean()
+    assert harness.dram.writes == writes + 1, "corrected line not written back"
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_map_double_bit(dut):
+    """A double-bit error in a clean line refetches it, with an operation on the same line right
+    behind; in a dirty line it poisons the entry; in a dirty victim the entry is written back
+    poisoned."""
+    harness = await setup(dut)
+    clean_line = line_in_set(1, 90)
+    dirty_line = line_in_set(2, 91)
+    victim_line = line_in_set(3, 92)
+    harness.preload([clean_line, dirty_line, victim_line])
+    await warm(harness, [clean_line, dirty_line, victim_line])
+
+    # clean line
+    reads = harness.dram.reads
+    harness.flip_data(lba_of(clean_line, 3), [1, 20])
+    harness.issue(0, LOOKUP, lba_of(clean_line, 3))
+    harness.issue(1, UPDATE, lba_of(clean_line, 3), desired=0x5555)
+    harness.issue(2, LOOKUP, lba_of(clean_line, 8))
+    await harness.wait_idle()
+    assert harness.dram.reads == reads + 1, "clean line with a double-bit error not refetched"
+    assert harness.counts["ecc_double"] == 1
+
+    # dirty line
+    harness.issue(0, UPDATE, lba_of(dirty_line, 0), desired=0x777)
+    await harness.wait_idle()
+    harness.flip_data(lba_of(dirty_line, 11), [0, 31])
+    harness.ref[lba_of(dirty_line, 11)] = POISON
+    harness.issue(3, LOOKUP, lba_of(dirty_line, 11))
+    harness.issue(4, UPDATE, lba_of(dirty_line, 11), desired=0x999)
+    await harness.wait_idle()
+    assert harness.counts["ecc_double"] == 2
+
+    # dirty victim
+    harness.issue(0, UPDATE, lba_of(victim_line, 1), desired=0xABC)
+    await harness.wait_idle()
+    harness.flip_data(lba_of(victim_line, 14), [4, 5])
+    harness.ref[lba_of(victim_line, 14)] = POISON
+    await harness.clean()
+    assert harness.counts["ecc_double"] == 3
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_fill_waits_for_write_back(dut):
+    """A dirty victim is evicted and its line is asked for at once: the fill waits for the write
+    response (the DRAM model fails a read that overtakes a pending write)."""
+    harness = await setup(dut)
+    harness.dram.write_latency = 150
+    lines = [line_in_set(tag, 33) for tag in range(9)]
+    harness.preload(lines)
+    for tag in range(8):
+        harness.issue(tag % CLIENTS, UPDATE, lba_of(lines[tag], tag), desired=0x100 + tag)
+    await harness.wait_idle()
+    harness.issue(0, LOOKUP, lba_of(lines[8], 0))
+    await ClockCycles(dut.clk, 12)
+    for tag in range(8):
+        harness.issue(1 + tag % 4, LOOKUP, lba_of(lines[tag], tag))
+    await harness.wait_idle()
+    await harness.clean()
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_all_ways_reserved(dut):
+    """Nine misses on one set with a long DRAM latency: the ninth waits until an MSHR of the set
+    frees, and hits to other sets pass it."""
+    harness = await setup(dut, read_latency=150)
+    lines = [line_in_set(tag, 120) for tag in range(9)]
+    other = line_in_set(1, 121)
+    harness.preload(lines + [other])
+    await warm(harness, [other])
+    for tag in range(9):
+        harness.issue(tag % 4, UPDATE, lba_of(lines[tag], 1), desired=0x300 + tag)
+    for _ in range(20):
+        harness.issue(4, LOOKUP, lba_of(other, harness.rng.randrange(16)))
+    await harness.wait_idle()
+    await harness.clean()
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_same_entry_back_to_back(dut):
+    """Changes to one entry from every client in consecutive slots read each other's writes
+    through the W-to-E bypass, and the trim of a whole line gives one result per entry."""
+    harness = await setup(dut)
+    line = line_in_set(6, 10)
+    harness.preload([line])
+    await warm(harness, [line])
+    lba = lba_of(line, 4)
+    for round_index in range(20):
+        for client in range(CLIENTS):
+            if client == 2:
+                harness.issue(client, CAS, lba, expected=harness.rng.randrange(2), desired=0x40 + round_index)
+            else:
+                harness.issue(client, UPDATE, lba, desired=(round_index << 4) | client | 0x1000)
+    harness.issue(3, TRIM, lba_of(line, 0), last=15)
+    harness.issue(0, LOOKUP, lba)
+    await harness.wait_idle()
+    await harness.clean()
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_drain_epoch(dut):
+    """After a flip, drain done waits for every operation accepted before it."""
+    harness = await setup(dut, read_latency=120)
+    lines = [line_in_set(tag, 5 + tag) for tag in range(10)]
+    harness.preload(lines)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.drain_done.value) == 1, "drain not done with nothing in flight"
+    for index, line in enumerate(lines):
+        harness.issue(index % CLIENTS, UPDATE, lba_of(line, 2), desired=0x50 + index)
+    while len(harness.accepts) < 6:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.drain_flip.value = 1
+    flip_cycle = harness.cycle
+    await FallingEdge(dut.clk)
+    dut.drain_flip.value = 0
+    old = {(client, ident) for cycle, client, ident in harness.accept_ops if cycle <= flip_cycle}
+    done_seen = False
+    for _ in range(2000):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.drain_done.value):
+            done_seen = True
+            break
+        if all(not harness.expected.get(key) for key in old):
+            assert False, "every older operation returned but drain is not done"
+    assert done_seen, "drain never done"
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    waiting = [key for key in old if harness.expected.get(key)]
+    assert not waiting, f"drain done with older operations {waiting} in flight"
+    assert harness.pending(), "no newer operation was left in flight to tell the epochs apart"
+    await harness.wait_idle()
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_throttle(dut):
+    """While throttled the arbiter grants lookups only."""
+    harness = await setup(dut)
+    line = line_in_set(2, 2)
+    harness.preload([line])
+    await warm(harness, [line])
+    dut.throttle.value = 1
+    harness.issue(0, UPDATE, lba_of(line, 1), desired=0x77)
+    harness.issue(1, LOOKUP, lba_of(line, 1))
+    await ClockCycles(dut.clk, 60)
+    assert harness.counts["records"] == 0, "a change passed the throttle"
+    assert harness.counts["responses"] == 2, "lookup held by the throttle"
+    dut.throttle.value = 0
+    await harness.wait_idle()
+    assert harness.counts["records"] == 1
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of traffic, with a request in the first cycle after reset; the map is
+    what DRAM held, and later traffic checks against it."""
+    harness = await setup(dut)
+    lines = hot_lines()
+    harness.preload(lines)
+    for _ in range(300):
+        harness.random_op(harness.rng.randrange(CLIENTS), lines)
+    await ClockCycles(dut.clk, 700)
+    assert harness.pending(), "traffic ended before the reset"
+
+    harness.queues = [type(queue)() for queue in harness.queues]
+    harness.expected = {}
+    harness.records = {}
+    harness.responses = {}
+    harness.unmatched_ops.clear()
+    harness.unmatched_valid_ops.clear()
+    harness.last_seq_of = {}
+    await harness.reset()
+    harness.dram.reset()
+    for line in lines:
+        for offset in range(LINE_ENTRIES):
+            harness.ref[lba_of(line, offset)] = harness.dram.entry(lba_of(line, offset))
+    harness.next_seq = 0
+    harness.issue(0, LOOKUP, lba_of(lines[0], 3))
+    await harness.wait_idle()
+    await harness.load_seq(1)
+    for _ in range(300):
+        harness.random_op(harness.rng.randrange(CLIENTS), lines)
+    await harness.wait_idle()
+    await harness.clean()
+    harness.check_dram()
+
+
+def pytest_sources():
+    sources = [REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", "map.f"):
+        lines = (REPO / "rtl" / name).read_text().splitlines()
+        sources += [REPO / line.strip() for line in lines if line.strip()]
+    sources.append(Path(__file__).with_name("tb_map_cache.sv"))
+    return sources
+
+
+def test_map_cache():
+    runner = get_runner("verilator")
+    runner.build(
+        sources=pytest_sources(),
+        hdl_toplevel="tb_map_cache",
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
+        build_dir=BUILD_DIR,
+        always=True,
+    )
+    results = runner.test(
+        test_module="test_map_cache",
+        hdl_toplevel="tb_map_cache",
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR,
+        test_args=[],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+        seed=SEED,
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests == EXPECTED_TESTS, f"{num_tests} cocotb tests ran"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+
+
+EXPECTED_TESTS = 13
