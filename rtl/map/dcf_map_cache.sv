@@ -2,54 +2,56 @@ module dcf_map_cache
   import dcf_pkg::*;
   import dcf_map_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic        [DRAM_PAGE_W-1:0] i_map_page,
-    input  logic                          i_op_valid,
-    output logic                          o_op_ready,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic        [ DRAM_PAGE_W-1:0] i_map_page,
+    input  logic                           i_op_valid,
+    output logic                           o_op_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // a trim arrives one entry at a time, so its range end stays with the arbiter
-    input  map_req_t                      i_op,
+    input  map_req_t                       i_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [MAP_CLIENTS-1:0] o_busy,
-    output logic                          o_accept_valid,
-    output logic        [   CLIENT_W-1:0] o_accept_client,
-    output logic                          o_resp_valid,
-    output map_resp_t                     o_resp,
-    output logic                          o_record_valid,
-    input  logic                          i_record_ready,
-    output map_record_t                   o_record,
-    output logic                          o_valid_op_valid,
-    input  logic                          i_valid_op_ready,
-    output valid_op_t                     o_valid_op,
-    output logic        [      SEQ_W-1:0] o_seq_next,
-    input  logic                          i_seq_load,
-    input  logic        [      SEQ_W-1:0] i_seq_start,
-    input  logic                          i_drain_flip,
-    output logic                          o_drain_done,
-    input  logic                          i_clean_start,
-    output logic                          o_clean_done,
-    output logic                          o_dram_ar_valid,
-    input  logic                          i_dram_ar_ready,
-    output dram_cmd_t                     o_dram_ar,
-    input  logic                          i_dram_r_valid,
-    output logic                          o_dram_r_ready,
-    input  dram_rbeat_t                   i_dram_r,
-    output logic                          o_dram_aw_valid,
-    input  logic                          i_dram_aw_ready,
-    output dram_cmd_t                     o_dram_aw,
-    output logic                          o_dram_w_valid,
-    input  logic                          i_dram_w_ready,
-    output dram_wbeat_t                   o_dram_w,
-    input  logic                          i_dram_b_valid,
-    output logic                          o_dram_b_ready,
-    input  dram_bresp_t                   i_dram_b,
-    output logic                          o_dram_error,
-    output dram_error_t                   o_dram_error_info,
-    output logic                          o_writeback_fail,
-    output logic                          o_ecc_corrected,
-    output logic                          o_ecc_double,
-    output logic                          o_idle
+    output logic                           o_accept_valid,
+    output logic                           o_reject_valid,
+    output logic        [    CLIENT_W-1:0] o_decided_client,
+    output logic        [MAP_REQ_ID_W-1:0] o_decided_id,
+    output logic        [ MAP_INDEX_W-1:0] o_decided_lba,
+    output logic                           o_resp_valid,
+    output map_resp_t                      o_resp,
+    output logic                           o_record_valid,
+    input  logic                           i_record_ready,
+    output map_record_t                    o_record,
+    output logic                           o_valid_op_valid,
+    input  logic                           i_valid_op_ready,
+    output valid_op_t                      o_valid_op,
+    output logic        [       SEQ_W-1:0] o_seq_next,
+    input  logic                           i_seq_load,
+    input  logic        [       SEQ_W-1:0] i_seq_start,
+    input  logic                           i_drain_flip,
+    output logic                           o_drain_done,
+    input  logic                           i_clean_start,
+    output logic                           o_clean_done,
+    output logic                           o_dram_ar_valid,
+    input  logic                           i_dram_ar_ready,
+    output dram_cmd_t                      o_dram_ar,
+    input  logic                           i_dram_r_valid,
+    output logic                           o_dram_r_ready,
+    input  dram_rbeat_t                    i_dram_r,
+    output logic                           o_dram_aw_valid,
+    input  logic                           i_dram_aw_ready,
+    output dram_cmd_t                      o_dram_aw,
+    output logic                           o_dram_w_valid,
+    input  logic                           i_dram_w_ready,
+    output dram_wbeat_t                    o_dram_w,
+    input  logic                           i_dram_b_valid,
+    output logic                           o_dram_b_ready,
+    input  dram_bresp_t                    i_dram_b,
+    output logic                           o_dram_error,
+    output dram_error_t                    o_dram_error_info,
+    output logic                           o_writeback_fail,
+    output logic                           o_ecc_corrected,
+    output logic                           o_ecc_double,
+    output logic                           o_idle
 );
 
   localparam int EPOCH_COUNT_W = 8;
@@ -75,6 +77,8 @@ module dcf_map_cache
   map_op_t                                         t0_op;
   logic                                            stall;
   logic                                            hold;
+  logic      [ MAP_CLIENTS-1:0]                    squash_r;
+  logic                                            squash;
 
   // arbitration
   logic                                            a_open;
@@ -313,18 +317,26 @@ module dcf_map_cache
   assign t1_live = t1_r.valid && !hold;
   assign d_nxt = t1_live ? lookup_back : '0;
   assign o_accept_valid = t1_live && t1_r.source == SOURCE_CLIENT && lookup_accept;
-  assign o_accept_client = CLIENT_W'(t1_r.op.client);
+  assign o_reject_valid = t1_live && t1_r.source == SOURCE_CLIENT && lookup_reject;
+  assign o_decided_client = CLIENT_W'(t1_r.op.client);
+  assign o_decided_id = t1_r.op.id;
+  assign o_decided_lba = t1_r.op.lba;
   assign hit_check = o_accept_valid && lookup_back.valid && lookup_back.path == PATH_HIT;
 
-  always_comb begin
-    o_busy = '0;
-    if (t0_r.valid && t0_r.source == SOURCE_CLIENT) begin
-      o_busy[t0_r.op.client] = 1'b1;
-    end
-    if (t1_r.valid && t1_r.source == SOURCE_CLIENT) begin
-      o_busy[t1_r.op.client] = 1'b1;
+  // The arbiter grants a client's next operation while the previous one is at T1. When that one
+  // is rejected, the younger operation is dropped at T0 so the client keeps its order.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      squash_r <= '0;
+    end else if (!stall) begin
+      squash_r <= '0;
+      if (o_reject_valid) begin
+        squash_r[t1_r.op.client] <= 1'b1;
+      end
     end
   end
+
+  assign squash = t0_r.valid && t0_r.source == SOURCE_CLIENT && squash_r[t0_r.op.client];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -569,7 +581,7 @@ module dcf_map_cache
       w_r  <= '0;
     end else if (!stall) begin
       t0_r <= t0_nxt;
-      t1_r <= t0_r.valid ? t1_nxt : '0;
+      t1_r <= t0_r.valid && !squash ? t1_nxt : '0;
       d_r  <= d_nxt;
       e_r  <= d_r;
       c_r  <= c_nxt;
@@ -681,8 +693,8 @@ module dcf_map_cache
   assert property (o_accept_valid |-> !lookup_reject)
   else $error("operation accepted and rejected together");
 
-  assert property (o_op_ready && i_op_valid |-> !o_busy[i_op.client])
-  else $error("client granted with its operation still at tag compare");
+  assert property (squash |-> !phase_r)
+  else $error("squash outside T0");
 
   assert property (o_resp_valid |-> int'(o_resp.client) < MAP_CLIENTS)
   else $error("result for no client");
@@ -694,6 +706,7 @@ module dcf_map_cache
   cover property (hit_check);
   cover property (append && !append_new && replay_go && append_mshr == replay_index);
   cover property (t1_live && t1_r.source == SOURCE_CLIENT && lookup_reject);
+  cover property (squash);
   cover property (fill_valid && fill_blocked);
 `endif
 

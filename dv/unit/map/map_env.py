@@ -22,6 +22,7 @@ WAYS = 8
 MAP_PAGE = 0x100
 MAP_BASE = MAP_PAGE << 12
 
+ARBITER_DEPTH = 2
 REQ_BITS = 120
 RESP_BITS = 84
 
@@ -271,6 +272,7 @@ class Harness:
         self.ref = {}
         self.queues = [deque() for _ in range(CLIENTS)]
         self.current = [None] * CLIENTS
+        self.taken = [deque() for _ in range(CLIENTS)]
         self.expected = {}
         self.ident = [0] * CLIENTS
         self.next_seq = 1
@@ -287,7 +289,8 @@ class Harness:
         self.valid_op_ready = 1.0
         self.cycle = 0
         self.counts = {"dram_error": 0, "writeback_fail": 0, "ecc_corrected": 0, "ecc_double": 0,
-                       "clean_done": 0, "records": 0, "responses": 0}
+                       "clean_done": 0, "records": 0, "responses": 0, "rejects": 0, "squashes": 0}
+        self.results = []
         self.running = None
         self.in_reset = False
 
@@ -328,6 +331,7 @@ class Harness:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.current = [None] * CLIENTS
+        self.taken = [deque() for _ in range(CLIENTS)]
         self.in_reset = False
 
     async def load_seq(self, value):
@@ -354,7 +358,7 @@ class Harness:
 
     def pending(self):
         return (any(self.queues) or any(item is not None for item in self.current)
-                or any(self.expected.values()))
+                or any(self.taken) or any(self.expected.values()))
 
     async def wait_idle(self, limit=200000):
         for _ in range(limit):
@@ -369,6 +373,7 @@ class Harness:
         cache = self.dut.u_cache
         try:
             return (f"queues {[len(q) for q in self.queues]} current {[c is not None for c in self.current]} "
+                    f"taken {[len(q) for q in self.taken]} "
                     f"expected {sum(len(q) for q in self.expected.values())} "
                     f"mshr {cache.u_mshr.state_r.value} slots {cache.u_writeback.state_r.value} "
                     f"fill {cache.u_mshr.fill_valid_r.value} ar {cache.u_mshr.ar_valid_r.value} "
@@ -383,9 +388,10 @@ class Harness:
 
     # reference
     def accept(self, client):
-        request = self.current[client]
-        if request is None:
-            self.fail(f"acceptance for client {client} with no request")
+        """Applies the next entry of the oldest request that the arbiter took from the client."""
+        if not self.taken[client]:
+            self.fail(f"acceptance for client {client} with no request taken")
+        request = self.taken[client][0]
         offset = request.next_offset
         lba = (request.lba & ~15) | offset
         old = self.ref.get(lba, 0)
@@ -407,7 +413,8 @@ class Harness:
         self.accepts.append(self.cycle)
         self.accept_ops.append((self.cycle, client, request.ident))
         request.next_offset += 1
-        return request.op != TRIM or offset >= request.last
+        if request.op != TRIM or offset >= request.last:
+            self.taken[client].popleft()
 
     def check_response(self, response):
         key = (response["client"], response["id"])
@@ -415,6 +422,7 @@ class Harness:
         if not queue:
             self.fail(f"unexpected result {response}")
         lba, old, changed, new = queue.popleft()
+        self.results.append((key, lba, response["previous"], response["changed"]))
         if response["previous"] != old or response["changed"] != int(changed):
             self.fail(f"lba {lba:#x}: result {response}, expected previous {old:#x} changed {int(changed)}")
         if changed:
@@ -476,18 +484,14 @@ class Harness:
     # per-cycle driver and monitor
     async def _run(self):
         dut = self.dut
-        handshake = [False] * CLIENTS
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if self.in_reset or int(dut.rst_n.value) == 0:
-                handshake = [False] * CLIENTS
                 continue
             bits = 0
             valid = 0
             for client in range(CLIENTS):
-                if handshake[client]:
-                    self.current[client] = None
                 if self.current[client] is None and self.queues[client]:
                     self.current[client] = self.queues[client].popleft()
                 if self.current[client] is not None:
@@ -500,17 +504,19 @@ class Harness:
 
             await FallingEdge(dut.clk)
             await ReadOnly()
-            handshake = [False] * CLIENTS
             ready = int(dut.req_ready.value)
-            last = None
             if int(dut.accept_valid.value):
-                last = (int(dut.accept_client.value), self.accept(int(dut.accept_client.value)))
+                self.accept(int(dut.accept_client.value))
+            if int(dut.reject_valid.value):
+                self.counts["rejects"] += 1
+            if int(dut.u_cache.squash.value):
+                self.counts["squashes"] += 1
             for client in range(CLIENTS):
-                handshake[client] = bool((ready >> client) & 1 and (valid >> client) & 1)
-                if handshake[client] and (last is None or last[0] != client or not last[1]):
-                    self.fail(f"client {client} released before its last entry was accepted")
-            if last is not None and last[1] and not handshake[last[0]]:
-                self.fail(f"client {last[0]} not released after its last entry")
+                if (ready >> client) & 1 and (valid >> client) & 1:
+                    self.taken[client].append(self.current[client])
+                    self.current[client] = None
+                if len(self.taken[client]) > ARBITER_DEPTH:
+                    self.fail(f"arbiter holds {len(self.taken[client])} requests of client {client}")
             if int(dut.resp_valid.value):
                 self.check_response(unpack_response(int(dut.resp.value)))
             if int(dut.record_valid.value) and int(dut.record_ready.value):

@@ -9,6 +9,7 @@ module tb_map_cache
     output logic [                 MAP_CLIENTS-1:0] req_ready,
     input  logic [MAP_CLIENTS*$bits(map_req_t)-1:0] req,
     output logic                                    accept_valid,
+    output logic                                    reject_valid,
     output logic [                             2:0] accept_client,
     output logic                                    resp_valid,
     output logic [           $bits(map_resp_t)-1:0] resp,
@@ -75,36 +76,39 @@ module tb_map_cache
 
   assign design_rst_n = rst_n && reset_seen;
 
-  map_req_t    [MAP_CLIENTS-1:0] requests;
-  logic                          op_valid;
-  logic                          op_ready;
-  map_req_t                      op;
-  logic        [MAP_CLIENTS-1:0] busy;
-  map_resp_t                     response;
-  map_record_t                   journal_record;
-  valid_op_t                     tracker_op;
-  dram_cmd_t                     ar;
-  dram_cmd_t                     aw;
-  dram_wbeat_t                   w;
-  dram_rbeat_t                   r;
-  dram_bresp_t                   b;
-  dram_error_t                   error_info;
+  map_req_t    [ MAP_CLIENTS-1:0] requests;
+  logic                           op_valid;
+  logic                           op_ready;
+  map_req_t                       op;
+  logic        [MAP_REQ_ID_W-1:0] decided_id;
+  logic        [ MAP_INDEX_W-1:0] decided_lba;
+  map_resp_t                      response;
+  map_record_t                    journal_record;
+  valid_op_t                      tracker_op;
+  dram_cmd_t                      ar;
+  dram_cmd_t                      aw;
+  dram_wbeat_t                    w;
+  dram_rbeat_t                    r;
+  dram_bresp_t                    b;
+  dram_error_t                    error_info;
 
   assign requests = req;
 
   dcf_map_arbiter u_arbiter (
-      .i_clk          (clk),
-      .i_rst_n        (design_rst_n),
-      .i_throttle     (throttle),
-      .i_req_valid    (req_valid),
-      .o_req_ready    (req_ready),
-      .i_req          (requests),
-      .o_op_valid     (op_valid),
-      .i_op_ready     (op_ready),
-      .o_op           (op),
-      .i_busy         (busy),
-      .i_accept_valid (accept_valid),
-      .i_accept_client(accept_client)
+      .i_clk           (clk),
+      .i_rst_n         (design_rst_n),
+      .i_throttle      (throttle),
+      .i_req_valid     (req_valid),
+      .o_req_ready     (req_ready),
+      .i_req           (requests),
+      .o_op_valid      (op_valid),
+      .i_op_ready      (op_ready),
+      .o_op            (op),
+      .i_accept_valid  (accept_valid),
+      .i_reject_valid  (reject_valid),
+      .i_decided_client(accept_client),
+      .i_decided_id    (decided_id),
+      .i_decided_lba   (decided_lba)
   );
 
   dcf_map_cache u_cache (
@@ -114,9 +118,11 @@ module tb_map_cache
       .i_op_valid       (op_valid),
       .o_op_ready       (op_ready),
       .i_op             (op),
-      .o_busy           (busy),
       .o_accept_valid   (accept_valid),
-      .o_accept_client  (accept_client),
+      .o_reject_valid   (reject_valid),
+      .o_decided_client (accept_client),
+      .o_decided_id     (decided_id),
+      .o_decided_lba    (decided_lba),
       .o_resp_valid     (resp_valid),
       .o_resp           (response),
       .o_record_valid   (record_valid),

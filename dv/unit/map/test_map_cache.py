@@ -109,6 +109,70 @@ async def test_lookup_rate_miss(dut):
     assert rate <= 8.0, f"{rate:.2f} cycles per lookup on misses"
 
 
+@cocotb.test(timeout_time=80, timeout_unit="us")
+async def test_lookup_rate_hit_one_client(dut):
+    """Lookups that all hit, from the front end alone: one accepted every 2 cycles."""
+    harness = await setup(dut)
+    lines = [line_in_set(1, set_index) for set_index in range(0, 256, 4)]
+    harness.preload(lines)
+    await warm(harness, lines)
+    fills = harness.dram.reads
+
+    start = len(harness.accepts)
+    for _ in range(1000):
+        harness.issue(0, LOOKUP, lba_of(harness.rng.choice(lines), harness.rng.randrange(16)))
+    await harness.wait_idle()
+    rate = cycles_per_accept(harness, start)
+
+    dut._log.info("hit rate: %.3f cycles per lookup from the front end alone", rate)
+    assert harness.dram.reads == fills, "a warmed lookup missed"
+    assert len(harness.accepts) - start == 1000
+    assert rate <= 2.0, f"{rate:.3f} cycles per lookup on hits from one client"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_lookup_rate_miss_one_client(dut):
+    """Lookups that all miss, from the front end alone, with 200 cycles of DRAM latency: one every
+    8 cycles or better."""
+    harness = await setup(dut, read_latency=200)
+    lines = [line_in_set(tag, set_index) for tag in range(2, 4) for set_index in range(256)]
+    harness.rng.shuffle(lines)
+    start = len(harness.accepts)
+    for line in lines[:400]:
+        harness.issue(0, LOOKUP, lba_of(line, harness.rng.randrange(16)))
+    await harness.wait_idle()
+    rate = cycles_per_accept(harness, start)
+    dut._log.info("miss rate: %.2f cycles per lookup from the front end alone, %d rejects", rate,
+                  harness.counts["rejects"])
+    assert harness.dram.reads == 400, "lookups to fresh lines did not all miss"
+    assert rate <= 8.0, f"{rate:.2f} cycles per lookup on misses from one client"
+
+
+@cocotb.test(timeout_time=50, timeout_unit="us")
+async def test_reject_keeps_client_order(dut):
+    """The ninth miss on one set is rejected while the same client's next operation, on the same
+    entry, is granted beside it. The younger one is squashed and both are accepted later in
+    client order."""
+    harness = await setup(dut, read_latency=150)
+    lines = [line_in_set(tag, 140) for tag in range(9)]
+    harness.preload(lines)
+    for tag in range(8):
+        harness.issue(0, LOOKUP, lba_of(lines[tag], tag))
+    lba = lba_of(lines[8], 5)
+    harness.issue(0, UPDATE, lba, desired=0x4321)
+    swap = harness.issue(0, CAS, lba, expected=0x4321, desired=0x8765)
+    lookup = harness.issue(0, LOOKUP, lba)
+    await harness.wait_idle()
+
+    assert harness.counts["rejects"] > 0, "the ninth miss was never rejected"
+    assert harness.counts["squashes"] > 0, "no younger operation was granted beside a reject"
+    results = {key: (previous, changed) for key, _, previous, changed in harness.results}
+    assert results[(0, swap.ident)] == (0x4321, 1), "compare-and-swap did not see the update"
+    assert results[(0, lookup.ident)] == (0x8765, 0), "lookup did not see the compare-and-swap"
+    await harness.clean()
+    harness.check_dram()
+
+
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_map_dram_error(dut):
     """SLVERR and DECERR on fill beats poison the four entries of each failing beat, raise the
@@ -398,4 +462,4 @@ def test_map_cache():
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
 
 
-EXPECTED_TESTS = 13
+EXPECTED_TESTS = 16
