@@ -209,6 +209,10 @@ Second review
        younger overlapping write ahead of the older write's handles, which blocked the handle
        port for every write.
      - hang
-     - For overlapping writes every handle of the older must precede every handle of the
-       younger, which acceptance order meets, and an assertion at the port checks it. (Writes)
-     - not yet written: ``test_handle_order``
+     - Every handle of a write that waited on a conflict at acceptance must follow every handle
+       of every older write, which acceptance order meets, and an assertion at the port checks
+       it. The first form of the rule, limited to overlapping writes, still hung when the wait
+       passed through a read (write A, a read over A, a write over only the read), which the
+       front-end unit testbench met. (Writes)
+     - unit level: ``dv/unit/frontend/test_frontend.py`` sends handles under the rule in every
+       test, with the port assertion on; top level: ``test_handle_order`` not yet written

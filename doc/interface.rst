@@ -218,10 +218,13 @@ Write handle port
 Each write takes exactly ``nlb`` handles carrying its tag, one per block in block order (offset 0 first).
 A handle must transfer after its write command. The block takes a handle only while its write is active,
 that is accepted and not waiting on a conflict, so ``o_handle_ready`` stays low while the handle at the
-port belongs to a waiting write. The NVMe controller must keep the write-handle order rule: handles of
-writes that do not overlap may interleave, but for two overlapping writes every handle of the older
-precedes every handle of the younger. Sending handles in command acceptance order meets the rule, and the
-block asserts it at the port. A handle whose tag names no write that still expects a handle (a write that
+port belongs to a waiting write. The NVMe controller must keep the write-handle order rule: every handle
+of a write that waited on a conflict when it was accepted follows every handle of every older write.
+Handles of writes that did not wait may interleave. The waiting chain can pass through a read or a trim
+(a write A, then a read overlapping A, then a write overlapping only the read), so a rule limited to
+overlapping writes would let the younger write's handle block the port ahead of A's. The controller
+cannot see conflicts, so it meets the rule by sending the handles of writes in acceptance order, and the
+block asserts the rule at the port. A handle whose tag names no write that still expects a handle (a write that
 completed with an error status, a duplicate, or a surplus handle) is accepted and released at once on the
 buffer port.
 
@@ -1692,8 +1695,8 @@ the order is free, the testbench must accept every order.
      - The new command completes at once with ``DUPLICATE_TAG``, takes no handle, and the original keeps
        running. The host sends no handles for a duplicate write.
    * - Handles of two writes
-     - Free interleaving for non-overlapping writes. For overlapping writes every handle of the older
-       precedes every handle of the younger (the block asserts this).
+     - Handles of a write that waited on a conflict at acceptance follow every handle of every older
+       write. Other handles may interleave (the block asserts this, see `Write handle port`_).
    * - Read of a slot whose program is unconfirmed
      - The retain for its handle transfers before the read result that carries it, and the read takes no
        die read.

@@ -228,8 +228,11 @@ Map arbiter and map cache
 -------------------------
 
 The arbiter takes operations from five clients (front end, allocator, GC engine, health manager,
-mount sequencer) by round robin and passes them to the cache in one stream. Operations of one
-client keep their order. The cache holds 2,048 lines of 16 entries, each entry with a (39,32)
+mount sequencer) and passes them to the cache in one stream. Each client has its own queue of two
+requests, and the clients are granted by round robin. A client's next operation is granted in the
+slot after its previous one, while that one is still at tag compare, so a single client such as the
+front end can issue one operation per slot. Operations of one client are accepted in their queue
+order. The cache holds 2,048 lines of 16 entries, each entry with a (39,32)
 Hsiao SECDED code, and commits every entry change in one stage. The rules are in
 `Map operations`_.
 
@@ -364,8 +367,10 @@ Map arbiter and cache
    * - ``req[c]``
      - client c to arbiter
      - ``map_req_t``, one valid/ready channel per client (0 front end, 1 allocator, 2 GC, 3
-       health, 4 mount). Round robin, at most one accepted per cycle. A trim covers ``lba`` to
-       ``{lba[30:4], last}``, other operations use ``lba`` only.
+       health, 4 mount). Ready is asserted while the client's queue of two requests has room, so
+       every client can hand over a request in the same cycle. The handshake places the request
+       in the queue and is not its acceptance. At most one operation is accepted per cycle. A
+       trim covers ``lba`` to ``{lba[30:4], last}``, other operations use ``lba`` only.
    * - ``resp``
      - cache to clients
      - ``map_resp_t`` broadcast with no backpressure, selected by its client field. A trim gives
@@ -643,8 +648,8 @@ even cycle in which an operation reads the tag macro, the stages are:
      - work
    * - A
      - t-1
-     - grant: the replay engine first, then the clients by round robin. A client whose operation
-       is in T0 or T1 is not granted in the next slot.
+     - grant: the replay engine first, then the clients by round robin. A client is eligible
+       while its queue holds an operation that is not yet in T0 or T1.
    * - T0
      - t
      - tag macro read of the set, MSHR CAM on the line address lba[30:4] (32 entries) and
@@ -669,8 +674,17 @@ even cycle in which an operation reads the tag macro, the stages are:
      - t+5
      - data macro write of the changed or corrected entry, tag word write
 
-An operation is accepted, which is the handshake of its request, when it leaves T1 with any
-outcome but reject. A trim passes as one operation per entry of its range, in entry order.
+An operation is accepted when it leaves T1 with any outcome but reject. The request handshake
+happens earlier, when the arbiter places the request in its client's queue, and the queue holds
+it until its last entry is accepted. A trim passes as one operation per entry of its range, in
+entry order.
+
+When an operation is rejected at T1, the next operation of the same client may already have been
+granted in the same cycle. The cache drops that younger operation at T0, and both are granted
+again from the client's queue, older first. Operations of one client are therefore accepted in
+order, and operations on one LBA still take effect in acceptance order. The slot of the dropped
+operation is lost. The pipeline model was written before the queue was added and still grants a
+client at most every other slot, so it does not check the drop.
 
 .. list-table::
    :header-rows: 1
@@ -689,7 +703,9 @@ outcome but reject. A trim passes as one operation per entry of its range, in en
        write-back slot, and heads the new waiting list. It needs 2 free MSHRs and 2 free
        waiting-list entries.
    * - a needed resource is missing
-     - reject: nothing changes, and the client keeps its request, which is granted again later
+     - reject: nothing changes, and the operation stays in its client's queue and is granted
+       again later. A younger operation of the same client that was granted beside it is
+       dropped at T0.
 
 A miss without resources is rejected rather than stalled, so it never holds up hits, joins or
 replays behind it.
