@@ -608,8 +608,10 @@ Operations
      - entry := new, with the replay clears (see `Replay`_)
      - none, mount only
 
-An operation changes an entry when the new value differs from the old one. A failed
-compare-and-swap and a trim of an unmapped entry change nothing, take no sequence number and
+An update, a successful compare-and-swap and a trim of a mapped or poisoned entry change the
+entry, and every one of them takes a sequence number, even when the new value equals the old one
+(which the block never asks for, because an update and a compare-and-swap always name a fresh
+slot). A failed compare-and-swap and a trim of an unmapped entry change nothing, take no sequence number and
 produce no record and no valid-tracker operation. Every change other than replay takes the next
 sequence number and produces one map record (sequence, LBA, old entry, new entry) for the journal
 and one valid-tracker operation: clear the old PPA if the old entry was mapped, and set the new
