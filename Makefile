@@ -12,6 +12,8 @@ BUILD_DIR := build
 
 # A build is <file list>.<top>. Each file list rtl/<name>.f names its own unit's files only, and a
 # build reads the package, the common RTL and then that list, gathered into build/lists/<build>.f.
+# rtl/top.f is the exception. It lists the whole design in order, because the top-level testbench
+# reads it as it stands, and its build uses it unchanged.
 COMMON_TOPS := dcf_secded_enc dcf_secded_dec dcf_ram_sp dcf_ram_1r1w dcf_fifo dcf_rr_arb
 BUILDS := $(addprefix common.,$(COMMON_TOPS))
 BUILDS += alloc.dcf_write_alloc
@@ -19,7 +21,10 @@ BUILDS += valid.dcf_valid_tracker
 BUILDS += port.dcf_die_port port.dcf_dram_port
 BUILDS += regs.dcf_apb_regs
 BUILDS += mount.dcf_format
+BUILDS += top.dcf_top
 BUILDS += map.dcf_map_cache map.dcf_map_arbiter
+BUILDS += frontend.dcf_cmd_frontend
+BUILDS += gc.dcf_victim_select
 
 # packages under rtl/ checked on their own
 PACKAGES := dcf_pkg
@@ -39,9 +44,10 @@ SLANG_PKG_WAIVERS := rtl/lint/slang_pkg.f
 build_name = $(word 1,$(subst ., ,$(1)))
 build_list = $(BUILD_DIR)/lists/$(1).f
 build_top = $(word 2,$(subst ., ,$(1)))
-make_list = mkdir -p $(BUILD_DIR)/lists && { echo rtl/dcf_pkg.sv; cat rtl/common.f; \
+make_list = mkdir -p $(BUILD_DIR)/lists && if [ $(call build_name,$(1)) = top ]; then \
+  cp rtl/top.f $(call build_list,$(1)); else { echo rtl/dcf_pkg.sv; cat rtl/common.f; \
   if [ $(call build_name,$(1)) != common ]; then cat rtl/$(call build_name,$(1)).f; fi; } \
-  > $(call build_list,$(1))
+  > $(call build_list,$(1)); fi
 
 .PHONY: all lint test elab model mutants clean
 
