@@ -1,0 +1,658 @@
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, ReadWrite, Timer
+from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi.sparse_memory import SparseMemory
+
+NUM_DIES = 4
+NUM_PLANES = 4
+NUM_WLS = 8
+GOOD_SLOTS = 12 * NUM_PLANES
+BUFFER_SLOTS = 12 * NUM_PLANES
+RECORDS_PER_SUMMARY = 255
+JOURNAL_PAGE = 0x2345
+SEQ_MASK = (1 << 32) - 1
+HOT, COLD, GC = 0, 1, 2
+STREAMS = (HOT, COLD, GC)
+CONTROL_OPEN, CONTROL_RETIRE = 1, 2
+SUMMARY_MAGIC = 0xD5F1
+OPEN_RECORDS = 4
+
+
+def older(a, b):
+    """a is older than b, modulo 2^32."""
+    return ((a - b) & SEQ_MASK) >= (1 << 31)
+
+
+def ppa(die, plane, block, page, slot):
+    return (die << 25) | (plane << 23) | (block << 13) | (page << 2) | slot
+
+
+def position_ppa(dwl, k):
+    plane, level, slot = k // 12, (k % 12) // 4, k % 4
+    return ppa(dwl.die, plane, dwl.sb, 3 * dwl.wl + level, slot)
+
+
+def map_record(seq, lba, previous, desired):
+    return (seq << 96) | (lba << 64) | (previous << 32) | desired
+
+
+def control_record(seq, kind, stream=0, sb=0, chunk=0, die=0, plane=0, payload=0):
+    return ((seq << 96) | (1 << 95) | (kind << 91) | (stream << 89) | (sb << 79) | (chunk << 77) |
+            (die << 71) | (plane << 69) | payload)
+
+
+def record_seq(record):
+    return record >> 96
+
+
+def is_control(record):
+    return (record >> 95) & 1
+
+
+def sets_slot(record):
+    desired = record & 0xFFFFFFFF
+    return not is_control(record) and desired != 0 and not (desired >> 31)
+
+
+def dwl_word(stream, die, sb, wl):
+    return (stream << 26) | (die << 20) | (sb << 10) | wl
+
+
+def summaries_for(records):
+    return max(1, -(-records // RECORDS_PER_SUMMARY))
+
+
+def record_fits(data, records):
+    return data + summaries_for(records + 1) <= GOOD_SLOTS
+
+
+def data_fits(data, records):
+    return data + 1 + summaries_for(records + 1) <= GOOD_SLOTS
+
+
+def buffer_pages(stream, die):
+    """First staging pages of the two buffers of a stream and die."""
+    return [JOURNAL_PAGE + (die * 6 + stream * 2 + half) * BUFFER_SLOTS for half in (0, 1)]
+
+
+@dataclass
+class Dwl:
+    stream: int
+    die: int
+    sb: int
+    wl: int
+    data: int = 0
+    reserved: int = 0
+    extras: int = 0
+    slot_records: list = field(default_factory=list)
+    extra_records: list = field(default_factory=list)
+    open_records: list = field(default_factory=list)
+    pending_extras: int = 0
+    padded: bool = False
+    sealed: bool = False
+    staged: bool = False
+    fail: bool = False
+    status: bool = False
+    seqs: list = field(default_factory=list)
+    page: int = None
+
+    @property
+    def key(self):
+        return (self.stream, self.die, self.sb, self.wl)
+
+
+@dataclass
+class Config:
+    slot_rate: float = 0.3
+    trim_rate: float = 0.05
+    cas_fail_rate: float = 0.1
+    extra_ready_rate: float = 0.7
+    done_ready_rate: float = 0.8
+    record_rate: float = 0.9
+    program_delay: int = 60
+    early_seal: float = 0.05
+    streams: tuple = (HOT, COLD, GC)
+    busy: float = 0.2
+
+
+class StreamModel:
+    def __init__(self, index, sbs):
+        self.index = index
+        self.sbs = deque(sbs)
+        self.sb = self.sbs.popleft()
+        self.wl = 0
+        self.die = 0
+        self.current = None
+        self.inflight = {}
+        self.open_pending = None
+        self.wait_open_durable = False
+        self.hold = False
+
+
+class JournalEnv:
+    def __init__(self, dut, config, seed, seq_start=1):
+        self.dut = dut
+        self.cfg = config
+        self.rng = random.Random(seed)
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n, reset_active_level=False,
+                          mem=SparseMemory(2**34))
+        self.ram.write_if.log.setLevel("WARNING")
+        self.ram.read_if.log.setLevel("WARNING")
+        self.seq_start = seq_start
+        self.cycle = 0
+        self.traffic = True
+        self.stats = {"records": 0, "trims": 0, "staged": 0, "programs": 0, "pads": 0, "extras": 0,
+                      "gc_extras": 0, "flushes": 0, "multi_summary": 0, "open_records": 0,
+                      "open_durable": 0, "span_low_accepts": 0, "failed": 0, "stale_pads": 0,
+                      "most_summaries": 0}
+        self.reset_state()
+
+    def reset_state(self):
+        rng = self.rng
+        free = list(range(2, 1024))
+        rng.shuffle(free)
+        self.streams = [StreamModel(s, free[s * 40:(s + 1) * 40]) for s in STREAMS]
+        self.seq_next = self.seq_start
+        self.records = deque()
+        self.controls = deque()
+        self.retires = deque()
+        self.opens = deque()
+        self.seals = deque()
+        self.dones = deque()
+        self.programs = []
+        self.flushes = deque()
+        self.flush_pending = deque()
+        self.gates = deque()
+        self.gate_pending = deque()
+        self.durable = {}
+        self.model_durable = self.seq_start
+        self.last_dut_durable = None
+        self.nonslot_order = deque()
+        self.places = deque()
+        self.bursts = deque()
+        self.written = set()
+        self.expect_open_durable = None
+        self.fail_stream = None
+        self.dwls = []
+        self.successor_wait = 0
+        self.seq_load = True
+        self.s0 = self.seq_start
+        self.s0_load = True
+        self.span_mark = 1 << 30
+        self.span_history = deque([None, None])
+        self.s0_reg = None
+        self.span_skip = 3
+        self.failed_reports = deque()
+        self.releases = deque()
+        self.release_now = None
+        self.pads_seen = []
+        self.done_now = None
+        self.first_access = False
+
+    # ---------------------------------------------------------------- allocator stand-in
+    def open_next(self, stream):
+        if stream.current is not None or stream.hold or stream.open_pending is not None:
+            return
+        if stream.wait_open_durable and stream.wl == 0:
+            return
+        previous = stream.inflight.get(stream.die)
+        if previous is not None and not previous.status:
+            return
+        dwl = Dwl(stream.index, stream.die, stream.sb, stream.wl)
+        if stream.wl == NUM_WLS - 2 and stream.die == 0:
+            successor = stream.sbs[0]
+            seq = self.seq_next & SEQ_MASK
+            for chunk in range(OPEN_RECORDS):
+                mask = self.rng.getrandbits(64)
+                record = control_record(seq, CONTROL_OPEN, stream.index, successor, chunk, payload=mask)
+                dwl.open_records.append(record)
+                self.controls.append(record)
+            dwl.reserved += OPEN_RECORDS
+            stream.wait_open_durable = True
+            self.stats["open_records"] += OPEN_RECORDS
+        self.dwls.append(dwl)
+        stream.current = dwl
+        stream.inflight[stream.die] = dwl
+        self.opens.append(dwl)
+
+    def advance(self, stream):
+        stream.die += 1
+        if stream.die == NUM_DIES:
+            stream.die = 0
+            stream.wl += 1
+            if stream.wl == NUM_WLS:
+                stream.wl = 0
+                stream.sb = stream.sbs.popleft()
+
+    def new_seq(self):
+        seq = self.seq_next & SEQ_MASK
+        self.seq_next = (self.seq_next + 1) & SEQ_MASK
+        return seq
+
+    def assign_slot(self, stream):
+        dwl = stream.current
+        k = dwl.data
+        dwl.data += 1
+        dwl.reserved += 1
+        if self.rng.random() < self.cfg.cas_fail_rate:
+            return
+        seq = self.new_seq()
+        record = map_record(seq, self.rng.randrange(1 << 31), self.rng.randrange(1 << 31),
+                            position_ppa(dwl, k))
+        dwl.slot_records.append(record)
+        dwl.seqs.append(seq)
+        self.durable[seq] = dwl
+        self.records.append(record)
+
+    def reserve_place(self):
+        """A record that sets no slot is committed only once its place is reserved."""
+        stream = self.streams[GC if self.successor_wait & 1 else HOT]
+        dwl = stream.current
+        if dwl is None or dwl.padded or not record_fits(dwl.data, dwl.reserved):
+            return False
+        dwl.reserved += 1
+        dwl.pending_extras += 1
+        self.places.append(dwl)
+        return True
+
+    def trim(self):
+        if not self.reserve_place():
+            return False
+        seq = self.new_seq()
+        desired = 0 if self.rng.random() < 0.7 else (1 << 31) | self.rng.randrange(1 << 31)
+        record = map_record(seq, self.rng.randrange(1 << 31), self.rng.randrange(1 << 31), desired)
+        self.nonslot_order.append(record)
+        self.durable[seq] = None
+        self.records.append(record)
+        self.stats["trims"] += 1
+        return True
+
+    def retire(self, die, plane, block):
+        if not self.reserve_place():
+            return False
+        record = control_record(self.seq_next, CONTROL_RETIRE, sb=block, die=die, plane=plane)
+        self.nonslot_order.append(record)
+        self.retires.append(record)
+        return True
+
+    def seal(self, stream):
+        dwl = stream.current
+        dwl.sealed = True
+        stream.current = None
+        self.seals.append(dwl)
+        self.advance(stream)
+
+    def allocator_step(self):
+        for stream in self.streams:
+            if stream.index not in self.cfg.streams:
+                continue
+            self.open_next(stream)
+            dwl = stream.current
+            if dwl is None:
+                continue
+            if dwl.pending_extras:
+                continue
+            if dwl.padded:
+                self.seal(stream)
+            elif not data_fits(dwl.data, dwl.reserved) and (not record_fits(dwl.data, dwl.reserved) or
+                                                            self.rng.random() < self.cfg.early_seal):
+                self.seal(stream)
+            elif self.traffic and self.rng.random() < self.cfg.slot_rate and data_fits(dwl.data, dwl.reserved):
+                self.assign_slot(stream)
+        if self.traffic and self.rng.random() < self.cfg.trim_rate:
+            self.trim()
+
+    # ---------------------------------------------------------------- drive
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        dut.journal_page.value = JOURNAL_PAGE
+        self.allocator_step()
+
+        dut.seq_load.value = int(self.seq_load)
+        dut.seq_start.value = self.seq_start
+        self.seq_load = False
+        dut.s0_load.value = int(self.s0_load)
+        dut.s0.value = self.s0
+        self.s0_load = False
+        dut.span_mark.value = self.span_mark
+        dut.seq_next.value = self.seq_next
+
+        def present(valid, data, queue):
+            head = queue[0] if queue else None
+            getattr(dut, valid).value = int(head is not None)
+            getattr(dut, data).value = head if head is not None else 0
+
+        present("record_valid", "record", self.records)
+        present("control_valid", "control", self.controls)
+        present("retire_valid", "retire", self.retires)
+        dut.open_valid.value = int(bool(self.opens))
+        dut.open.value = dwl_word(*self.opens[0].key) if self.opens else 0
+        if self.seals:
+            dwl = self.seals[0]
+            dut.seal.value = ((dwl.stream << 24) | (dwl.die << 18) | (dwl.data << 12) |
+                              (len(dwl.slot_records) << 6) | summaries_for(dwl.reserved))
+        dut.seal_valid.value = int(bool(self.seals))
+
+        # program status in completion order, notices in that order
+        for entry in [entry for entry in self.programs if entry[0] <= self.cycle]:
+            self.programs.remove(entry)
+            dwl = entry[1]
+            dwl.status = True
+            self.dones.append(dwl)
+        if self.dones:
+            dwl = self.dones[0]
+            dut.done.value = (dwl_word(*dwl.key) << 1) | int(not dwl.fail)
+        dut.done_valid.value = int(bool(self.dones))
+
+        dut.successor_wait.value = self.successor_wait
+        dut.extra_ready.value = 0
+        dut.pad_ready.value = 1
+        dut.failed_ready.value = int(rng.random() < 0.5)
+        dut.release_valid.value = int(bool(self.releases))
+        dut.release_dwl.value = dwl_word(*self.releases[0].key) if self.releases else 0
+
+        dut.flush_valid.value = int(bool(self.flushes))
+        dut.flush_target.value = self.flushes[0] if self.flushes else 0
+        dut.gate_valid.value = int(bool(self.gates))
+        dut.gate_target.value = self.gates[0] if self.gates else 0
+        dut.ckpt_valid.value = 0
+        dut.ckpt_target.value = 0
+
+    def respond(self):
+        """The allocator takes an extra record only for its own filling die word line with room."""
+        dut = self.dut
+        ready = 0
+        if self.value("extra_valid") and self.places:
+            word = self.value("extra")
+            dwl = self.places[0]
+            if (dwl.stream, dwl.die) == (word >> 6, word & 63):
+                ready = int(self.rng.random() < self.cfg.extra_ready_rate)
+        dut.extra_ready.value = ready
+
+    # ---------------------------------------------------------------- sample
+    def value(self, name):
+        return int(getattr(self.dut, name).value)
+
+    def sample(self):
+        value = self.value
+        where = f"cycle {self.cycle}"
+        successor_wait = self.successor_wait
+
+        if self.records and value("record_valid") and value("record_ready"):
+            record = self.records.popleft()
+            self.stats["records"] += 1
+            if not value("span_ok"):
+                self.stats["span_low_accepts"] += 1
+        if self.controls and value("control_ready"):
+            self.controls.popleft()
+        if self.retires and value("retire_ready"):
+            self.retires.popleft()
+        if self.opens and value("open_ready"):
+            self.opens.popleft()
+        if self.seals and value("seal_ready"):
+            self.seals.popleft()
+        if self.dones and value("done_ready"):
+            dwl = self.dones.popleft()
+            if not dwl.fail:
+                self.mark_durable(dwl)
+                if dwl.open_records:
+                    self.expect_open_durable = dwl.stream
+            else:
+                self.failed_reports.append(dwl)
+        if self.releases and value("release_ready"):
+            dwl = self.releases.popleft()
+            self.mark_durable(dwl)
+
+        # records that set no slot
+        if value("extra_valid") and int(self.dut.extra_ready.value):
+            word = value("extra")
+            stream, die = word >> 6, word & 63
+            expected_stream = GC if successor_wait & 1 else HOT
+            assert stream == expected_stream, f"{where}: extra record for stream {stream}, expected {expected_stream}"
+            dwl = self.places.popleft()
+            assert dwl.stream == stream and dwl.die == die and not dwl.sealed, \
+                f"{where}: extra record for {stream}/{die}, place reserved in {dwl.key}"
+            assert self.nonslot_order, f"{where}: extra record with none waiting"
+            record = self.nonslot_order.popleft()
+            dwl.extra_records.append(record)
+            if not is_control(record):
+                dwl.seqs.append(record_seq(record))
+                self.durable[record_seq(record)] = dwl
+            dwl.pending_extras -= 1
+            dwl.extras += 1
+            self.stats["extras"] += 1
+            self.stats["gc_extras"] += int(stream == GC)
+
+        if value("pad_valid"):
+            word = value("pad")
+            stream, die = word >> 6, word & 63
+            candidates = [dwl for dwl in self.dwls if dwl.stream == stream and dwl.die == die and not dwl.staged]
+            assert candidates, f"{where}: pad for {stream}/{die} with no die word line"
+            dwl = candidates[-1]
+            targets = list(self.flush_pending) + list(self.gate_pending)
+            held = [seq for seq in dwl.seqs if any(older(seq, target) for target in targets)]
+            if dwl.sealed:
+                self.stats["stale_pads"] += 1
+            else:
+                assert held, f"{where}: pad of {dwl.key} holding no record older than {targets}"
+                dwl.padded = True
+            self.pads_seen.append(dwl.key)
+            self.stats["pads"] += 1
+
+        # staging writes count as written once their response is taken
+        if value("axi_awvalid") and value("axi_awready"):
+            self.bursts.append((value("axi_awaddr"), value("axi_awlen") + 1))
+        if value("axi_bvalid") and value("axi_bready"):
+            address, beats = self.bursts.popleft()
+            self.written.update(range(address, address + 16 * beats, 16))
+
+        if value("staged_valid"):
+            self.take_staged(value("staged"), where)
+
+        if value("open_durable_valid"):
+            stream = value("open_durable_stream")
+            assert self.expect_open_durable == stream, \
+                f"{where}: OPEN records of stream {stream} reported durable"
+            self.expect_open_durable = None
+            self.streams[stream].wait_open_durable = False
+            self.stats["open_durable"] += 1
+
+        if value("failed_valid") and int(self.dut.failed_ready.value):
+            assert self.failed_reports, f"{where}: failure report without a failed program"
+            dwl = self.failed_reports.popleft()
+            assert value("failed_dwl") == dwl_word(*dwl.key), f"{where}: failure report names another word line"
+            assert value("failed_page") == dwl.page, f"{where}: failure report page"
+            total = len(dwl.slot_records) + len(dwl.open_records) + dwl.extras
+            assert value("failed_records") == total, f"{where}: failure report counts {value('failed_records')}"
+            self.stats["failed"] += 1
+
+        # barriers
+        if self.flushes and value("flush_ready"):
+            self.flush_pending.append(self.flushes.popleft())
+        if value("flush_done"):
+            assert self.flush_pending, f"{where}: flush done with none waiting"
+            target = self.flush_pending.popleft()
+            assert not older(self.model_durable, target), \
+                f"{where}: flush to {target:#x} done while {self.model_durable:#x} is not durable"
+            self.stats["flushes"] += 1
+        if self.gates and value("gate_ready"):
+            self.gate_pending.append(self.gates.popleft())
+        if value("gate_done"):
+            assert self.gate_pending, f"{where}: gate barrier done with none waiting"
+            target = self.gate_pending.popleft()
+            assert not older(self.model_durable, target), f"{where}: gate barrier done early"
+
+        # durable sequence against the model
+        durable = value("durable_seq")
+        if self.last_dut_durable is None and durable != self.seq_start:
+            durable = None
+        elif self.last_dut_durable is not None:
+            assert not older(durable, self.last_dut_durable), f"{where}: durable sequence moved back"
+            assert not older(self.model_durable, durable), \
+                f"{where}: durable sequence {durable:#x} passed the model's {self.model_durable:#x}"
+        self.last_dut_durable = durable
+
+        # throttle, two cycles behind its inputs
+        if self.span_skip:
+            self.span_skip -= 1
+            self.span_history.append(None)
+        else:
+            self.span_history.append(((self.seq_next - self.s0) & SEQ_MASK) < self.span_mark)
+        expected = self.span_history.popleft()
+        if expected is not None:
+            assert value("span_ok") == int(expected), f"{where}: span_ok {value('span_ok')}, expected {expected}"
+        assert not value("dram_error"), f"{where}: DRAM error"
+
+    def set_span(self, s0=None, mark=None):
+        if s0 is not None:
+            self.s0 = s0 & SEQ_MASK
+            self.s0_load = True
+        if mark is not None:
+            self.span_mark = mark
+        self.span_skip = 3
+
+    def mark_durable(self, dwl):
+        for seq in dwl.seqs:
+            self.durable[seq] = True
+        while self.durable.get(self.model_durable) is True:
+            del self.durable[self.model_durable]
+            self.model_durable = (self.model_durable + 1) & SEQ_MASK
+
+    def take_staged(self, word, where):
+        stream, die, page = word >> 28, (word >> 22) & 63, word & ((1 << 22) - 1)
+        dwl = self.streams[stream].inflight.get(die)
+        assert dwl is not None and dwl.sealed and not dwl.staged, f"{where}: staged answer for {stream}/{die}"
+        assert page in buffer_pages(stream, die), f"{where}: staging page {page:#x} outside the buffers of {stream}/{die}"
+        dwl.staged = True
+        dwl.page = page
+        if self.fail_stream == stream:
+            dwl.fail = True
+            self.fail_stream = None
+        self.check_summary(dwl, page, where)
+        self.stats["staged"] += 1
+        delay = self.cycle + self.rng.randint(3, self.cfg.program_delay)
+        self.programs.append((delay, dwl))
+
+    def check_summary(self, dwl, page, where):
+        summaries = summaries_for(dwl.reserved)
+        total = len(dwl.slot_records) + len(dwl.open_records) + dwl.extras
+        found = []
+        for index in range(summaries):
+            base = (page + index) << 12
+            assert base in self.written, f"{where}: {dwl.key} staged before its summary {index} header was written"
+            header = int.from_bytes(self.ram.read(base, 16), "little")
+            records = min(RECORDS_PER_SUMMARY, max(0, total - RECORDS_PER_SUMMARY * index))
+            assert all(base + 16 * entry in self.written for entry in range(1, records + 1)), \
+                f"{where}: {dwl.key} staged before every record write was answered"
+            entries = [int.from_bytes(self.ram.read(base + 16 * entry, 16), "little")
+                       for entry in range(1, records + 1)]
+            self.written.difference_update(range(base, base + 16 * (records + 1), 16))
+            first = record_seq(entries[0]) if entries else 0
+            expected = ((SUMMARY_MAGIC << 112) | (dwl.stream << 110) | (dwl.sb << 98) | (dwl.wl << 88) |
+                        (dwl.die << 82) | (records << 74) | (index << 68) | (summaries << 62) | (first << 30))
+            assert header == expected, \
+                f"{where}: {dwl.key} summary {index} header {header:#034x}, expected {expected:#034x}"
+            found += entries
+        self.stats["multi_summary"] += int(summaries > 1)
+        self.stats["most_summaries"] = max(self.stats["most_summaries"], summaries)
+
+        # records of the die word line, map records in sequence order, OPEN records in chunk order
+        slot = [record for record in found if sets_slot(record)]
+        opens = [record for record in found if is_control(record) and (record >> 91) & 15 == CONTROL_OPEN]
+        others = [record for record in found if not sets_slot(record) and
+                  not (is_control(record) and (record >> 91) & 15 == CONTROL_OPEN)]
+        assert slot == dwl.slot_records, f"{where}: {dwl.key} slot records differ"
+        assert opens == dwl.open_records, f"{where}: {dwl.key} OPEN records differ"
+        assert others == dwl.extra_records, f"{where}: {dwl.key} holds other records than those reserved"
+        seqs = [record_seq(record) for record in found if not is_control(record)]
+        assert all(older(a, b) for a, b in zip(seqs, seqs[1:])), f"{where}: {dwl.key} records out of order"
+
+    # ---------------------------------------------------------------- runs
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.drive()
+        await ReadWrite()
+        self.respond()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000):
+        """Stop traffic, flush, and wait until every record is durable."""
+        self.traffic = False
+        self.flushes.append(self.seq_next)
+        for _ in range(limit):
+            await self.step()
+            if (not self.records and not self.flushes and not self.flush_pending and not self.programs and
+                    not self.dones and self.model_durable == self.seq_next and
+                    self.last_dut_durable == self.seq_next and not self.nonslot_order):
+                return
+        raise AssertionError(f"journal did not drain: durable {self.last_dut_durable}, model "
+                             f"{self.model_durable}, next {self.seq_next}, stats {self.stats}")
+
+    def drive_idle(self):
+        for name in ("record_valid", "control_valid", "retire_valid", "open_valid", "seal_valid",
+                     "done_valid", "flush_valid", "gate_valid", "ckpt_valid", "release_valid", "seq_load",
+                     "s0_load"):
+            getattr(self.dut, name).value = int(self.rng.random() < 0.5)
+        for name in ("extra_ready", "pad_ready", "failed_ready"):
+            getattr(self.dut, name).value = 1
+
+    def check_reset_outputs(self):
+        for name in ("record_ready", "control_ready", "retire_ready", "open_ready", "seal_ready", "done_ready",
+                     "staged_valid", "extra_valid", "pad_valid", "open_durable_valid", "flush_ready",
+                     "gate_ready", "ckpt_ready", "flush_done", "gate_done", "ckpt_done", "failed_valid",
+                     "release_ready"):
+            assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
+        # the journal's side of the DRAM port
+        for name in ("o_dram_aw_valid", "o_dram_w_valid", "o_dram_ar_valid", "o_dram_b_ready", "o_dram_r_ready"):
+            assert int(getattr(self.dut.u_dut, name).value) == 0, f"cycle {self.cycle}: {name} high in reset"
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            dut.rst_n.value = 0
+            self.drive_idle()
+            await ReadOnly()
+            self.check_reset_outputs()
+            self.cycle += 1
+        # traffic starts in the first cycle after reset
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.reset_state()
+        self.drive()
+        await ReadWrite()
+        self.respond()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    def latency(self, busy):
+        def pauses():
+            while True:
+                yield self.rng.random() < busy
+
+        for channel in (self.ram.read_if.ar_channel, self.ram.read_if.r_channel, self.ram.write_if.aw_channel,
+                        self.ram.write_if.w_channel, self.ram.write_if.b_channel):
+            channel.set_pause_generator(pauses() if busy else None)
+
+
+async def start(dut, config, seed, seq_start=1):
+    dut.rst_n.value = 0
+    dut.clk.value = 0
+    await Timer(1, unit="ns")
+    env = JournalEnv(dut, config, seed, seq_start)
+    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    env.latency(config.busy)
+    await env.reset()
+    return env

@@ -1,0 +1,203 @@
+from pathlib import Path
+
+import cocotb
+from cocotb_tools.runner import get_results, get_runner
+
+from journal_env import COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, Config, older, start
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD_DIR = REPO / "build" / "unit_journal"
+
+
+async def wait_for(env, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return
+        await env.step()
+    raise AssertionError(f"timed out waiting for {what}: {env.stats}")
+
+
+async def add_slots(env, stream_index, count):
+    """Give data slots of one stream's filling die word line, one per cycle."""
+    stream = env.streams[stream_index]
+    for _ in range(count):
+        await wait_for(env, lambda: stream.current is not None, 500, "a filling die word line")
+        env.assign_slot(stream)
+        await env.step()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def records_reach_their_summaries(dut):
+    """Random slot records on three streams, trims, failed CAS slots, OPEN records and backpressure."""
+    env = await start(dut, Config(slot_rate=0.5, trim_rate=0.05), seed=11)
+    await env.run(9000)
+    await env.drain()
+    stats = env.stats
+    assert stats["staged"] > 100 and stats["extras"] > 100 and stats["open_records"] >= 12, stats
+    assert stats["open_durable"] >= 3, stats
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def many_records_in_one_die_word_line(dut):
+    """Trims fill die word lines past one summary slot, across the sequence wrap."""
+    env = await start(dut, Config(slot_rate=0.05, trim_rate=0.9, early_seal=0.0, streams=(HOT, GC)), seed=21,
+                      seq_start=(1 << 32) - 1500)
+    await env.run(4000)
+    await env.drain()
+    assert env.stats["multi_summary"] >= 1 and env.stats["most_summaries"] >= 8, env.stats
+    assert env.seq_next < 1 << 20, "the sequence did not wrap"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def flush_waits_for_durable_records(dut):
+    """Flushes and gate barriers in traffic, then a flush that pads exactly the stale streams."""
+    env = await start(dut, Config(slot_rate=0.3, trim_rate=0.05, program_delay=200), seed=31,
+                      seq_start=(1 << 32) - 3000)
+    for round_index in range(20):
+        await env.run(env.rng.randrange(100, 400))
+        env.flushes.append(env.seq_next)
+        if round_index % 3 == 0:
+            env.gates.append((env.seq_next - env.rng.randrange(1, 50)) & 0xFFFFFFFF)
+    await env.drain()
+    assert env.stats["flushes"] >= 21 and env.stats["pads"] > 0, env.stats
+
+    # hot and GC hold records below the target, cold only newer ones
+    env.cfg.trim_rate = 0.0
+    await add_slots(env, HOT, 3)
+    await add_slots(env, GC, 2)
+    target = env.seq_next
+    env.flushes.append(target)
+    await add_slots(env, COLD, 2)
+    env.pads_seen.clear()
+    await wait_for(env, lambda: env.stats["flushes"] == 22, 3000, "the flush")
+    padded = sorted(key[0] for key in env.pads_seen)
+    assert padded == [HOT, GC], f"padded streams {padded}"
+    assert not older(env.last_dut_durable, target)
+
+    # a flush with nothing older left to pad completes without a pad
+    env.pads_seen.clear()
+    env.flushes.append(target)
+    await wait_for(env, lambda: env.stats["flushes"] == 23, 200, "the second flush")
+    assert env.pads_seen == [], env.pads_seen
+    await env.drain()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def records_move_to_gc_while_hot_waits(dut):
+    """Protocol model counterexample 2 at this level: a trim while the hot stream has no place."""
+    env = await start(dut, Config(slot_rate=0.2, trim_rate=0.0), seed=41)
+    await env.run(1500)
+    hot = env.streams[HOT]
+    hot.hold = True
+    await wait_for(env, lambda: hot.current is not None, 500, "a hot die word line")
+    hot.current.padded = True
+    await wait_for(env, lambda: hot.current is None, 500, "the hot die word line to seal")
+    env.successor_wait = 1
+    before = env.stats["gc_extras"]
+    trims = 0
+    while trims < 30:
+        trims += int(env.trim())
+        await env.run(env.rng.randrange(1, 20))
+    env.flushes.append(env.seq_next)
+    flushed = env.stats["flushes"] + 1
+    await wait_for(env, lambda: env.stats["flushes"] == flushed, 5000, "the flush")
+    assert env.stats["gc_extras"] - before == 30, env.stats
+    env.successor_wait = 0
+    hot.hold = False
+    env.cfg.trim_rate = 0.05
+    await env.run(1500)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def commit_is_never_held_by_the_span(dut):
+    """Protocol model counterexample 1 at this level: the mark is reached between two records."""
+    env = await start(dut, Config(slot_rate=0.0, trim_rate=0.0, cas_fail_rate=0.0, streams=(HOT,)), seed=51)
+    await env.run(20)
+    env.set_span(s0=env.seq_next, mark=1)
+    await env.run(5)
+    assert int(dut.span_ok.value) == 1
+    await add_slots(env, HOT, 1)
+    await wait_for(env, lambda: int(dut.span_ok.value) == 0, 10, "the throttle")
+    await add_slots(env, HOT, 1)
+    await env.run(3)
+    env.flushes.append(env.seq_next)
+    await wait_for(env, lambda: env.stats["flushes"] == 1, 3000, "the flush")
+    assert env.stats["records"] >= 2 and env.stats["span_low_accepts"] >= 1, env.stats
+
+    # checkpoint commits and moves S0
+    env.set_span(s0=env.seq_next)
+    await env.run(5)
+    assert int(dut.span_ok.value) == 1
+
+    # records keep flowing with the throttle down, with RETIRE records among them
+    env.cfg.slot_rate = 0.6
+    env.set_span(mark=40)
+    retires = 0
+    while retires < 6:
+        await env.run(150)
+        retires += int(env.retire(retires % NUM_DIES, retires % NUM_PLANES, 100 + retires))
+    await env.drain()
+    assert env.stats["span_low_accepts"] > 100 and env.stats["extras"] == 6, env.stats
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def failed_program_holds_its_records(dut):
+    """A program failure keeps the records non-durable and reports them until released."""
+    env = await start(dut, Config(slot_rate=0.4, trim_rate=0.05), seed=61)
+    await env.run(800)
+    env.fail_stream = HOT
+    await wait_for(env, lambda: env.stats["failed"] == 1, 3000, "the failure report")
+    failed = [dwl for dwl in env.dwls if dwl.fail][0]
+    oldest = min(failed.seqs, key=lambda seq: (seq - env.seq_start) & 0xFFFFFFFF)
+    env.flushes.append(env.seq_next)
+    await env.run(1500)
+    assert env.stats["flushes"] == 0, "flush done over a failed die word line"
+    assert not older(oldest, env.last_dut_durable), "durable sequence passed a failed record"
+    env.releases.append(failed)
+    await env.drain()
+    assert env.stats["flushes"] == 2, env.stats
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def reset_in_traffic(dut):
+    """Reset with records, writes and barriers in flight, then traffic from the first cycle."""
+    env = await start(dut, Config(slot_rate=0.5, trim_rate=0.1), seed=71)
+    await env.run(1200)
+    env.flushes.append(env.seq_next)
+    await env.run(37)
+    env.seq_start = (1 << 32) - 700
+    await env.reset(cycles=3)
+    env.flushes.append(env.seq_next)
+    env.gates.append(env.seq_next)
+    await env.run(2500)
+    await env.drain()
+    assert env.stats["staged"] > 20, env.stats
+
+
+def test_journal():
+    runner = get_runner("verilator")
+    sources = [REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", "journal.f"):
+        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines() if line.strip()]
+    sources += [REPO / "rtl" / "port" / "dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
+    runner.build(
+        sources=sources,
+        hdl_toplevel="tb_journal",
+        parameters={"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS},
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", str(REPO / "rtl" / "lint" / "verilator.vlt")],
+        build_dir=BUILD_DIR,
+        always=True,
+    )
+    results = runner.test(
+        test_module="test_journal",
+        hdl_toplevel="tb_journal",
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR,
+        test_args=[],
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        seed=7,
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests == 7, f"{num_tests} cocotb tests ran"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
