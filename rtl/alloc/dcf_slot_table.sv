@@ -245,6 +245,7 @@ module dcf_slot_table
       .WIDTH(WORD_W)
   ) u_words (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (word_en),
       .i_we   (word_we),
       .i_addr (word_addr),
@@ -257,6 +258,7 @@ module dcf_slot_table
       .WIDTH(SEQ_W + 1)
   ) u_seqs (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (seq_en),
       .i_we   (seq_we),
       .i_addr (seq_addr),

@@ -4,6 +4,7 @@ module dcf_ram_1r1w #(
     parameter int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_re,
     input  logic [ADDR_WIDTH-1:0] i_raddr,
     output logic [     WIDTH-1:0] o_rdata,
@@ -181,10 +182,14 @@ module dcf_ram_1r1w #(
   assert property (@(posedge i_clk) !$isunknown(i_re) && !$isunknown(i_we))
   else $error("RAM enable unknown");
 
-  assert property (@(posedge i_clk) i_re |-> !$isunknown(i_raddr) && int'(i_raddr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_re |-> !$isunknown(
+      i_raddr
+  ) && int'(i_raddr) < DEPTH)
   else $error("RAM read address unknown or out of range");
 
-  assert property (@(posedge i_clk) i_we |-> !$isunknown(i_waddr) && int'(i_waddr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_we |-> !$isunknown(
+      i_waddr
+  ) && int'(i_waddr) < DEPTH)
   else $error("RAM write address unknown or out of range");
 
   cover property (@(posedge i_clk) i_re && i_we && i_raddr == i_waddr);

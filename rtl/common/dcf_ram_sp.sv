@@ -4,6 +4,7 @@ module dcf_ram_sp #(
     parameter int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_en,
     input  logic                  i_we,
     input  logic [ADDR_WIDTH-1:0] i_addr,
@@ -306,7 +307,7 @@ module dcf_ram_sp #(
   assert property (@(posedge i_clk) i_en |-> !$isunknown(i_we) && !$isunknown(i_addr))
   else $error("RAM access with unknown control");
 
-  assert property (@(posedge i_clk) i_en |-> int'(i_addr) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> int'(i_addr) < DEPTH)
   else $error("RAM address out of range");
 `endif
 

@@ -352,6 +352,7 @@ module dcf_victim_lists
       .WIDTH(SB_W)
   ) u_prev (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (prev_en),
       .i_we   (prev_we),
       .i_addr (prev_addr),
@@ -364,6 +365,7 @@ module dcf_victim_lists
       .WIDTH(SB_W)
   ) u_next (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (next_en),
       .i_we   (next_we),
       .i_addr (next_addr),
@@ -376,6 +378,7 @@ module dcf_victim_lists
       .WIDTH(PLACE_W)
   ) u_place (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (place_en),
       .i_we   (place_we),
       .i_addr (place_addr),

@@ -507,6 +507,7 @@ module dcf_map_cache
         .WIDTH(CODEWORD_W)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (d_read[lane] || w_write[lane] || fill_lane[lane]),
         .i_we   (w_write[lane] || fill_lane[lane]),
         .i_addr (address),
@@ -527,6 +528,7 @@ module dcf_map_cache
       .WIDTH(TAG_WORD_W)
   ) u_tags (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (clearing_r || t0_r.valid || w_tag),
       .i_we   (clearing_r || w_tag),
       .i_addr (clearing_r ? clear_set_r : (w_tag ? w_r.set : set_of(t0_r.op.lba))),

@@ -91,6 +91,7 @@ module dcf_map_oplist
       .WIDTH($bits(map_op_t))
   ) u_entries (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_pop_valid),
       .i_raddr(pop_entry),
       .o_rdata(read_data),

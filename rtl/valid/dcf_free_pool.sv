@@ -71,6 +71,7 @@ module dcf_free_pool
       .WIDTH(SB_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (pop),
       .i_raddr(head_r),
       .o_rdata(ram_rdata),

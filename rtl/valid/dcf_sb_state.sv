@@ -35,6 +35,7 @@ module dcf_sb_state
       .WIDTH(INFO_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_op_valid),
       .i_raddr(ADDR_W'(i_op.sb)),
       .o_rdata(ram_rdata),

@@ -35,6 +35,7 @@ def shape(dut):
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def sp_random_access(dut):
     depth, width = shape(dut)
+    dut.i_rst_n.value = 1
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     model = MemoryModel()
     hot = random.sample(range(depth), min(depth, 8))
@@ -67,6 +68,7 @@ async def sp_random_access(dut):
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def r1w_random_access(dut):
     depth, width = shape(dut)
+    dut.i_rst_n.value = 1
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     model = MemoryModel()
     collisions = 0
