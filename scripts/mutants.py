@@ -129,14 +129,22 @@ def draw(args):
     write_table(rows)
 
 
+def locate(lines, index, old):
+    """The drawn line, followed when edits above it have moved it."""
+    places = [number for number, text in enumerate(lines) if text.strip() == old]
+    if not places:
+        return None
+    return min(places, key=lambda number: abs(number - index))
+
+
 def run_one(row):
     tree = WORK / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return row, "line gone", ""
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
