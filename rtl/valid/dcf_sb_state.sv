@@ -82,6 +82,7 @@ module dcf_sb_state
       end
       SB_OP_OPEN: begin
         updated.state = SB_OPEN;
+        updated.is_protected = 1'b1;
         updated.generation = current.generation + 1'b1;
       end
       SB_OP_FORMAT: begin

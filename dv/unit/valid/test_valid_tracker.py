@@ -454,6 +454,7 @@ async def pool_grants_and_reserve(dut):
     for sb in granted[:3]:
         report = await harness.read_sb(sb, reader=1)
         assert report["state"] == SB_OPEN and report["generation"] == 1, report
+        assert report["protected"] == 1, "an opened superblock must stay protected until a checkpoint"
 
     # close, protect, collect and free one superblock
     sb = granted[0]
@@ -462,6 +463,8 @@ async def pool_grants_and_reserve(dut):
     await harness.handshake(dut.closed_valid, dut.closed_ready, lambda: None)
     report = await harness.read_sb(sb, reader=2)
     assert report["state"] == SB_CLOSED and report["epoch"] == 0x5A, report
+    await update(UPDATE_UNPROTECT, sb)
+    assert (await harness.read_sb(sb))["protected"] == 0
     await update(UPDATE_PROTECT, sb)
     assert (await harness.read_sb(sb))["protected"] == 1
     await update(UPDATE_STATE, sb, SB_COLLECTING)
