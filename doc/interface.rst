@@ -1245,6 +1245,11 @@ enabled lanes. ``i_apb_pprot`` is ignored. Reading does not change a register.
      - RO
      - 0
      - [3:0] cause of ``STOPPED`` or of the last mount failure
+   * - 0x03C
+     - ``SB_SELECT``
+     - RW
+     - 0
+     - [9:0] superblock shown in ``SB_INFO``. Writing it starts a read of that superblock.
    * - 0x040
      - ``MAP_BASE``
      - RW
@@ -1285,6 +1290,11 @@ enabled lanes. ``i_apb_pprot`` is ignored. Reading does not change a register.
      - RW
      - 0
      - [21:0] address bits 33:12
+   * - 0x060
+     - ``SB_INFO``
+     - RO
+     - 0
+     - [31] ``BUSY``, [27] protected, [26:24] state (``sb_state_e``), [21:0] valid count
    * - 0x080
      - ``GC_START``
      - RW
@@ -1580,6 +1590,43 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
      - The checkpoint named by the newest root could not be read
    * - 6
      - Format could not write a root
+   * - 7
+     - Format met a DRAM error response while clearing or reading the bad-block table
+
+Superblock state
+----------------
+
+Firmware and the testbench read the state of one superblock at a time. Writing ``SB_SELECT``
+starts a read of that superblock from the valid tracker, and ``SB_INFO`` holds the answer. While the
+read is under way ``BUSY`` (bit 31) reads 1 and the other fields keep the previous answer, so a
+reader polls ``SB_INFO`` until ``BUSY`` is 0. The read takes a few cycles, and ``SB_INFO`` is a
+snapshot taken after the write, so ``SB_SELECT`` is written again for a fresh value. A write of a
+number at or above ``NUM_SBS`` reads ``SB_INFO`` as 0 at once and issues no read, and a newer
+write makes the answer of an older one stale, so ``SB_INFO`` always belongs to the last write.
+Both registers read 0 after reset. Every access still completes with no wait state.
+
+.. list-table:: ``SB_INFO`` state
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Value
+     - State
+   * - 0
+     - ``FREE``
+   * - 1
+     - ``OPEN``
+   * - 2
+     - ``CLOSED``
+   * - 3
+     - ``COLLECTING``
+   * - 4
+     - ``GATED``
+   * - 5
+     - ``CHECKPOINT``
+   * - 6
+     - ``ROOT``
+   * - 7
+     - ``QUARANTINE``
 
 Thresholds
 ----------
