@@ -1,0 +1,200 @@
+from pathlib import Path
+
+import cocotb
+from cocotb_tools.runner import get_results, get_runner
+
+from frontend_env import (DUPLICATE_TAG, FLUSH, LBA_RANGE, NOT_READY, READ, TRIM, WRITE,
+                          ZERO_LENGTH, Knobs, start)
+
+REPO = Path(__file__).resolve().parents[3]
+BUILD_DIR = REPO / "build" / "unit_frontend"
+NUM_LBAS = 1000
+
+
+def expect_some(stats, *names):
+    for name in names:
+        assert stats[name] > 0, f"nothing of {name} happened: {dict(stats)}"
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def random_traffic(dut):
+    env = await start(dut, seed=11, num_lbas=NUM_LBAS)
+    stats = await env.run(12000)
+    dut._log.info(dict(stats))
+    expect_some(stats, "done_read", "done_write", "done_trim", "done_flush", "overtakes",
+                "conflicting_accepts", "completed_ahead", "query_hits", "from_buffer",
+                "from_die", "uncorrectable", "poisons", "cpl_stalls", "result_stalls",
+                f"status_{ZERO_LENGTH}", f"status_{LBA_RANGE}", f"status_{DUPLICATE_TAG}")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def errors_and_not_ready(dut):
+    env = await start(dut, seed=12, num_lbas=NUM_LBAS, knobs=Knobs(cmd_rate=0.0))
+    last = NUM_LBAS - 4
+    env.scripted.extend([(READ, 1, 0, 1, 0), (WRITE, 2, 8, 2, 0), (FLUSH, 3, 0, 0, 0)])
+
+    def errors(env):
+        env.hold_handles.add(7)
+        env.scripted.extend([
+            (WRITE, 7, 100, 8, 1),
+            (READ, 7, 100, 1, 0),
+            (FLUSH, 7, 0, 0, 0),
+            (FLUSH, 8, 0, 0, 0),
+            (WRITE, 9, 0, 0, 0),
+            (TRIM, 13, 40, 0, 0),
+            (READ, 10, last, 5, 0),
+            (READ, 11, last, 4, 0),
+            (TRIM, 12, 0x7FFFFFFF, 1, 0),
+            (WRITE, 14, 0xFFFFFFF0, 0x20, 0),
+            (READ, 15, NUM_LBAS, 1, 0),
+        ])
+
+    env.hooks[30] = errors
+    env.hooks[150] = lambda env: env.extra_handles.extend([(9, 0xAAAA), (11, 0xBBBB), (200, 0xCCCC)])
+    env.hooks[300] = lambda env: env.release_handles(7)
+    env.hooks[380] = lambda env: env.extra_handles.append((7, 0xDDDD))
+    stats = await env.run(400, unmounted=range(0, 20))
+    dut._log.info(dict(stats))
+    assert stats[f"status_{NOT_READY}"] == 3, dict(stats)
+    assert stats[f"status_{DUPLICATE_TAG}"] == 2, dict(stats)
+    assert stats[f"status_{ZERO_LENGTH}"] == 2, dict(stats)
+    assert stats[f"status_{LBA_RANGE}"] == 4, dict(stats)
+    assert stats["done_write"] == 1 and stats["done_read"] == 1 and stats["done_flush"] == 1
+    assert stats["releases"] == 4, dict(stats)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def conflict_ordering(dut):
+    env = await start(dut, seed=13, num_lbas=NUM_LBAS, knobs=Knobs(cmd_rate=0.0))
+    env.hold_handles.update({1, 5})
+    env.scripted.extend([
+        (WRITE, 1, 100, 16, 0),
+        (READ, 2, 110, 1, 0),
+        (READ, 3, 500, 4, 0),
+        (TRIM, 4, 90, 11, 0),
+        (WRITE, 5, 115, 5, 0),
+        (READ, 6, 0, 600, 0),
+        (READ, 8, 101, 2, 0),
+        (WRITE, 9, 700, 3, 0),
+    ])
+    env.hooks[400] = lambda env: env.release_handles(1)
+    env.hooks[401] = lambda env: env.release_handles(5)
+    stats = await env.run(600)
+    dut._log.info(dict(stats))
+    done = env.completed_at
+    # orders are acceptance numbers: 0 write A, 1 read B, 2 read C, 3 trim D, 4 write E,
+    # 5 read F, 6 read G, 7 write H; only B, D, E, F and G conflict with A
+    assert done[2] < done[0] and done[7] < done[0], done
+    for younger in (1, 3, 4, 5, 6):
+        assert done[younger] > done[0], done
+    for older in (3, 4):
+        assert done[5] > done[older], done
+    assert done[6] > done[3], done
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def reset_in_traffic(dut):
+    env = await start(dut, seed=14, num_lbas=NUM_LBAS)
+
+    def first_command(env):
+        tag = env.free_tags()[0]
+        return (READ, tag, 5, 2, 0)
+
+    resets = {2500: 3, 5000: 1, 7500: 5}
+    stats = await env.run(9000, resets=resets, first_cycle_command=first_command,
+                          unmounted=range(7505, 7520))
+    dut._log.info(dict(stats))
+    assert stats["resets"] == 3 and stats["first_cycle_commands"] == 3, dict(stats)
+    assert stats[f"status_{NOT_READY}"] >= 1, dict(stats)
+    expect_some(stats, "done_read", "done_write", "done_flush")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def backpressure_and_long_reads(dut):
+    knobs = Knobs(cmd_rate=0.03, result_rate=0.25, cpl_rate=0.3, long_share=0.15, long_nlb=300,
+                  op_weights={READ: 6, WRITE: 2, TRIM: 1, FLUSH: 1}, query_rate=0.4,
+                  die_rate=0.4, map_rate=0.5, block_rate=0.4)
+    env = await start(dut, seed=15, num_lbas=NUM_LBAS, knobs=knobs)
+    stats = await env.run(6000)
+    dut._log.info(dict(stats))
+    assert stats["result_stalls"] > 1000 and stats["cpl_stalls"] > 100, dict(stats)
+    expect_some(stats, "done_read", "uncorrectable", "tracker_full")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def flush_ordering(dut):
+    knobs = Knobs(op_weights={READ: 1, WRITE: 4, TRIM: 2, FLUSH: 3}, barrier_rate=0.3,
+                  barrier_delay=(20, 150))
+    env = await start(dut, seed=16, num_lbas=NUM_LBAS, knobs=knobs)
+    stats = await env.run(8000)
+    dut._log.info(dict(stats))
+    assert stats["most_flushes"] >= 4, dict(stats)
+    expect_some(stats, "done_flush", "done_write", "done_trim")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def trims_starved_of_credits(dut):
+    knobs = Knobs(cmd_rate=0.05, credit_pool=4, credit_delay=(5, 40),
+                  op_weights={READ: 3, WRITE: 2, TRIM: 4, FLUSH: 1})
+    env = await start(dut, seed=17, num_lbas=NUM_LBAS, knobs=knobs)
+    stats = await env.run(6000)
+    dut._log.info(dict(stats))
+    assert stats["done_trim"] > 50 and stats["credit_empty"] > 500, dict(stats)
+    assert stats["largest_take"] <= knobs.credit_pool, dict(stats)
+    expect_some(stats, "done_read", "done_write", "done_flush", "credits_returned")
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def unmapped_trim_returns_credits(dut):
+    knobs = Knobs(cmd_rate=0.0, credit_pool=4, credit_delay=(400, 450))
+    env = await start(dut, seed=18, num_lbas=NUM_LBAS, knobs=knobs)
+    for lba in range(200, 264):
+        env.map.pop(lba, None)
+    for lba in range(300, 308):
+        env.map[lba] = env.fresh_ppa()
+    env.resync_reference()
+
+    # 64 unmapped entries on 4 credits finish only if every credit comes back from the front end
+    env.scripted.extend([(TRIM, 1, 200, 64, 0), (READ, 2, 200, 64, 0)])
+    stats = await env.run(1500, drain=False)
+    assert 0 in env.completed_at and 1 in env.completed_at, env.completed_at
+    assert stats["credits_returned"] == 64 and env.credit == knobs.credit_pool, dict(stats)
+
+    # mapped entries make records, whose credits wait for the journal
+    start_cycle = env.cycle
+    env.scripted.append((TRIM, 3, 300, 8, 0))
+    await env.run(env.cycle + 310, drain=False)
+    assert 2 not in env.completed_at and env.credit == 0, (env.completed_at, env.credit)
+    stats = await env.run(env.cycle + 10)
+    assert env.completed_at[2] - start_cycle >= 400, env.completed_at
+    assert stats["credits_returned"] == 64 and stats["credits_taken"] == 72, dict(stats)
+
+
+def test_frontend():
+    sources = [REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", "frontend.f"):
+        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines()
+                    if line.strip() and not line.startswith("//")]
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="dcf_cmd_frontend",
+        parameters={"NUM_LBAS": NUM_LBAS},
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
+        build_dir=BUILD_DIR,
+        always=True,
+    )
+    results = runner.test(
+        test_module="test_frontend",
+        hdl_toplevel="dcf_cmd_frontend",
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR,
+        seed=1,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
+    )
+
+    # a run that collected no test must not pass
+    num_tests, num_failed = get_results(results)
+    assert num_tests == 8, f"expected 8 cocotb tests, {num_tests} ran"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

@@ -1,0 +1,491 @@
+module dcf_read_tracker
+  import dcf_pkg::*;
+  import dcf_frontend_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic               i_alloc_valid,
+    input  logic [  TAG_W-1:0] i_alloc_tag,
+    input  logic [  NLB_W-1:0] i_alloc_offset,
+    output logic               o_alloc_ready,
+    output logic [TRACK_W-1:0] o_alloc_index,
+
+    input  logic               i_begin_valid,
+    input  logic [TRACK_W-1:0] i_begin_index,
+    input  logic               i_epoch,
+    output logic [        1:0] o_read_end_valid,
+    output logic [        1:0] o_read_end_epoch,
+
+    input logic                 i_lookup_valid,
+    input logic   [TRACK_W-1:0] i_lookup_index,
+    input entry_t               i_lookup_entry,
+
+    output logic          o_query_valid,
+    input  logic          i_query_ready,
+    output ppa_t          o_query,
+    input  logic          i_query_answer_valid,
+    input  query_answer_t i_query_answer,
+
+    output logic        o_die_read_valid,
+    input  logic        i_die_read_ready,
+    output die_beat_t   o_die_read,
+    input  logic        i_die_status_valid,
+    output logic        o_die_status_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // a host read takes the buffer handle and the result, the rest is for the health manager
+    input  die_status_t i_die_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                      o_poison_req_valid,
+    input  logic                      i_poison_req_ready,
+    output poison_req_t               o_poison_req,
+    output logic        [  TAG_W-1:0] o_poison_tag,
+    input  logic        [RANGE_W-1:0] i_poison_base,
+
+    output logic         o_result_valid,
+    input  logic         i_result_ready,
+    output read_result_t o_result
+);
+
+  track_state_e state_r[TRACKS];
+  logic [TAG_W-1:0] tag_r[TRACKS];
+  logic [NLB_W-1:0] offset_r[TRACKS];
+  ppa_t ppa_r[TRACKS];
+  logic [HANDLE_W-1:0] handle_r[TRACKS];
+  host_status_e status_r[TRACKS];
+  logic [TRACKS-1:0] epoch_r;
+  logic [TRACKS-1:0] from_die_r;
+
+  logic [TRACKS-1:0] free;
+  logic [TRACKS-1:0] want_query;
+  logic [TRACKS-1:0] want_die;
+  logic [TRACKS-1:0] want_poison;
+  logic [TRACKS-1:0] want_result;
+
+  logic query_load;
+  logic [TRACKS-1:0] query_grant;
+  logic [TRACK_W-1:0] query_index;
+  logic query_valid_r;
+  ppa_t query_r;
+  logic query_fire;
+  logic [TRACK_W-1:0] query_index_r;
+  logic [QUERY_LATENCY-1:0] answer_valid_r;
+  logic [TRACK_W-1:0] answer_index_r[QUERY_LATENCY];
+  logic answer_valid;
+  logic [TRACK_W-1:0] answer_index;
+
+  logic die_load;
+  logic [TRACKS-1:0] die_grant;
+  logic [TRACK_W-1:0] die_index;
+  logic die_valid_r;
+  die_header_t die_read_r;
+  logic [TRACK_W-1:0] status_index;
+
+  logic poison_load;
+  logic [TRACKS-1:0] poison_grant;
+  logic [TRACK_W-1:0] poison_index;
+  logic poison_busy_r;
+  logic poison_ready_r;
+  logic [TRACK_W-1:0] poison_index_r;
+  logic [TAG_W-1:0] poison_tag_r;
+  logic [NLB_W-1:0] poison_offset_r;
+  ppa_t poison_ppa_r;
+  poison_req_t poison_req_r;
+  logic poison_fire;
+
+  logic result_load;
+  logic [TRACKS-1:0] result_grant;
+  logic [TRACK_W-1:0] result_index;
+  logic result_valid_r;
+  read_result_t result_r;
+  logic [TRACK_W-1:0] result_index_r;
+  logic result_fire;
+
+  // free entry
+  always_comb begin
+    o_alloc_index = '0;
+    for (int track = TRACKS - 1; track >= 0; track--) begin
+      if (free[track]) begin
+        o_alloc_index = TRACK_W'(unsigned'(track));
+      end
+    end
+  end
+
+  assign o_alloc_ready = i_rst_n && free != '0;
+
+  // allocator query
+  assign query_load = (!query_valid_r || i_query_ready) && want_query != '0;
+  assign query_fire = o_query_valid && i_query_ready;
+
+  dcf_rr_arb #(
+      .N(TRACKS)
+  ) u_query_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (want_query),
+      .i_advance(query_load),
+      .o_grant  (query_grant),
+      .o_index  (query_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_valid_r  <= 1'b0;
+      answer_valid_r <= '0;
+    end else begin
+      if (query_load) begin
+        query_valid_r <= 1'b1;
+      end else if (query_fire) begin
+        query_valid_r <= 1'b0;
+      end
+      answer_valid_r <= {answer_valid_r[QUERY_LATENCY-2:0], query_fire};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (query_load) begin
+      query_r <= ppa_r[query_index];
+      query_index_r <= query_index;
+    end
+    answer_index_r[0] <= query_index_r;
+    for (int stage = 1; stage < QUERY_LATENCY; stage++) begin
+      answer_index_r[stage] <= answer_index_r[stage-1];
+    end
+  end
+
+  assign o_query_valid = query_valid_r && i_rst_n;
+  assign o_query = query_r;
+  assign answer_valid = answer_valid_r[QUERY_LATENCY-1];
+  assign answer_index = answer_index_r[QUERY_LATENCY-1];
+
+  // die read
+  assign die_load = (!die_valid_r || i_die_read_ready) && want_die != '0;
+
+  dcf_rr_arb #(
+      .N(TRACKS)
+  ) u_die_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (want_die),
+      .i_advance(die_load),
+      .o_grant  (die_grant),
+      .o_index  (die_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      die_valid_r <= 1'b0;
+    end else if (die_load) begin
+      die_valid_r <= 1'b1;
+    end else if (i_die_read_ready) begin
+      die_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (die_load) begin
+      die_read_r <= '0;
+      die_read_r.kind <= DIE_READ;
+      die_read_r.die <= ppa_r[die_index].die;
+      die_read_r.ctx.unit <= DIE_UNIT_FRONTEND;
+      die_read_r.ctx.index <= (DIE_CTX_W - DIE_UNIT_W)'(die_index);
+      die_read_r.priority_read <= 1'b1;
+      die_read_r.planes <= MAX_PLANES'(1'b1) << ppa_r[die_index].plane;
+      die_read_r.block <= ppa_r[die_index].block;
+      die_read_r.page <= ppa_r[die_index].page;
+      die_read_r.slots <= SLOTS_PER_PAGE'(1'b1) << ppa_r[die_index].slot;
+    end
+  end
+
+  assign o_die_read_valid = die_valid_r && i_rst_n;
+  assign o_die_read = '{die: die_read_r.die, first: 1'b1, last: 1'b1, data: die_read_r};
+  assign o_die_status_ready = i_rst_n;
+  assign status_index = i_die_status.ctx.index[TRACK_W-1:0];
+
+  // Uncorrectable reads are rare, so one poison request is built at a time. The command's LBA is
+  // read from the table in the cycle after the pick.
+  assign poison_load = !poison_busy_r && want_poison != '0;
+  assign poison_fire = o_poison_req_valid && i_poison_req_ready;
+
+  dcf_rr_arb #(
+      .N(TRACKS)
+  ) u_poison_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (want_poison),
+      .i_advance(poison_load),
+      .o_grant  (poison_grant),
+      .o_index  (poison_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poison_busy_r  <= 1'b0;
+      poison_ready_r <= 1'b0;
+    end else begin
+      if (poison_load) begin
+        poison_busy_r <= 1'b1;
+      end else if (poison_fire) begin
+        poison_busy_r <= 1'b0;
+      end
+      if (poison_fire) begin
+        poison_ready_r <= 1'b0;
+      end else if (poison_busy_r) begin
+        poison_ready_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (poison_load) begin
+      poison_index_r  <= poison_index;
+      poison_tag_r    <= tag_r[poison_index];
+      poison_offset_r <= offset_r[poison_index];
+      poison_ppa_r    <= ppa_r[poison_index];
+    end
+    if (poison_busy_r && !poison_ready_r) begin
+      poison_req_r.lba <= i_poison_base + RANGE_W'(poison_offset_r);
+      poison_req_r.ppa <= poison_ppa_r;
+    end
+  end
+
+  assign o_poison_tag = poison_tag_r;
+  assign o_poison_req_valid = poison_ready_r && i_rst_n;
+  assign o_poison_req = poison_req_r;
+
+  // host result
+  assign result_load = (!result_valid_r || i_result_ready) && want_result != '0;
+  assign result_fire = o_result_valid && i_result_ready;
+
+  dcf_rr_arb #(
+      .N(TRACKS)
+  ) u_result_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (want_result),
+      .i_advance(result_load),
+      .o_grant  (result_grant),
+      .o_index  (result_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+    end else if (result_load) begin
+      result_valid_r <= 1'b1;
+    end else if (i_result_ready) begin
+      result_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (result_load) begin
+      result_r.tag <= tag_r[result_index];
+      result_r.offset <= offset_r[result_index];
+      result_r.handle <= handle_r[result_index];
+      result_r.status <= status_r[result_index];
+      result_index_r <= result_index;
+    end
+  end
+
+  assign o_result_valid = result_valid_r && i_rst_n;
+  assign o_result = result_r;
+
+  // A read counts against its epoch until its die status returns, or until its result leaves when
+  // it needed no die read.
+  assign o_read_end_valid[0] = i_die_status_valid && o_die_status_ready;
+  assign o_read_end_epoch[0] = epoch_r[status_index];
+  assign o_read_end_valid[1] = result_fire && !from_die_r[result_index_r];
+  assign o_read_end_epoch[1] = epoch_r[result_index_r];
+
+  // entries
+  for (genvar track = 0; track < TRACKS; track++) begin : g_track
+    localparam logic [TRACK_W-1:0] INDEX = TRACK_W'(track);
+
+    track_state_e state_nxt;
+    logic lookup;
+    logic answer;
+    logic status;
+    logic alloc;
+
+    assign alloc  = i_alloc_valid && o_alloc_index == INDEX;
+    assign lookup = i_lookup_valid && i_lookup_index == INDEX;
+    assign answer = answer_valid && answer_index == INDEX;
+    assign status = i_die_status_valid && status_index == INDEX;
+
+    always_comb begin
+      state_nxt = state_r[track];
+      case (state_r[track])
+        TRACK_FREE: begin
+          if (alloc) begin
+            state_nxt = TRACK_LOOKUP;
+          end
+        end
+        TRACK_LOOKUP: begin
+          if (lookup) begin
+            state_nxt = (i_lookup_entry.poison || i_lookup_entry == ENTRY_UNMAPPED) ?
+                TRACK_RESULT : TRACK_QUERY;
+          end
+        end
+        TRACK_QUERY: begin
+          if (query_load && query_grant[track]) begin
+            state_nxt = TRACK_ANSWER;
+          end
+        end
+        TRACK_ANSWER: begin
+          if (answer) begin
+            state_nxt = i_query_answer.hit ? TRACK_RESULT : TRACK_DIE;
+          end
+        end
+        TRACK_DIE: begin
+          if (die_load && die_grant[track]) begin
+            state_nxt = TRACK_DIE_WAIT;
+          end
+        end
+        TRACK_DIE_WAIT: begin
+          if (status) begin
+            state_nxt = (i_die_status.result == DIE_OK) ? TRACK_RESULT : TRACK_POISON;
+          end
+        end
+        TRACK_POISON: begin
+          if (poison_load && poison_grant[track]) begin
+            state_nxt = TRACK_POISONING;
+          end
+        end
+        TRACK_POISONING: begin
+          if (poison_fire) begin
+            state_nxt = TRACK_RESULT;
+          end
+        end
+        TRACK_RESULT: begin
+          if (result_load && result_grant[track]) begin
+            state_nxt = TRACK_SENDING;
+          end
+        end
+        TRACK_SENDING: begin
+          if (result_fire && result_index_r == INDEX) begin
+            state_nxt = TRACK_FREE;
+          end
+        end
+        default: state_nxt = TRACK_FREE;
+      endcase
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_r[track] <= TRACK_FREE;
+      end else begin
+        state_r[track] <= state_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (alloc) begin
+        tag_r[track]      <= i_alloc_tag;
+        offset_r[track]   <= i_alloc_offset;
+        from_die_r[track] <= 1'b0;
+      end
+      if (i_begin_valid && i_begin_index == INDEX) begin
+        epoch_r[track] <= i_epoch;
+      end
+      if (die_load && die_grant[track]) begin
+        from_die_r[track] <= 1'b1;
+      end
+      if (lookup) begin
+        ppa_r[track] <= i_lookup_entry.ppa;
+        handle_r[track] <= '0;
+        if (i_lookup_entry.poison) begin
+          status_r[track] <= STATUS_POISONED;
+        end else if (i_lookup_entry == ENTRY_UNMAPPED) begin
+          status_r[track] <= STATUS_UNWRITTEN;
+        end else begin
+          status_r[track] <= STATUS_OK;
+        end
+      end
+      if (answer) begin
+        handle_r[track] <= i_query_answer.handle;
+      end
+      if (status) begin
+        handle_r[track] <= i_die_status.handle;
+        status_r[track] <= (i_die_status.result == DIE_OK) ? STATUS_OK : STATUS_UNCORRECTABLE;
+      end
+    end
+
+    assign free[track] = state_r[track] == TRACK_FREE;
+    assign want_query[track] = state_r[track] == TRACK_QUERY;
+    assign want_die[track] = state_r[track] == TRACK_DIE;
+    assign want_poison[track] = state_r[track] == TRACK_POISON;
+    assign want_result[track] = state_r[track] == TRACK_RESULT;
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (QUERY_LATENCY >= 2 && TRACKS == 1 << TRACK_W && TRACK_W <= DIE_CTX_W - DIE_UNIT_W)
+    else $fatal(1, "read tracker shape not supported");
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  function automatic track_state_e state_of(input logic [TRACK_W-1:0] index);
+    return state_r[index];
+  endfunction
+
+  assert property (i_alloc_valid |-> o_alloc_ready)
+  else $error("tracker allocated while full");
+
+  assert property (i_begin_valid |-> state_of(i_begin_index) == TRACK_LOOKUP)
+  else $error("read epoch taken by a tracker entry not looking up");
+
+  assert property (i_lookup_valid |-> state_of(i_lookup_index) == TRACK_LOOKUP)
+  else $error("lookup response for a tracker entry not waiting for one");
+
+  assert property (answer_valid |-> state_of(answer_index) == TRACK_ANSWER)
+  else $error("query answer for a tracker entry not waiting for one");
+
+  assert property (i_query_answer_valid == answer_valid)
+  else $error("query answer out of step with its query");
+
+  assert property (i_die_status_valid |-> i_die_status.ctx.unit == DIE_UNIT_FRONTEND &&
+                   i_die_status.ctx.index < (DIE_CTX_W - DIE_UNIT_W)'(unsigned'(TRACKS)) &&
+                   state_of(
+      status_index
+  ) == TRACK_DIE_WAIT && i_die_status.last)
+  else $error("die status for a tracker entry not waiting for one");
+
+  assert property (i_die_status_valid |->
+                   i_die_status.result inside {DIE_OK, DIE_UNCORRECTABLE, DIE_ERASED})
+  else $error("die status result not possible for a read");
+
+  assert property (query_valid_r && !i_query_ready |=> query_valid_r && $stable(query_r))
+  else $error("query dropped while stalled");
+
+  assert property (die_valid_r && !i_die_read_ready |=> die_valid_r && $stable(die_read_r))
+  else $error("die read dropped while stalled");
+
+  assert property (poison_ready_r && !i_poison_req_ready |=> poison_ready_r && $stable(
+      poison_req_r
+  ))
+  else $error("poison request dropped while stalled");
+
+  assert property (result_valid_r && !i_result_ready |=> result_valid_r && $stable(result_r))
+  else $error("read result dropped while stalled");
+
+  assert property (query_valid_r |-> state_of(query_index_r) == TRACK_ANSWER)
+  else $error("query outstanding for an entry in the wrong state");
+
+  assert property (result_valid_r |-> state_of(result_index_r) == TRACK_SENDING)
+  else $error("result outstanding for an entry in the wrong state");
+
+  assert property (poison_busy_r |-> state_of(poison_index_r) == TRACK_POISONING)
+  else $error("poison outstanding for an entry in the wrong state");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_query_valid && !o_die_read_valid &&
+                   !o_poison_req_valid && !o_result_valid && !o_die_status_ready && !o_alloc_ready)
+  else $error("tracker handshake open during reset");
+`endif
+
+endmodule
