@@ -44,6 +44,12 @@ module dcf_journal
     output logic                                 o_extra_valid,
     input  logic                                 i_extra_ready,
     output dwl_ref_t                             o_extra,
+    output logic            [NOSLOT_COUNT_W-1:0] o_trim_credit,
+    input  logic            [ NOSLOT_TAKE_W-1:0] i_trim_credit_take,
+    input  logic                                 i_trim_credit_return,
+    output logic            [NOSLOT_COUNT_W-1:0] o_poison_credit,
+    input  logic                                 i_poison_credit_take,
+    input  logic                                 i_poison_credit_return,
     output logic                                 o_pad_valid,
     input  logic                                 i_pad_ready,
     output dwl_ref_t                             o_pad,
@@ -137,10 +143,18 @@ module dcf_journal
   logic            [     BUFFER_W-1:0]               pad_mark_buffer;
 
   // records that set no slot
+  logic                                              divert;
+  logic                                              divert_valid_r;
+  map_record_t                                       divert_record_r;
+  logic                                              noslot_valid;
+  map_record_t                                       noslot_head;
+  logic                                              noslot_pop;
+  logic                                              noslot_empty;
   stream_e                                           extra_stream;
   logic                                              extra_from_map;
   logic                                              extra_lock_r;
   logic                                              extra_owner_map_r;
+  logic                                              retire_turn_r;
   logic                                              extra_fire;
   logic                                              reserved_valid_r;
   logic                                              reserved_map_r;
@@ -160,6 +174,8 @@ module dcf_journal
   logic                                              place_header_r;
   logic                                              place_map_r;
   logic                                              place_open_r;
+  logic                                              place_direct_r;
+  logic                                              place_side_r;
   logic            [     BUFFER_W-1:0]               place_buffer_r;
   logic            [     RECORD_W-1:0]               place_data_r;
   stage_beat_t                                       place_beat_r;
@@ -169,7 +185,8 @@ module dcf_journal
   // sequence numbers
   logic                                              seq_known_r;
   logic            [        SEQ_W-1:0]               expected_r;
-  logic            [        SEQ_W-1:0]               expected_delay_r    [TREE_STAGES];
+  logic            [        SEQ_W-1:0]               front_seq;
+  logic            [        SEQ_W-1:0]               front_delay_r       [TREE_STAGES];
   logic            [  TREE_STAGES+1:0]               settle_r;
   logic                                              oldest_valid;
   logic            [        SEQ_W-1:0]               oldest_seq;
@@ -311,17 +328,54 @@ module dcf_journal
       .o_busy               (table_busy)
   );
 
-  // Records that set no slot go to the hot stream's filling die word line, or the GC stream's
-  // while the hot stream waits for a successor. The allocator reserves summary room for each
-  // before it is staged. The target is followed while the request waits, because a request for a
-  // die word line that has been sealed can never be taken.
-  assign extra_stream = i_successor_wait[STREAM_HOT] ? STREAM_GC : STREAM_HOT;
+  // Records that set no slot leave the input queue for the side queue at once, so a record that
+  // sets a slot is never held behind one that waits for a place. The credits of the front end
+  // and the health manager keep the side queue from filling, so the commit stage never waits.
   assign slot_record = record_head.desired != ENTRY_UNMAPPED && !record_head.desired.poison;
-  assign extra_from_map = extra_lock_r ? extra_owner_map_r : record_valid && !slot_record;
+  assign divert = record_valid && !slot_record;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      divert_valid_r <= 1'b0;
+    end else begin
+      divert_valid_r <= divert;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (divert) begin
+      divert_record_r <= record_head;
+    end
+  end
+
+  dcf_journal_noslot u_noslot (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_push_valid   (divert_valid_r),
+      .i_push         (divert_record_r),
+      .o_head_valid   (noslot_valid),
+      .o_head         (noslot_head),
+      .i_pop          (noslot_pop),
+      .o_empty        (noslot_empty),
+      .o_trim_credit  (o_trim_credit),
+      .i_trim_take    (i_trim_credit_take),
+      .i_trim_return  (i_trim_credit_return),
+      .o_poison_credit(o_poison_credit),
+      .i_poison_take  (i_poison_credit_take),
+      .i_poison_return(i_poison_credit_return)
+  );
+
+  // Side queue records and RETIREs go to the hot stream's filling die word line, or the GC
+  // stream's while the hot stream waits for a successor, and take turns when both wait. The
+  // target is followed while the request waits, because a request for a die word line that has
+  // been sealed can never be taken.
+  assign extra_stream = i_successor_wait[STREAM_HOT] ? STREAM_GC : STREAM_HOT;
+  assign extra_from_map = extra_lock_r ? extra_owner_map_r :
+      noslot_valid && !(retire_valid && retire_turn_r);
 
   always_comb begin
     logic candidate;
-    candidate = extra_from_map ? record_valid && !slot_record : retire_valid;
+    candidate = extra_from_map ? noslot_valid : retire_valid;
     o_extra_valid = candidate && current_known[extra_stream] &&
         (!reserved_valid_r || take_reserved) && (extra_lock_r || !control_valid);
     o_extra.stream = extra_stream;
@@ -334,11 +388,13 @@ module dcf_journal
     if (!i_rst_n) begin
       extra_lock_r <= 1'b0;
       extra_owner_map_r <= 1'b0;
+      retire_turn_r <= 1'b0;
       reserved_valid_r <= 1'b0;
     end else begin
       extra_lock_r <= o_extra_valid && !i_extra_ready;
       extra_owner_map_r <= extra_from_map;
       if (extra_fire) begin
+        retire_turn_r <= extra_from_map;
         reserved_valid_r <= 1'b1;
       end else if (take_reserved) begin
         reserved_valid_r <= 1'b0;
@@ -350,7 +406,7 @@ module dcf_journal
     if (extra_fire) begin
       reserved_map_r <= extra_from_map;
       reserved_buffer_r <= current_buffer[extra_stream];
-      reserved_data_r <= extra_from_map ? RECORD_W'(record_head) : RECORD_W'(retire_head);
+      reserved_data_r <= extra_from_map ? RECORD_W'(noslot_head) : RECORD_W'(retire_head);
     end
   end
 
@@ -363,7 +419,8 @@ module dcf_journal
         slot_record && lookup_found;
   end
 
-  assign record_pop  = take_slot || (extra_fire && extra_from_map);
+  assign record_pop  = take_slot || divert;
+  assign noslot_pop  = extra_fire && extra_from_map;
   assign retire_pop  = extra_fire && !extra_from_map;
   assign control_pop = take_control;
 
@@ -378,6 +435,8 @@ module dcf_journal
   always_ff @(posedge i_clk) begin
     place_header_r <= take_header;
     place_open_r   <= take_control;
+    place_direct_r <= take_slot;
+    place_side_r   <= take_reserved && reserved_map_r;
     place_beat_r   <= header_beat;
     if (take_reserved) begin
       place_map_r <= reserved_map_r;
@@ -458,7 +517,7 @@ module dcf_journal
 
   assign o_dram_error = writer_error || header_error;
 
-  // next record expected from the commit stage
+  // next record expected from the commit stage, counted when it is placed or queued aside
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_known_r <= 1'b0;
@@ -466,13 +525,27 @@ module dcf_journal
     end else if (i_seq_load) begin
       seq_known_r <= 1'b1;
       expected_r  <= i_seq_start;
-    end else if (place_valid_r && !place_header_r && place_map_r) begin
+    end else if ((place_valid_r && place_direct_r) || divert_valid_r) begin
       expected_r <= expected_r + 1'b1;
     end
   end
 
-  // Every record below expected_r sits in a staging buffer, so the oldest buffer and expected_r
-  // are compared as they stood in the same cycle.
+  // oldest record not yet in a staging buffer
+  always_comb begin
+    front_seq = expected_r;
+    if (noslot_valid) begin
+      front_seq = noslot_head.seq;
+    end
+    if (reserved_valid_r && reserved_map_r) begin
+      front_seq = reserved_data_r[RECORD_W-1-:SEQ_W];
+    end
+    if (place_valid_r && place_side_r) begin
+      front_seq = place_data_r[RECORD_W-1-:SEQ_W];
+    end
+  end
+
+  // Every record older than front_seq sits in a staging buffer, so the oldest buffer and
+  // front_seq are compared as they stood in the same cycle.
   dcf_journal_oldest #(
       .N(TABLE)
   ) u_oldest (
@@ -485,9 +558,9 @@ module dcf_journal
   );
 
   always_ff @(posedge i_clk) begin
-    expected_delay_r[0] <= expected_r;
+    front_delay_r[0] <= front_seq;
     for (int stage = 1; stage < TREE_STAGES; stage++) begin
-      expected_delay_r[stage] <= expected_delay_r[stage-1];
+      front_delay_r[stage] <= front_delay_r[stage-1];
     end
   end
 
@@ -510,10 +583,10 @@ module dcf_journal
   end
 
   always_ff @(posedge i_clk) begin
-    if (oldest_valid && seq_older(oldest_seq, expected_delay_r[TREE_STAGES-1])) begin
+    if (oldest_valid && seq_older(oldest_seq, front_delay_r[TREE_STAGES-1])) begin
       candidate_r <= oldest_seq;
     end else begin
-      candidate_r <= expected_delay_r[TREE_STAGES-1];
+      candidate_r <= front_delay_r[TREE_STAGES-1];
     end
   end
 
@@ -573,7 +646,8 @@ module dcf_journal
   );
 
   assign o_idle = !table_busy && record_count == '0 && control_count == '0 && retire_count == '0 &&
-      !reserved_valid_r && !place_valid_r && writer_idle && header_idle && !barrier_busy;
+      !divert_valid_r && noslot_empty && !reserved_valid_r && !place_valid_r && writer_idle &&
+      header_idle && !barrier_busy;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -610,10 +684,19 @@ module dcf_journal
   assert property (o_extra_valid && !i_extra_ready |=> o_extra_valid)
   else $error("extra record request dropped");
 
-  // records arrive in sequence order and are placed in that order
-  assert property (place_valid_r && !place_header_r && place_map_r && seq_known_r |->
+  // records arrive in sequence order and leave the input queue in that order
+  assert property (place_valid_r && place_direct_r && seq_known_r |->
       place_data_r[RECORD_W-1-:SEQ_W] == expected_r)
-  else $error("record out of sequence order");
+  else $error("slot record out of sequence order");
+
+  assert property (divert_valid_r && seq_known_r |-> divert_record_r.seq == expected_r)
+  else $error("record that sets no slot out of sequence order");
+
+  assert property (place_valid_r && place_direct_r |-> !place_header_r && place_map_r)
+  else $error("direct placement of a record that is not a map record");
+
+  assert property (noslot_valid && seq_known_r |-> !seq_older(noslot_head.seq, durable_r))
+  else $error("durable sequence passed a record waiting for a place");
 
   assert property (i_record_valid |-> !i_record.control)
   else $error("control record on the map record channel");
@@ -627,6 +710,9 @@ module dcf_journal
   assert property (!seq_known_r |-> !place_valid_r || place_header_r || !place_map_r)
   else $error("map record before the sequence start was loaded");
 
+  assert property (!seq_known_r |-> !divert_valid_r)
+  else $error("record queued aside before the sequence start was loaded");
+
   // durable sequence never moves back and never passes a record not yet placed
   assert property (!i_seq_load && $past(!i_seq_load) |-> !seq_older(durable_r, $past(durable_r)))
   else $error("durable sequence moved back");
@@ -634,7 +720,7 @@ module dcf_journal
   assert property (seq_known_r |-> !seq_older(expected_r, durable_r))
   else $error("durable sequence passed a record not yet staged");
 
-  assert property (i_seq_load |-> !table_busy)
+  assert property (i_seq_load |-> !table_busy && noslot_empty && !divert_valid_r)
   else $error("sequence start loaded with records staged");
 `endif
 

@@ -15,6 +15,13 @@ package dcf_journal_pkg;
   localparam int OPEN_RECORDS = 4;
   localparam logic [ENTRY_INDEX_W-1:0] LAST_ENTRY = ENTRY_INDEX_W'(RECORDS_PER_SUMMARY);
 
+  // side queue of records that set no slot, its entries split between two credit users
+  localparam int NOSLOT_ENTRIES = 64;
+  localparam int NOSLOT_POISON_CREDITS = 8;
+  localparam int NOSLOT_TRIM_CREDITS = NOSLOT_ENTRIES - NOSLOT_POISON_CREDITS;
+  localparam int NOSLOT_COUNT_W = $clog2(NOSLOT_ENTRIES + 1);
+  localparam int NOSLOT_TAKE_W = LINE_OFFSET_W + 1;
+
   // write bursts towards staging
   localparam int MAX_BURST = 8;
   localparam int BURST_W = 4;

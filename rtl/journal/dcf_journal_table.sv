@@ -109,6 +109,7 @@ module dcf_journal_table
   logic          [   DRAM_PAGE_W-1:0]               failed_page_r;
   logic          [RECORD_COUNT_W-1:0]               failed_records_r;
   logic          [         TABLE-1:0]               active;
+  logic                                             place_lowers;
 
   function automatic logic [BUFFER_W-1:0] index(
       input logic [DIE_W-1:0] die, input logic [STREAM_W-1:0] stream, input logic half);
@@ -222,7 +223,12 @@ module dcf_journal_table
 
   // position of the entry being placed
   assign o_place_summary = summary_r[i_place_buffer];
-  assign o_place_entry   = entry_r[i_place_buffer];
+  assign o_place_entry = entry_r[i_place_buffer];
+
+  // A record that waited for a place can be older than records that set slots placed before it.
+  assign place_lowers = !has_seq_r[i_place_buffer] || seq_older(
+      i_place_seq, oldest_r[i_place_buffer]
+  );
 
   // per-buffer state
   for (genvar die = 0; die < MAX_DIES; die++) begin : g_die
@@ -323,7 +329,7 @@ module dcf_journal_table
             if (seal_hit) begin
               summaries_r[ID] <= i_seal.summaries;
             end
-            if (place_hit && i_place_seq_valid && !has_seq_r[ID]) begin
+            if (place_hit && i_place_seq_valid && place_lowers) begin
               oldest_r[ID] <= i_place_seq;
             end
           end

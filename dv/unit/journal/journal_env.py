@@ -20,6 +20,10 @@ STREAMS = (HOT, COLD, GC)
 CONTROL_OPEN, CONTROL_RETIRE = 1, 2
 SUMMARY_MAGIC = 0xD5F1
 OPEN_RECORDS = 4
+LINE = 16
+NOSLOT_ENTRIES = 64
+POISON_CREDITS = 8
+TRIM_CREDITS = NOSLOT_ENTRIES - POISON_CREDITS
 
 
 def older(a, b):
@@ -58,6 +62,10 @@ def sets_slot(record):
     return not is_control(record) and desired != 0 and not (desired >> 31)
 
 
+def is_poison(record):
+    return not is_control(record) and (record >> 31) & 1
+
+
 def dwl_word(stream, die, sb, wl):
     return (stream << 26) | (die << 20) | (sb << 10) | wl
 
@@ -88,10 +96,11 @@ class Dwl:
     data: int = 0
     reserved: int = 0
     extras: int = 0
+    slot_count: int = 0
     slot_records: list = field(default_factory=list)
+    held_slots: list = field(default_factory=list)
     extra_records: list = field(default_factory=list)
     open_records: list = field(default_factory=list)
-    pending_extras: int = 0
     padded: bool = False
     sealed: bool = False
     staged: bool = False
@@ -109,6 +118,8 @@ class Dwl:
 class Config:
     slot_rate: float = 0.3
     trim_rate: float = 0.05
+    changed_share: float = 0.7
+    poison_share: float = 0.25
     cas_fail_rate: float = 0.1
     extra_ready_rate: float = 0.7
     done_ready_rate: float = 0.8
@@ -148,7 +159,8 @@ class JournalEnv:
         self.stats = {"records": 0, "trims": 0, "staged": 0, "programs": 0, "pads": 0, "extras": 0,
                       "gc_extras": 0, "flushes": 0, "multi_summary": 0, "open_records": 0,
                       "open_durable": 0, "span_low_accepts": 0, "failed": 0, "stale_pads": 0,
-                      "most_summaries": 0}
+                      "most_summaries": 0, "poisons": 0, "credit_returns": 0, "credit_waits": 0,
+                      "fewest_trim_credits": TRIM_CREDITS}
         self.reset_state()
 
     def reset_state(self):
@@ -171,8 +183,14 @@ class JournalEnv:
         self.durable = {}
         self.model_durable = self.seq_start
         self.last_dut_durable = None
-        self.nonslot_order = deque()
-        self.places = deque()
+        self.side_order = deque()
+        self.retire_waiting = deque()
+        self.credits = {"trim": dict(taken=0, returned=0, left=0, due=0, pool=TRIM_CREDITS),
+                        "poison": dict(taken=0, returned=0, left=0, due=0, pool=POISON_CREDITS)}
+        self.hold_dwl = None
+        self.fresh = True
+        self.trim_take = 0
+        self.poison_take = 0
         self.bursts = deque()
         self.written = set()
         self.expect_open_durable = None
@@ -240,6 +258,13 @@ class JournalEnv:
         dwl.reserved += 1
         if self.rng.random() < self.cfg.cas_fail_rate:
             return
+        dwl.slot_count += 1
+        if dwl is self.hold_dwl:
+            dwl.held_slots.append(k)
+        else:
+            self.commit_slot(dwl, k)
+
+    def commit_slot(self, dwl, k):
         seq = self.new_seq()
         record = map_record(seq, self.rng.randrange(1 << 31), self.rng.randrange(1 << 31),
                             position_ppa(dwl, k))
@@ -248,35 +273,57 @@ class JournalEnv:
         self.durable[seq] = dwl
         self.records.append(record)
 
-    def reserve_place(self):
-        """A record that sets no slot is committed only once its place is reserved."""
-        stream = self.streams[GC if self.successor_wait & 1 else HOT]
-        dwl = stream.current
-        if dwl is None or dwl.padded or not record_fits(dwl.data, dwl.reserved):
-            return False
-        dwl.reserved += 1
-        dwl.pending_extras += 1
-        self.places.append(dwl)
-        return True
+    def release_held(self, dwl):
+        """Commit the updates of slots assigned earlier, as a slow map pipeline would."""
+        for k in dwl.held_slots:
+            self.commit_slot(dwl, k)
+        dwl.held_slots = []
 
-    def trim(self):
-        if not self.reserve_place():
-            return False
+    def commit_noslot(self, desired):
         seq = self.new_seq()
-        desired = 0 if self.rng.random() < 0.7 else (1 << 31) | self.rng.randrange(1 << 31)
         record = map_record(seq, self.rng.randrange(1 << 31), self.rng.randrange(1 << 31), desired)
-        self.nonslot_order.append(record)
+        self.side_order.append(record)
         self.durable[seq] = None
         self.records.append(record)
-        self.stats["trims"] += 1
-        return True
+        return record
+
+    def trim(self, entries=None, changed=None):
+        """A trim op of the commit stage, issued only while it holds a credit per entry."""
+        rng = self.rng
+        if entries is None:
+            entries = 1 if rng.random() < 0.5 else rng.randint(2, LINE)
+        pool = self.credits["trim"]
+        if self.trim_take or self.value("trim_credit") < entries:
+            self.stats["credit_waits"] += 1
+            return 0
+        self.trim_take = entries
+        made = 0
+        for _ in range(entries):
+            if rng.random() < (self.cfg.changed_share if changed is None else changed):
+                self.commit_noslot(0)
+                made += 1
+            else:
+                pool["due"] += 1
+        self.stats["trims"] += made
+        return made
+
+    def poison(self):
+        pool = self.credits["poison"]
+        if self.poison_take or self.value("poison_credit") == 0:
+            self.stats["credit_waits"] += 1
+            return 0
+        self.poison_take = 1
+        if self.rng.random() < self.cfg.changed_share:
+            self.commit_noslot((1 << 31) | self.rng.randrange(1 << 31))
+            self.stats["poisons"] += 1
+            return 1
+        pool["due"] += 1
+        return 0
 
     def retire(self, die, plane, block):
-        if not self.reserve_place():
-            return False
         record = control_record(self.seq_next, CONTROL_RETIRE, sb=block, die=die, plane=plane)
-        self.nonslot_order.append(record)
         self.retires.append(record)
+        self.retire_waiting.append(record)
         return True
 
     def seal(self, stream):
@@ -294,8 +341,6 @@ class JournalEnv:
             dwl = stream.current
             if dwl is None:
                 continue
-            if dwl.pending_extras:
-                continue
             if dwl.padded:
                 self.seal(stream)
             elif not data_fits(dwl.data, dwl.reserved) and (not record_fits(dwl.data, dwl.reserved) or
@@ -304,14 +349,46 @@ class JournalEnv:
             elif self.traffic and self.rng.random() < self.cfg.slot_rate and data_fits(dwl.data, dwl.reserved):
                 self.assign_slot(stream)
         if self.traffic and self.rng.random() < self.cfg.trim_rate:
-            self.trim()
+            if self.rng.random() < self.cfg.poison_share:
+                self.poison()
+            else:
+                self.trim()
 
     # ---------------------------------------------------------------- drive
+    def check_credits(self):
+        """A pool holds what was never taken, what came back, and the entries of records that
+        left the side queue for a place."""
+        for name, pool in self.credits.items():
+            value = self.value(f"{name}_credit")
+            expected = pool["pool"] - pool["taken"] + pool["returned"] + pool["left"]
+            assert value == expected, f"cycle {self.cycle}: {name} credits {value}, expected {expected} ({pool})"
+        self.stats["fewest_trim_credits"] = min(self.stats["fewest_trim_credits"], self.value("trim_credit"))
+
+    def drive_credits(self):
+        dut = self.dut
+        dut.trim_credit_take.value = self.trim_take
+        dut.poison_credit_take.value = self.poison_take
+        self.credits["trim"]["taken"] += self.trim_take
+        self.credits["poison"]["taken"] += self.poison_take
+        self.trim_take = 0
+        self.poison_take = 0
+        for name in ("trim", "poison"):
+            pool = self.credits[name]
+            back = int(pool["due"] > 0 and self.rng.random() < 0.7)
+            pool["due"] -= back
+            pool["returned"] += back
+            self.stats["credit_returns"] += back
+            getattr(dut, f"{name}_credit_return").value = back
+
     def drive(self):
         dut = self.dut
         rng = self.rng
         dut.journal_page.value = JOURNAL_PAGE
+        if not self.fresh:
+            self.check_credits()
+        self.fresh = False
         self.allocator_step()
+        self.drive_credits()
 
         dut.seq_load.value = int(self.seq_load)
         dut.seq_start.value = self.seq_start
@@ -335,7 +412,7 @@ class JournalEnv:
         if self.seals:
             dwl = self.seals[0]
             dut.seal.value = ((dwl.stream << 24) | (dwl.die << 18) | (dwl.data << 12) |
-                              (len(dwl.slot_records) << 6) | summaries_for(dwl.reserved))
+                              (dwl.slot_count << 6) | summaries_for(dwl.reserved))
         dut.seal_valid.value = int(bool(self.seals))
 
         # program status in completion order, notices in that order
@@ -367,10 +444,12 @@ class JournalEnv:
         """The allocator takes an extra record only for its own filling die word line with room."""
         dut = self.dut
         ready = 0
-        if self.value("extra_valid") and self.places:
+        if self.value("extra_valid"):
             word = self.value("extra")
-            dwl = self.places[0]
-            if (dwl.stream, dwl.die) == (word >> 6, word & 63):
+            stream, die = word >> 6, word & 63
+            dwl = self.streams[stream].current if stream in STREAMS else None
+            if (dwl is not None and dwl.die == die and not dwl.padded and
+                    record_fits(dwl.data, dwl.reserved)):
                 ready = int(self.rng.random() < self.cfg.extra_ready_rate)
         dut.extra_ready.value = ready
 
@@ -408,22 +487,25 @@ class JournalEnv:
             dwl = self.releases.popleft()
             self.mark_durable(dwl)
 
-        # records that set no slot
+        # Records that set no slot, from the side queue or the RETIRE channel. Which of the two goes
+        # first is the design's choice, so it is read from the design, and the record is not.
         if value("extra_valid") and int(self.dut.extra_ready.value):
             word = value("extra")
             stream, die = word >> 6, word & 63
             expected_stream = GC if successor_wait & 1 else HOT
             assert stream == expected_stream, f"{where}: extra record for stream {stream}, expected {expected_stream}"
-            dwl = self.places.popleft()
-            assert dwl.stream == stream and dwl.die == die and not dwl.sealed, \
-                f"{where}: extra record for {stream}/{die}, place reserved in {dwl.key}"
-            assert self.nonslot_order, f"{where}: extra record with none waiting"
-            record = self.nonslot_order.popleft()
+            dwl = self.streams[stream].current
+            assert dwl is not None and dwl.die == die and not dwl.sealed, \
+                f"{where}: extra record for {stream}/{die} with no filling die word line there"
+            queue = self.side_order if int(self.dut.u_dut.extra_from_map.value) else self.retire_waiting
+            assert queue, f"{where}: extra record with none waiting"
+            record = queue.popleft()
             dwl.extra_records.append(record)
             if not is_control(record):
                 dwl.seqs.append(record_seq(record))
                 self.durable[record_seq(record)] = dwl
-            dwl.pending_extras -= 1
+                self.credits["poison" if is_poison(record) else "trim"]["left"] += 1
+            dwl.reserved += 1
             dwl.extras += 1
             self.stats["extras"] += 1
             self.stats["gc_extras"] += int(stream == GC)
@@ -561,16 +643,18 @@ class JournalEnv:
         self.stats["multi_summary"] += int(summaries > 1)
         self.stats["most_summaries"] = max(self.stats["most_summaries"], summaries)
 
-        # records of the die word line, map records in sequence order, OPEN records in chunk order
+        # Records of the die word line: slot records and records that set no slot each in sequence
+        # order, OPEN records in chunk order. A record that waited for a place may follow newer ones.
         slot = [record for record in found if sets_slot(record)]
         opens = [record for record in found if is_control(record) and (record >> 91) & 15 == CONTROL_OPEN]
         others = [record for record in found if not sets_slot(record) and
                   not (is_control(record) and (record >> 91) & 15 == CONTROL_OPEN)]
         assert slot == dwl.slot_records, f"{where}: {dwl.key} slot records differ"
         assert opens == dwl.open_records, f"{where}: {dwl.key} OPEN records differ"
-        assert others == dwl.extra_records, f"{where}: {dwl.key} holds other records than those reserved"
-        seqs = [record_seq(record) for record in found if not is_control(record)]
-        assert all(older(a, b) for a, b in zip(seqs, seqs[1:])), f"{where}: {dwl.key} records out of order"
+        assert others == dwl.extra_records, f"{where}: {dwl.key} holds other records than those granted"
+        for records in (slot, [record for record in others if not is_control(record)]):
+            seqs = [record_seq(record) for record in records]
+            assert all(older(a, b) for a, b in zip(seqs, seqs[1:])), f"{where}: {dwl.key} records out of order"
 
     # ---------------------------------------------------------------- runs
     async def step(self):
@@ -594,7 +678,12 @@ class JournalEnv:
             await self.step()
             if (not self.records and not self.flushes and not self.flush_pending and not self.programs and
                     not self.dones and self.model_durable == self.seq_next and
-                    self.last_dut_durable == self.seq_next and not self.nonslot_order):
+                    self.last_dut_durable == self.seq_next and not self.side_order and
+                    not self.retire_waiting and not any(pool["due"] for pool in self.credits.values())):
+                await self.step()
+                for name, pool in self.credits.items():
+                    assert self.value(f"{name}_credit") == pool["pool"], \
+                        f"{name} credits {self.value(f'{name}_credit')} after the drain, pool {pool['pool']}"
                 return
         raise AssertionError(f"journal did not drain: durable {self.last_dut_durable}, model "
                              f"{self.model_durable}, next {self.seq_next}, stats {self.stats}")
@@ -606,6 +695,9 @@ class JournalEnv:
             getattr(self.dut, name).value = int(self.rng.random() < 0.5)
         for name in ("extra_ready", "pad_ready", "failed_ready"):
             getattr(self.dut, name).value = 1
+        self.dut.trim_credit_take.value = self.rng.randrange(LINE + 1)
+        for name in ("trim_credit_return", "poison_credit_take", "poison_credit_return"):
+            getattr(self.dut, name).value = int(self.rng.random() < 0.5)
 
     def check_reset_outputs(self):
         for name in ("record_ready", "control_ready", "retire_ready", "open_ready", "seal_ready", "done_ready",
@@ -613,6 +705,8 @@ class JournalEnv:
                      "gate_ready", "ckpt_ready", "flush_done", "gate_done", "ckpt_done", "failed_valid",
                      "release_ready"):
             assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
+        for name in ("trim_credit", "poison_credit"):
+            assert self.value(name) == 0, f"cycle {self.cycle}: {name} offered in reset"
         # the journal's side of the DRAM port
         for name in ("o_dram_aw_valid", "o_dram_w_valid", "o_dram_ar_valid", "o_dram_b_ready", "o_dram_r_ready"):
             assert int(getattr(self.dut.u_dut, name).value) == 0, f"cycle {self.cycle}: {name} high in reset"

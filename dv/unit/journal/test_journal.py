@@ -3,7 +3,8 @@ from pathlib import Path
 import cocotb
 from cocotb_tools.runner import get_results, get_runner
 
-from journal_env import COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, Config, older, start
+from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, older,
+                         record_seq, start)
 
 REPO = Path(__file__).resolve().parents[3]
 BUILD_DIR = REPO / "build" / "unit_journal"
@@ -35,16 +36,18 @@ async def records_reach_their_summaries(dut):
     stats = env.stats
     assert stats["staged"] > 100 and stats["extras"] > 100 and stats["open_records"] >= 12, stats
     assert stats["open_durable"] >= 3, stats
+    assert stats["poisons"] > 20 and stats["credit_returns"] > 100, stats
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def many_records_in_one_die_word_line(dut):
     """Trims fill die word lines past one summary slot, across the sequence wrap."""
-    env = await start(dut, Config(slot_rate=0.05, trim_rate=0.9, early_seal=0.0, streams=(HOT, GC)), seed=21,
+    env = await start(dut, Config(slot_rate=0.005, trim_rate=0.9, early_seal=0.0, streams=(HOT, GC)), seed=21,
                       seq_start=(1 << 32) - 1500)
     await env.run(4000)
     await env.drain()
     assert env.stats["multi_summary"] >= 1 and env.stats["most_summaries"] >= 8, env.stats
+    assert env.stats["fewest_trim_credits"] == 0 and env.stats["credit_waits"] > 100, env.stats
     assert env.seq_next < 1 << 20, "the sequence did not wrap"
 
 
@@ -96,7 +99,7 @@ async def records_move_to_gc_while_hot_waits(dut):
     before = env.stats["gc_extras"]
     trims = 0
     while trims < 30:
-        trims += int(env.trim())
+        trims += env.trim(entries=1, changed=1.0)
         await env.run(env.rng.randrange(1, 20))
     env.flushes.append(env.seq_next)
     flushed = env.stats["flushes"] + 1
@@ -106,6 +109,44 @@ async def records_move_to_gc_while_hot_waits(dut):
     hot.hold = False
     env.cfg.trim_rate = 0.05
     await env.run(1500)
+    await env.drain()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def trim_ahead_of_a_waiting_program(dut):
+    """A trim reaches the journal while the hot stream waits for a die whose program waits for the
+    records behind the trim. The trim waits aside and the program goes ahead."""
+    env = await start(dut, Config(slot_rate=0.0, trim_rate=0.0, cas_fail_rate=0.0, streams=(HOT,)), seed=81)
+    hot = env.streams[HOT]
+    await wait_for(env, lambda: hot.current is not None, 200, "a hot die word line")
+    held = hot.current
+    env.hold_dwl = held
+    await add_slots(env, HOT, 3)
+    held.padded = True
+
+    # every other die takes one slot and programs, then the cursor is back at the held die
+    for _ in range(NUM_DIES - 1):
+        await wait_for(env, lambda: hot.current is not None and not hot.current.padded, 200, "the next die")
+        await add_slots(env, HOT, 1)
+        hot.current.padded = True
+    await wait_for(env, lambda: hot.current is None and hot.die == held.die, 200, "the cursor at the held die")
+    await env.run(300)
+    assert hot.current is None and held.sealed and not held.staged, "the held program did not wait"
+
+    # the trim first, then the updates of the held slots
+    assert env.trim(entries=1, changed=1.0) == 1
+    trim_seq = record_seq(env.side_order[-1])
+    env.release_held(held)
+    assert all(older(trim_seq, record_seq(record)) for record in held.slot_records)
+    await wait_for(env, lambda: held.staged, 500, "the held die word line to stage")
+    assert env.side_order and record_seq(env.side_order[0]) == trim_seq, \
+        "the trim was placed before the held die word line opened again"
+
+    env.flushes.append(env.seq_next)
+    await wait_for(env, lambda: env.stats["flushes"] == 1, 3000, "the flush")
+    home = [dwl for dwl in env.dwls if any(record_seq(record) == trim_seq for record in dwl.extra_records)]
+    assert [dwl.key for dwl in home] == [(HOT, held.die, held.sb, held.wl + 1)], [dwl.key for dwl in home]
+    assert int(dut.trim_credit.value) == TRIM_CREDITS
     await env.drain()
 
 
@@ -199,5 +240,5 @@ def test_journal():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 7, f"{num_tests} cocotb tests ran"
+    assert num_tests == 8, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
