@@ -523,6 +523,14 @@ Journal
    * - ``barrier``
      - from front end, valid tracker, checkpoint
      - target sequence, done when ``durable_seq`` is the target or newer
+   * - trim credits
+     - front end
+     - ``trim_credit`` (count, registered) out, ``trim_credit_take`` (0 to 16) and
+       ``trim_credit_return`` (one credit) in
+   * - poison credits
+     - health manager
+     - ``poison_credit`` out, ``poison_credit_take`` and ``poison_credit_return`` in, one
+       credit each
 
 A map record whose new entry is mapped goes to the die word line of that PPA, the stream being
 found from the superblock. Every other record goes as in `Record routing`_. The journal follows
@@ -874,8 +882,10 @@ its lookup is accepted (see `Read epochs`_).
 Trims
 -----
 
-A trim is split into trim operations of at most one line each. The arbiter grants each one only
-after the journal has reserved its record places (see `Record routing`_).
+A trim is split into trim operations of at most one line each. A trim op also ends after as many entries as the front end holds trim credits (see
+`Record routing`_), so it needs one credit to make progress. The credits are taken when the
+op is formed, and the credit of an entry whose response shows no change goes back to the
+journal one cycle after that response.
 
 Flush
 -----
@@ -965,12 +975,22 @@ records go to the stream concerned as above. Every other record (a trim, a poiso
 record journaled again after a program failure) goes to the filling die word line of the host hot
 stream, or to that of the GC stream while the host hot stream is waiting for a successor. The GC
 stream may open a superblock from the reserve to hold them, because the superblocks that could be
-erased may be waiting at the gate for exactly those records. The arbiter grants an operation that
-can produce such records (a trim or a poison) only after the journal has reserved a place for each
-entry it could change, so a change is never committed without a place for its record.
+erased may be waiting at the gate for exactly those records.
 
-Records appear in a summary in the order the journal receives them, under the summary header of
-the interface specification (Summary slot).
+The journal keeps records that set no slot (trims and poisons) in a side queue of
+NOSLOT_ENTRIES = 64 entries, so records that set a slot never wait behind them. A record
+leaves the side queue when the allocator grants it a place in the filling die word line
+named above, and RETIRE records take turns with it for those grants. The entries are split
+into two credit pools, 56 for the front end's trims and 8 for the health manager's poisons.
+An operation that can change k entries is issued only while its user holds k credits from
+its pool. The user gives a credit back for each entry the operation left unchanged, and the
+journal gives one back to the pool of the record's kind when a record leaves the side queue.
+The side queue therefore never overflows and the commit stage never waits for it. A record
+in the side queue is not durable, so the durable sequence stays at or below the oldest of
+them. Records appear in a summary in the order they are placed. Records that set a slot are
+in sequence order and so are the others, but a record that waited for a place can follow
+newer records that set a slot.
+The summary header is given in the interface specification (Summary slot).
 
 In-flight read query
 --------------------
