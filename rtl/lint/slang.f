@@ -11,3 +11,6 @@
 
 // Width casts in parameterized code match the type only for some parameter values.
 -Wno-useless-cast
+
+// The top level leaves open the outputs of units whose consumers are not built yet.
+-Wno-empty-output-connection

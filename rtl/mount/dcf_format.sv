@@ -1,11 +1,12 @@
 module dcf_format
   import dcf_pkg::*;
 #(
-    parameter int NUM_DIES = MAX_DIES,
-    parameter int NUM_SBS  = MAX_SBS,
-    parameter int NUM_WLS  = MAX_WLS,
-    parameter int NUM_LBAS = MAX_LBAS,
-    parameter int BURSTS   = 8
+    parameter int NUM_DIES   = MAX_DIES,
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int NUM_SBS    = MAX_SBS,
+    parameter int NUM_WLS    = MAX_WLS,
+    parameter int NUM_LBAS   = MAX_LBAS,
+    parameter int BURSTS     = 8
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -14,13 +15,29 @@ module dcf_format
     input  logic         [DRAM_PAGE_W-1:0] i_map_page,
     input  logic         [DRAM_PAGE_W-1:0] i_bitmap_page,
     input  logic         [DRAM_PAGE_W-1:0] i_read_count_page,
+    input  logic         [DRAM_PAGE_W-1:0] i_bad_block_page,
     output logic                           o_busy,
     output logic                           o_done,
     output logic                           o_fail,
     output fatal_cause_e                   o_fail_cause,
-    output logic                           o_tracker_start,
-    input  logic                           i_tracker_busy,
+    input  logic                           i_tracker_idle,
+    output logic                           o_tracker_clear,
+    output logic                           o_tracker_valid,
+    input  logic                           i_tracker_ready,
+    output logic         [       SB_W-1:0] o_tracker_sb,
+    output logic                           o_tracker_usable,
     output logic                           o_alloc_start,
+    output logic                           o_seq_load,
+    output logic         [      SEQ_W-1:0] o_seq_start,
+    output logic                           o_dram_ar_valid,
+    input  logic                           i_dram_ar_ready,
+    output dram_cmd_t                      o_dram_ar,
+    input  logic                           i_dram_r_valid,
+    output logic                           o_dram_r_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every burst uses one id, so the tag carries nothing
+    input  dram_rbeat_t                    i_dram_r,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           o_dram_aw_valid,
     input  logic                           i_dram_aw_ready,
     output dram_cmd_t                      o_dram_aw,
@@ -62,14 +79,39 @@ module dcf_format
   localparam logic [AXI_ADDR_W-1:0] PAGE_STEP = AXI_ADDR_W'(1) << PAGE_BYTES_W;
   localparam logic [AXI_ADDR_W-1:0] SB_STEP = AXI_ADDR_W'(1) << SB_BYTES_W;
 
+  // The bad-block table gives a superblock two words, dies 0 to 31 and then 32 to 63. A read
+  // burst covers eight superblocks, 256 bytes, so it never crosses 4 KiB.
+  localparam int MEMBER_W = MAX_DIES * MAX_PLANES;
+  localparam int TABLE_SB_BYTES_W = 5;
+  localparam int SWEEP_SBS_W = 3;
+  localparam logic [SB_W-1:0] SWEEP_SBS = SB_W'(8);
+  localparam logic [SB_W-1:0] SWEEP_LAST = SB_W'(7);
+  localparam logic [BURST_COUNT_W-1:0] MAX_READS = BURST_COUNT_W'(BURSTS);
+
+  // A new drive's checkpoint has S0 = 1, so the first map change takes sequence number 1.
+  localparam logic [SEQ_W-1:0] FIRST_SEQ = SEQ_W'(1);
+
   localparam logic [AXI_ID_W-1:0] FORMAT_ID = {~AXI_ID_MAP_CACHE, DRAM_CLIENT_MOUNT, 2'b00};
+
+  function automatic logic [MEMBER_W-1:0] configured_members();
+    logic [MEMBER_W-1:0] members;
+    members = '0;
+    for (int die = 0; die < NUM_DIES; die++) begin
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        members[die*MAX_PLANES+plane] = 1'b1;
+      end
+    end
+    return members;
+  endfunction
+
+  localparam logic [MEMBER_W-1:0] MEMBERS = configured_members();
 
   typedef enum logic [2:0] {
     FORMAT_IDLE,
     FORMAT_CLEAR,
     FORMAT_DRAIN,
     FORMAT_TRACKER,
-    FORMAT_TRACKER_WAIT,
+    FORMAT_SWEEP,
     FORMAT_ALLOC,
     FORMAT_DONE,
     FORMAT_FAIL
@@ -83,7 +125,6 @@ module dcf_format
 
   format_state_e                     state_r;
   format_state_e                     state_nxt;
-  logic                              tracker_seen_r;
   logic                              error_r;
 
   region_e                           region_r;
@@ -115,6 +156,27 @@ module dcf_format
   logic          [BURST_COUNT_W-1:0] length_count;
   logic          [BURST_COUNT_W-1:0] pending_count;
 
+  logic                              sweep_issued_all_r;
+  logic          [         SB_W-1:0] sweep_sb_r;
+  logic          [         SB_W-1:0] sweep_left;
+  logic          [  SWEEP_SBS_W-1:0] sweep_last;
+  logic                              sweep_issue;
+  logic                              ar_valid_r;
+  dram_cmd_t                         ar_r;
+  logic          [BURST_COUNT_W-1:0] reads_r;
+  logic                              r_fire;
+  logic                              r_error;
+  logic                              upper_r;
+  logic          [         SB_W-1:0] member_sb_r;
+  logic                              lower_good_r;
+  logic                              beat_good;
+  logic                              stream_valid_r;
+  logic          [         SB_W-1:0] stream_sb_r;
+  logic                              stream_usable_r;
+  logic                              stream_fire;
+  logic                              swept_r;
+  logic                              sweep_quiet;
+
   // sequence
   always_comb begin
     state_nxt = state_r;
@@ -134,9 +196,15 @@ module dcf_format
           state_nxt = (error_r || b_error) ? FORMAT_FAIL : FORMAT_TRACKER;
         end
       end
-      FORMAT_TRACKER: state_nxt = FORMAT_TRACKER_WAIT;
-      FORMAT_TRACKER_WAIT: begin
-        if (tracker_seen_r && !i_tracker_busy) begin
+      FORMAT_TRACKER: begin
+        if (i_tracker_idle) begin
+          state_nxt = FORMAT_SWEEP;
+        end
+      end
+      FORMAT_SWEEP: begin
+        if (error_r && sweep_quiet) begin
+          state_nxt = FORMAT_FAIL;
+        end else if (swept_r) begin
           state_nxt = FORMAT_ALLOC;
         end
       end
@@ -150,29 +218,23 @@ module dcf_format
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= FORMAT_IDLE;
-      tracker_seen_r <= 1'b0;
       error_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
 
-      if (state_r == FORMAT_TRACKER) begin
-        tracker_seen_r <= 1'b0;
-      end else if (i_tracker_busy) begin
-        tracker_seen_r <= 1'b1;
-      end
-
       if (state_r == FORMAT_IDLE) begin
         error_r <= 1'b0;
-      end else if (b_error) begin
+      end else if (b_error || r_error) begin
         error_r <= 1'b1;
       end
     end
   end
 
-  // The valid tracker raises its busy flag some cycles after the start pulse, so the wait ends
-  // only after busy has been seen high and then low.
-  assign o_tracker_start = (state_r == FORMAT_TRACKER) && i_rst_n;
+  // The tracker empties its pool on the clear pulse, and it must have no bitmap work in hand then.
+  assign o_tracker_clear = (state_r == FORMAT_TRACKER) && i_tracker_idle && i_rst_n;
   assign o_alloc_start = (state_r == FORMAT_ALLOC) && i_rst_n;
+  assign o_seq_load = (state_r == FORMAT_ALLOC) && i_rst_n;
+  assign o_seq_start = FIRST_SEQ;
   assign o_done = (state_r == FORMAT_DONE) && i_rst_n;
   assign o_fail = (state_r == FORMAT_FAIL) && i_rst_n;
   assign o_fail_cause = FATAL_FORMAT_CLEAR;
@@ -317,16 +379,133 @@ module dcf_format
   assign b_fire = i_dram_b_valid && o_dram_b_ready;
   assign b_error = b_fire && (i_dram_b.resp != AXI_RESP_OKAY);
 
-  assign o_dram_error_valid = b_error;
-  assign o_dram_error.write = 1'b1;
+  // bad-block sweep reads
+  assign sweep_left = LAST_SB - sweep_sb_r;
+  assign sweep_last = (sweep_left < SWEEP_LAST) ? sweep_left[SWEEP_SBS_W-1:0] :
+      SWEEP_LAST[SWEEP_SBS_W-1:0];
+  assign sweep_issue = (state_r == FORMAT_SWEEP) && !sweep_issued_all_r && !error_r &&
+      (!ar_valid_r || i_dram_ar_ready) && (reads_r < MAX_READS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_issued_all_r <= 1'b0;
+      sweep_sb_r <= '0;
+    end else if (state_r != FORMAT_SWEEP) begin
+      sweep_issued_all_r <= 1'b0;
+      sweep_sb_r <= '0;
+    end else if (sweep_issue) begin
+      sweep_sb_r <= sweep_sb_r + SWEEP_SBS;
+      if (sweep_left < SWEEP_SBS) begin
+        sweep_issued_all_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (sweep_issue) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_dram_ar_ready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweep_issue) begin
+      ar_r.tag  <= '0;
+      ar_r.addr <= {i_bad_block_page, 12'h000} + (AXI_ADDR_W'(sweep_sb_r) << TABLE_SB_BYTES_W);
+      ar_r.len  <= AXI_LEN_W'({sweep_last, 1'b1});
+    end
+  end
+
+  assign o_dram_ar_valid = ar_valid_r && i_rst_n;
+  assign o_dram_ar = ar_r;
+
+  // bursts whose last beat has not arrived
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_r <= '0;
+    end else if (sweep_issue && !(r_fire && i_dram_r.last)) begin
+      reads_r <= reads_r + 1'b1;
+    end else if (!sweep_issue && r_fire && i_dram_r.last) begin
+      reads_r <= reads_r - 1'b1;
+    end
+  end
+
+  // An upper beat completes its superblock, so it waits for room in the stream register. After
+  // an error the remaining beats are taken and dropped.
+  assign o_dram_r_ready = i_rst_n && (error_r || !upper_r || !stream_valid_r || i_tracker_ready);
+  assign r_fire = i_dram_r_valid && o_dram_r_ready;
+  assign r_error = r_fire && (i_dram_r.resp != AXI_RESP_OKAY);
+  assign beat_good = upper_r ? |(~i_dram_r.data & MEMBERS[MEMBER_W-1:AXI_DATA_W]) :
+      |(~i_dram_r.data & MEMBERS[AXI_DATA_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upper_r <= 1'b0;
+      member_sb_r <= '0;
+      lower_good_r <= 1'b0;
+    end else if (state_r != FORMAT_SWEEP) begin
+      upper_r <= 1'b0;
+      member_sb_r <= '0;
+    end else if (r_fire) begin
+      upper_r <= !upper_r;
+      if (upper_r) begin
+        member_sb_r <= member_sb_r + 1'b1;
+      end else begin
+        lower_good_r <= beat_good;
+      end
+    end
+  end
+
+  // superblock stream to the valid tracker
+  assign stream_fire = stream_valid_r && i_tracker_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_valid_r <= 1'b0;
+      swept_r <= 1'b0;
+    end else begin
+      if (r_fire && upper_r && !error_r && !r_error) begin
+        stream_valid_r <= 1'b1;
+      end else if (stream_fire) begin
+        stream_valid_r <= 1'b0;
+      end
+
+      if (state_r != FORMAT_SWEEP) begin
+        swept_r <= 1'b0;
+      end else if (stream_fire && stream_sb_r == LAST_SB) begin
+        swept_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire && upper_r) begin
+      stream_sb_r <= member_sb_r;
+      stream_usable_r <= lower_good_r || beat_good;
+    end
+  end
+
+  assign sweep_quiet = !ar_valid_r && (reads_r == '0) && !stream_valid_r;
+
+  assign o_tracker_valid = stream_valid_r && i_rst_n;
+  assign o_tracker_sb = stream_sb_r;
+  assign o_tracker_usable = stream_usable_r;
+
+  // error report, writes while clearing and reads while sweeping
+  assign o_dram_error_valid = b_error || r_error;
+  assign o_dram_error.write = b_error;
   assign o_dram_error.id = FORMAT_ID;
-  assign o_dram_error.addr = pending_head;
+  assign o_dram_error.addr = b_error ? pending_head : {i_bad_block_page, 12'h000} +
+      (AXI_ADDR_W'({member_sb_r, upper_r}) << BEAT_BYTES_W);
 
 `ifndef SYNTHESIS
   initial begin
-    assert (NUM_DIES >= 1 && NUM_DIES <= MAX_DIES && NUM_SBS >= 16 && NUM_SBS <= MAX_SBS &&
-            NUM_WLS >= 4 && NUM_WLS <= MAX_WLS && NUM_LBAS >= 16 && NUM_LBAS <= MAX_LBAS &&
-            BURSTS >= 1)
+    assert (NUM_DIES >= 1 && NUM_DIES <= MAX_DIES && NUM_PLANES >= 1 && NUM_PLANES <= MAX_PLANES &&
+            NUM_SBS >= 16 && NUM_SBS <= MAX_SBS && NUM_WLS >= 4 && NUM_WLS <= MAX_WLS &&
+            NUM_LBAS >= 16 && NUM_LBAS <= MAX_LBAS && BURSTS >= 1)
     else $fatal(1, "format engine geometry out of range");
   end
 
@@ -335,10 +514,11 @@ module dcf_format
 
   default disable iff (!i_rst_n);
 
-  // nothing on the DRAM port in reset
+  // nothing on the DRAM port or to the tracker in reset
   assert property (@(posedge i_clk) disable iff (1'b0)
-      !i_rst_n |-> !o_dram_aw_valid && !o_dram_w_valid && !o_dram_b_ready)
-  else $error("format engine drives the DRAM port in reset");
+      !i_rst_n |-> !o_dram_aw_valid && !o_dram_w_valid && !o_dram_b_ready && !o_dram_ar_valid &&
+      !o_dram_r_ready && !o_tracker_valid && !o_tracker_clear)
+  else $error("format engine active in reset");
 
   // channel handshakes
   assert property (o_dram_aw_valid && !i_dram_aw_ready |=> o_dram_aw_valid && $stable(o_dram_aw))
@@ -347,8 +527,22 @@ module dcf_format
   assert property (o_dram_w_valid && !i_dram_w_ready |=> o_dram_w_valid && $stable(o_dram_w))
   else $error("write beat dropped or changed before it was taken");
 
+  assert property (o_dram_ar_valid && !i_dram_ar_ready |=> o_dram_ar_valid && $stable(o_dram_ar))
+  else $error("read address dropped or changed before it was taken");
+
+  assert property (o_tracker_valid && !i_tracker_ready |=> o_tracker_valid && $stable(
+      {o_tracker_sb, o_tracker_usable}
+  ))
+  else $error("superblock dropped or changed before the tracker took it");
+
   assert property (i_dram_b_valid |-> pending_valid)
   else $error("write response with no burst outstanding");
+
+  assert property (i_dram_r_valid |-> reads_r != '0)
+  else $error("read data with no burst outstanding");
+
+  assert property (r_fire && i_dram_r.last |-> upper_r)
+  else $error("read burst ended inside a superblock");
 
   // burst shape
   assert property (o_dram_aw_valid |-> o_dram_aw.len < AXI_LEN_W'(MAX_BEATS))
@@ -361,6 +555,10 @@ module dcf_format
                    9'd256)
   else $error("clearing burst crosses a 4 KiB boundary");
 
+  assert property (o_dram_ar_valid |-> {1'b0, o_dram_ar.addr[11:BEAT_BYTES_W]} + 9'(o_dram_ar.len) <
+                   9'd256)
+  else $error("bad-block burst crosses a 4 KiB boundary");
+
   assert property (o_dram_w_valid |-> o_dram_w.strb == '1)
   else $error("clearing beat without full strobes");
 
@@ -371,9 +569,15 @@ module dcf_format
   assert property (i_start |-> state_r == FORMAT_IDLE)
   else $error("format started while busy");
 
-  assert property (state_r inside {FORMAT_IDLE, FORMAT_TRACKER, FORMAT_TRACKER_WAIT, FORMAT_ALLOC,
-                                   FORMAT_DONE, FORMAT_FAIL} |-> !o_dram_aw_valid && !pending_valid)
-  else $error("DRAM traffic outside the clearing steps");
+  assert property (state_r != FORMAT_CLEAR && state_r != FORMAT_DRAIN |-> !o_dram_aw_valid &&
+                   !pending_valid)
+  else $error("DRAM writes outside the clearing steps");
+
+  assert property (state_r != FORMAT_SWEEP |-> !o_dram_ar_valid && reads_r == '0 && !o_tracker_valid)
+  else $error("bad-block reads outside the sweep");
+
+  assert property (stream_fire && !swept_r |-> stream_sb_r == member_sb_r - 1'b1)
+  else $error("superblocks streamed out of order");
 
   assert property (o_done |-> !error_r)
   else $error("format reported done after a DRAM error");

@@ -39,7 +39,15 @@ module dcf_apb_regs
     input  dram_error_t                   i_dram_error,
     input  logic                          i_media_error_valid,
     input  media_error_t                  i_media_error,
-    output logic                          o_command_error
+    output logic                          o_command_error,
+    output logic                          o_sb_read_valid,
+    input  logic                          i_sb_read_ready,
+    output logic         [      SB_W-1:0] o_sb_read_sb,
+    input  logic                          i_sb_report_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the register shows count, state and protection only
+    input  sb_report_t                    i_sb_report
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // offsets
@@ -58,6 +66,7 @@ module dcf_apb_regs
   localparam logic [APB_ADDR_W-1:0] REG_NEXT_SEQ = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_QUARANTINED = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_FATAL_CAUSE = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_SB_SELECT = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_MAP_BASE = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_BITMAP_BASE = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_BAD_BLOCK_BASE = 12'h048;
@@ -66,6 +75,7 @@ module dcf_apb_regs
   localparam logic [APB_ADDR_W-1:0] REG_SORT_BASE = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_SORT_SIZE = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_SCRATCH_BASE = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_SB_INFO = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_GC_START = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_GC_STOP = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_RESERVE = 12'h088;
@@ -86,6 +96,11 @@ module dcf_apb_regs
   localparam int GEOMETRY_SBS_W = 11;
   localparam int GEOMETRY_PLANES_W = 3;
   localparam int GEOMETRY_DIES_W = 7;
+
+  // SB_INFO fields
+  localparam int INFO_STATE_LSB = 24;
+  localparam int INFO_PROTECTED = 27;
+  localparam int INFO_BUSY = 31;
 
   // threshold reset values
   localparam logic [COUNT_FIELD_W-1:0] GC_START_RESET = 11'd8;
@@ -146,6 +161,21 @@ module dcf_apb_regs
 
   logic         [APB_DATA_W-1:0] control_value;
   logic         [APB_DATA_W-1:0] status_value;
+
+  logic                          select_write;
+  logic         [      SB_W-1:0] select_value;
+  logic                          select_known;
+  logic         [      SB_W-1:0] select_r;
+  logic                          want_r;
+  logic                          read_valid_r;
+  logic         [      SB_W-1:0] read_sb_r;
+  logic                          in_flight_r;
+  logic                          current_r;
+  logic                          info_busy;
+  logic         [   COUNT_W-1:0] info_count_r;
+  sb_state_e                     info_state_r;
+  logic                          info_protected_r;
+  logic         [APB_DATA_W-1:0] info_value;
 
   // apb phases
   assign setup  = i_apb_psel && !i_apb_penable;
@@ -363,6 +393,8 @@ module dcf_apb_regs
       REG_NEXT_SEQ: read_data = i_status.next_seq;
       REG_QUARANTINED: read_data[0+:COUNT_FIELD_W] = i_status.quarantined;
       REG_FATAL_CAUSE: read_data[0+:FATAL_CAUSE_W] = fatal_cause_r;
+      REG_SB_SELECT: read_data[0+:SB_W] = select_r;
+      REG_SB_INFO: read_data = info_value;
       REG_MAP_BASE: read_data[0+:DRAM_PAGE_W] = config_r.map_base;
       REG_BITMAP_BASE: read_data[0+:DRAM_PAGE_W] = config_r.bitmap_base;
       REG_BAD_BLOCK_BASE: read_data[0+:DRAM_PAGE_W] = config_r.bad_block_base;
@@ -395,6 +427,74 @@ module dcf_apb_regs
     endcase
   end
 
+  // Writing SB_SELECT asks the valid tracker for that superblock, and SB_INFO keeps the answer.
+  // A newer selection makes an answer still on its way stale, and the request is not withdrawn
+  // because the tracker port holds it to its handshake.
+  assign select_write = write && (i_apb_paddr == REG_SB_SELECT);
+  assign select_value = write_value[SB_W-1:0];
+  assign select_known = int'(select_value) < NUM_SBS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r <= '0;
+      want_r <= 1'b0;
+      read_valid_r <= 1'b0;
+      in_flight_r <= 1'b0;
+      current_r <= 1'b0;
+      info_count_r <= '0;
+      info_state_r <= SB_FREE;
+      info_protected_r <= 1'b0;
+    end else begin
+      if (select_write) begin
+        select_r <= select_value;
+        want_r <= select_known;
+        current_r <= 1'b0;
+        if (!select_known) begin
+          info_count_r <= '0;
+          info_state_r <= SB_FREE;
+          info_protected_r <= 1'b0;
+        end
+      end else if (want_r && !read_valid_r && !in_flight_r) begin
+        want_r <= 1'b0;
+        current_r <= 1'b1;
+      end
+
+      if (want_r && !read_valid_r && !in_flight_r) begin
+        read_valid_r <= 1'b1;
+      end else if (read_valid_r && i_sb_read_ready) begin
+        read_valid_r <= 1'b0;
+      end
+
+      if (read_valid_r && i_sb_read_ready) begin
+        in_flight_r <= 1'b1;
+      end else if (i_sb_report_valid) begin
+        in_flight_r <= 1'b0;
+      end
+
+      if (i_sb_report_valid && current_r && !select_write) begin
+        info_count_r <= i_sb_report.info.count;
+        info_state_r <= i_sb_report.info.state;
+        info_protected_r <= i_sb_report.info.is_protected;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (want_r && !read_valid_r && !in_flight_r) begin
+      read_sb_r <= select_r;
+    end
+  end
+
+  assign info_busy = want_r || (current_r && (read_valid_r || in_flight_r));
+
+  always_comb begin
+    info_value = '0;
+    info_value[0+:COUNT_W] = info_count_r;
+    info_value[INFO_STATE_LSB+:$bits(sb_state_e)] = info_state_r;
+    info_value[INFO_PROTECTED] = info_protected_r;
+    info_value[INFO_BUSY] = info_busy;
+  end
+
   // Read data and the error flag are taken in the setup phase, so the access phase drives them
   // straight from flops. The capture is not reset because a setup phase may fall in the last
   // reset cycle and must still see the reset values.
@@ -417,6 +517,8 @@ module dcf_apb_regs
   assign o_mount_start = mount_start_r && i_rst_n;
   assign o_checkpoint_start = checkpoint_start_r && i_rst_n;
   assign o_command_error = command_error_r && i_rst_n;
+  assign o_sb_read_valid = read_valid_r && i_rst_n;
+  assign o_sb_read_sb = read_sb_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -492,6 +594,22 @@ module dcf_apb_regs
 
   assert property (i_mount_done || i_mount_fail |-> mount_running_r)
   else $error("mount end without a running mount");
+
+  // superblock reads
+  assert property (o_sb_read_valid && !i_sb_read_ready |=> o_sb_read_valid && $stable(o_sb_read_sb))
+  else $error("superblock read dropped or changed before it was taken");
+
+  assert property (o_sb_read_valid |-> int'(o_sb_read_sb) < NUM_SBS)
+  else $error("superblock read past the last superblock");
+
+  assert property (i_sb_report_valid |-> in_flight_r)
+  else $error("superblock answer with no read outstanding");
+
+  assert property (i_sb_report_valid && current_r |-> i_sb_report.sb == read_sb_r)
+  else $error("superblock answer for another superblock");
+
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |-> !o_sb_read_valid)
+  else $error("superblock read in reset");
 `endif
 
 endmodule

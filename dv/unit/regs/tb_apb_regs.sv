@@ -75,13 +75,24 @@ module tb_apb_regs
     input  logic [            2:0] media_error_unit,
     input  logic [            2:0] media_error_result,
     input  logic [      PPA_W-1:0] media_error_ppa,
-    output logic                   command_error
+    output logic                   command_error,
+    output logic                   sb_read_valid,
+    input  logic                   sb_read_ready,
+    output logic [       SB_W-1:0] sb_read_sb,
+    input  logic                   sb_report_valid,
+    input  logic [       SB_W-1:0] report_sb,
+    input  logic [    COUNT_W-1:0] report_count,
+    input  logic [            2:0] report_state,
+    input  logic                   report_protected,
+    input  logic [            7:0] report_generation,
+    input  logic [            7:0] report_epoch
 );
 
   regs_config_t config_bits;
   regs_status_t status_bits;
   dram_error_t  dram_error;
   media_error_t media_error;
+  sb_report_t   report;
   logic         hold_r = 1'b1;
   logic         unit_rst_n;
 
@@ -115,6 +126,17 @@ module tb_apb_regs
           unit: die_unit_e'(media_error_unit),
           result: die_result_e'(media_error_result),
           ppa: ppa_t'(media_error_ppa)
+      };
+
+  assign report = '{
+          sb: report_sb,
+          info: '{
+              count: report_count,
+              state: sb_state_e'(report_state),
+              is_protected: report_protected,
+              generation: report_generation,
+              close_epoch: report_epoch
+          }
       };
 
   dcf_apb_regs #(
@@ -156,7 +178,12 @@ module tb_apb_regs
       .i_dram_error       (dram_error),
       .i_media_error_valid(media_error_valid),
       .i_media_error      (media_error),
-      .o_command_error    (command_error)
+      .o_command_error    (command_error),
+      .o_sb_read_valid    (sb_read_valid),
+      .i_sb_read_ready    (sb_read_ready),
+      .o_sb_read_sb       (sb_read_sb),
+      .i_sb_report_valid  (sb_report_valid),
+      .i_sb_report        (report)
   );
 
   assign map_base = config_bits.map_base;

@@ -65,6 +65,7 @@ REGISTERS = {
     0x030: Reg("NEXT_SEQ", "RO", 0, {"seq": (31, 0)}),
     0x034: Reg("QUARANTINED", "RO", 0, {"count": (10, 0)}),
     0x038: Reg("FATAL_CAUSE", "RO", 0, {"cause": (3, 0)}),
+    0x03C: Reg("SB_SELECT", "RW", 0, {"sb": (9, 0)}),
     0x040: Reg("MAP_BASE", "RW", 0, {"base": (21, 0)}),
     0x044: Reg("BITMAP_BASE", "RW", 0, {"base": (21, 0)}),
     0x048: Reg("BAD_BLOCK_BASE", "RW", 0, {"base": (21, 0)}),
@@ -73,6 +74,7 @@ REGISTERS = {
     0x054: Reg("SORT_BASE", "RW", 0, {"base": (21, 0)}),
     0x058: Reg("SORT_SIZE", "RW", 0, {"size": (21, 0)}),
     0x05C: Reg("SCRATCH_BASE", "RW", 0, {"base": (21, 0)}),
+    0x060: Reg("SB_INFO", "RO", 0, {"busy": (31, 31), "protected": (27, 27), "state": (26, 24), "count": (21, 0)}),
     0x080: Reg("GC_START", "RW", 8, {"count": (10, 0)}),
     0x084: Reg("GC_STOP", "RW", 12, {"count": (10, 0)}),
     0x088: Reg("RESERVE", "RW", 2, {"count": (10, 0)}),
@@ -159,6 +161,8 @@ INPUTS = (
 
 PULSES = ("format_start", "mount_start", "checkpoint_start", "command_error")
 
+REPORT = ("report_sb", "report_count", "report_state", "report_protected", "report_generation", "report_epoch")
+
 
 def offset_of(name):
     return next(offset for offset, reg in REGISTERS.items() if reg.name == name)
@@ -187,7 +191,7 @@ def lanes(strb):
 class Bench:
     def __init__(self, dut):
         self.dut = dut
-        for name in INPUTS:
+        for name in INPUTS + ["sb_read_ready", "sb_report_valid", *REPORT]:
             getattr(dut, name).value = 0
         dut.dies_idle.value = 1
         dut.tables_ready.value = 1
@@ -201,7 +205,21 @@ class Bench:
         self.pulses = {name: 0 for name in PULSES}
         self.wait_states = 0
         self.reset_ready = 0
+        self.superblocks = {
+            sb: {
+                "count": random.getrandbits(22),
+                "state": random.randrange(8),
+                "protected": random.getrandbits(1),
+                "generation": random.getrandbits(8),
+                "epoch": random.getrandbits(8),
+            }
+            for sb in range(NUM_SBS)
+        }
+        self.sb_requests = []
+        self.read_ready_probability = 0.5
+        self.answer_latency = (1, 4)
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.tracker())
 
     async def monitor(self):
         dut = self.dut
@@ -218,6 +236,49 @@ class Bench:
                 self.wait_states += 1
             for name in PULSES:
                 self.pulses[name] += int(getattr(dut, name).value)
+
+    async def tracker(self):
+        """The valid tracker's read port: takes a read at random and answers it some cycles later."""
+        dut = self.dut
+        answers = {}
+        cycle = 0
+        while True:
+            await FallingEdge(dut.clk)
+            cycle += 1
+            dut.sb_report_valid.value = 0
+            if not int(dut.rst_n.value):
+                answers.clear()
+                dut.sb_read_ready.value = 0
+                continue
+            if cycle in answers:
+                info = self.superblocks[answers.pop(cycle)]
+                dut.sb_report_valid.value = 1
+                dut.report_sb.value = self.sb_requests[-1]
+                dut.report_count.value = info["count"]
+                dut.report_state.value = info["state"]
+                dut.report_protected.value = info["protected"]
+                dut.report_generation.value = info["generation"]
+                dut.report_epoch.value = info["epoch"]
+            ready = int(random.random() < self.read_ready_probability)
+            dut.sb_read_ready.value = ready
+            if ready and int(dut.sb_read_valid.value):
+                sb = int(dut.sb_read_sb.value)
+                assert sb < NUM_SBS, f"read of superblock {sb}"
+                assert not answers, "a second read before the first was answered"
+                self.sb_requests.append(sb)
+                answers[cycle + random.randint(*self.answer_latency)] = sb
+
+    async def sb_info(self, limit=200):
+        for _ in range(limit):
+            word = await self.read(offset_of("SB_INFO"))
+            if not word >> 31:
+                return word
+        raise AssertionError("SB_INFO stayed busy")
+
+    def info_word(self, sb):
+        info = self.superblocks[sb]
+        reg = REGISTERS[offset_of("SB_INFO")]
+        return place(reg, count=info["count"], state=info["state"], protected=info["protected"])
 
     async def reset(self, cycles=4):
         await FallingEdge(self.dut.clk)
@@ -295,6 +356,8 @@ async def rw_registers(dut):
     for offset in rw:
         name = REGISTERS[offset].name
         await bench.expect(name, model[name])
+        if name not in CONFIG_PORTS:
+            continue
         got = int(getattr(dut, CONFIG_PORTS[name]).value)
         assert got == model[name], f"{CONFIG_PORTS[name]} output {got:#x}, register {model[name]:#x}"
     await bench.check_pulses()
@@ -547,6 +610,57 @@ async def first_cycle_after_reset(dut):
     bench.finish()
 
 
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def superblock_info(dut):
+    bench = await start(dut)
+    select = offset_of("SB_SELECT")
+
+    # each selection is read from the tracker and shown once the answer is in
+    for sb in random.sample(range(NUM_SBS), 12) + [0, NUM_SBS - 1]:
+        await bench.write(select, sb)
+        await bench.expect("SB_SELECT", sb)
+        assert await bench.sb_info() == bench.info_word(sb), f"SB_INFO of superblock {sb}"
+        assert bench.sb_requests[-1] == sb, f"tracker read {bench.sb_requests[-1]}, selected {sb}"
+    requests = len(bench.sb_requests)
+
+    # busy while a slow answer is on its way, the previous answer kept meanwhile
+    bench.answer_latency = (40, 40)
+    previous = bench.info_word(NUM_SBS - 1)
+    await bench.write(select, 7)
+    word = await bench.read(offset_of("SB_INFO"))
+    assert word == previous | 1 << 31, f"SB_INFO {word:#x} while busy"
+    assert await bench.sb_info() == bench.info_word(7)
+
+    # a newer selection makes the slow answer stale
+    await bench.write(select, 9)
+    await bench.write(select, 12)
+    assert await bench.sb_info() == bench.info_word(12)
+    assert bench.sb_requests[-2:] == [9, 12], bench.sb_requests[-2:]
+    await ClockCycles(dut.clk, 50, rising=False)
+    await bench.expect("SB_INFO", bench.info_word(12))
+
+    # a number past the last superblock reads 0 at once, also over a stale answer
+    await bench.write(select, 20)
+    await bench.write(select, NUM_SBS + 8)
+    await bench.expect("SB_SELECT", NUM_SBS + 8)
+    await bench.expect("SB_INFO", 0)
+    await ClockCycles(dut.clk, 50, rising=False)
+    await bench.expect("SB_INFO", 0)
+    assert len(bench.sb_requests) == requests + 4, "a read past the last superblock reached the tracker"
+
+    # reset forgets the selection
+    bench.answer_latency = (1, 4)
+    await bench.write(select, 5)
+    await bench.sb_info()
+    await bench.reset()
+    await bench.expect("SB_SELECT", 0)
+    await bench.expect("SB_INFO", 0)
+    await ClockCycles(dut.clk, 10, rising=False)
+    assert len(bench.sb_requests) == requests + 5, "a read issued after reset"
+    await bench.check_pulses()
+    bench.finish()
+
+
 def test_apb_regs():
     runner = get_runner("verilator")
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
@@ -583,5 +697,5 @@ def test_apb_regs():
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 7, f"{num_tests} cocotb tests ran"
+    assert num_tests == 8, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

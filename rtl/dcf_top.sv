@@ -1,0 +1,938 @@
+module dcf_top
+  import dcf_pkg::*;
+#(
+    parameter int NUM_DIES   = MAX_DIES,
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int NUM_SBS    = MAX_SBS,
+    parameter int NUM_WLS    = MAX_WLS,
+    parameter int NUM_LBAS   = MAX_LBAS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic          i_cmd_valid,
+    output logic          o_cmd_ready,
+    input  host_cmd_t     i_cmd,
+    input  logic          i_handle_valid,
+    output logic          o_handle_ready,
+    input  write_handle_t i_handle,
+    output logic          o_result_valid,
+    input  logic          i_result_ready,
+    output read_result_t  o_result,
+    output logic          o_cpl_valid,
+    input  logic          i_cpl_ready,
+    output completion_t   o_cpl,
+    output logic          o_buffer_valid,
+    input  logic          i_buffer_ready,
+    output buffer_msg_t   o_buffer,
+
+    output logic                         o_die_valid,
+    output logic        [     DIE_W-1:0] o_die_id,
+    output logic                         o_die_first,
+    output logic                         o_die_last,
+    output logic        [DIE_BEAT_W-1:0] o_die_beat,
+    input  logic        [  MAX_DIES-1:0] i_die_ready,
+    input  logic        [  MAX_DIES-1:0] i_die_idle,
+    input  logic                         i_status_valid,
+    output logic                         o_status_ready,
+    input  die_status_t                  i_status,
+
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [AXI_RESP_W-1:0] i_axi_bresp,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [AXI_RESP_W-1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [APB_STRB_W-1:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+
+    output logic o_irq
+);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // outputs that go to units not in this build are left open
+
+  // DRAM port numbers, the map cache first and then one per DRAM client
+  localparam int PORT_MAP = 0;
+  localparam int PORT_VALID = 1 + int'(DRAM_CLIENT_VALID);
+  localparam int PORT_JOURNAL = 1 + int'(DRAM_CLIENT_JOURNAL);
+  localparam int PORT_HEALTH = 1 + int'(DRAM_CLIENT_HEALTH);
+  localparam int PORT_CKPT = 1 + int'(DRAM_CLIENT_CKPT);
+  localparam int PORT_MOUNT = 1 + int'(DRAM_CLIENT_MOUNT);
+  localparam int PORT_GC = 1 + int'(DRAM_CLIENT_GC);
+  localparam int PORT_ALLOC = 1 + int'(DRAM_CLIENT_ALLOC);
+
+  // readers of the superblock table
+  localparam int READER_REGS = 0;
+  localparam int READER_VICTIM = 1;
+  localparam int READER_GC = 2;
+
+  // buffer stream sources
+  localparam int BUFFER_FRONTEND = 0;
+  localparam int BUFFER_ALLOC = 1;
+  localparam int BUFFER_SOURCES = 2;
+
+  // registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  // settings for units not in this build
+  regs_config_t                                                    config_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  regs_status_t                                                    status_bits;
+  logic                                                            mounted;
+  logic                                                            format_start;
+  logic                                                            format_precleared;
+  logic                                                            format_done;
+  logic                                                            format_fail;
+  fatal_cause_e                                                    format_cause;
+  dram_error_t                                                     map_dram_error;
+  logic                                                            map_dram_error_valid;
+
+  // map arbiter and cache
+  logic            [                    MAP_CLIENTS-1:0]           map_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // ready bits of clients not in this build
+  logic            [                    MAP_CLIENTS-1:0]           map_req_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  map_req_t        [                    MAP_CLIENTS-1:0]           map_req;
+  logic                                                            map_op_valid;
+  logic                                                            map_op_ready;
+  map_req_t                                                        map_op;
+  logic                                                            map_accept_valid;
+  logic                                                            map_reject_valid;
+  logic            [          dcf_map_pkg::CLIENT_W-1:0]           map_decided_client;
+  logic            [                   MAP_REQ_ID_W-1:0]           map_decided_id;
+  logic            [                    MAP_INDEX_W-1:0]           map_decided_lba;
+  logic                                                            map_resp_valid;
+  map_resp_t                                                       map_resp;
+  logic                                                            map_record_valid;
+  logic                                                            map_record_ready;
+  map_record_t                                                     map_record;
+  logic                                                            valid_op_valid;
+  logic                                                            valid_op_ready;
+  valid_op_t                                                       valid_op;
+  logic            [                          SEQ_W-1:0]           seq_next;
+  logic                                                            map_idle;
+
+  // front end and allocator
+  logic                                                            write_block_valid;
+  logic                                                            write_block_ready;
+  write_block_t                                                    write_block;
+  logic                                                            block_done_valid;
+  logic            [                          TAG_W-1:0]           block_done_tag;
+  logic                                                            query_valid;
+  logic                                                            query_ready;
+  ppa_t                                                            query_ppa;
+  logic                                                            answer_valid;
+  query_answer_t                                                   answer;
+  logic            [dcf_journal_pkg::NOSLOT_COUNT_W-1:0]           trim_credit;
+  logic            [ dcf_journal_pkg::NOSLOT_TAKE_W-1:0]           trim_credit_take;
+  logic                                                            trim_credit_return;
+  logic                                                            barrier_req_valid;
+  logic                                                            barrier_req_ready;
+  logic            [                          SEQ_W-1:0]           barrier_req;
+  logic                                                            barrier_done;
+  logic                                                            read_epoch;
+  logic                                                            read_begin_valid;
+  logic                                                            read_begin_epoch;
+  logic            [                                1:0]           read_end_valid;
+  logic            [                                1:0]           read_end_epoch;
+  logic                                                            alloc_start;
+  logic                                                            seq_load;
+  logic            [                          SEQ_W-1:0]           seq_start;
+  logic                                                            alloc_running;
+  logic            [                        STREAMS-1:0][SB_W-1:0] stream_sb;
+  logic            [                        STREAMS-1:0]           successor_wait;
+
+  // buffer stream
+  logic            [                 BUFFER_SOURCES-1:0]           buffer_valid;
+  logic            [                 BUFFER_SOURCES-1:0]           buffer_ready;
+  buffer_msg_t     [                 BUFFER_SOURCES-1:0]           buffer;
+
+  // allocator, tracker and journal
+  logic                                                            pool_req_valid;
+  logic                                                            pool_req_ready;
+  stream_e                                                         pool_req_stream;
+  logic                                                            pool_grant_valid;
+  logic            [                           SB_W-1:0]           pool_grant_sb;
+  logic            [                             SB_W:0]           pool_count;
+  logic                                                            sb_closed_valid;
+  logic                                                            sb_closed_ready;
+  logic            [                           SB_W-1:0]           sb_closed_sb;
+  logic                                                            dwl_open_valid;
+  logic                                                            dwl_open_ready;
+  dwl_t                                                            dwl_open;
+  logic                                                            dwl_seal_valid;
+  logic                                                            dwl_seal_ready;
+  dwl_seal_t                                                       dwl_seal;
+  logic                                                            dwl_staged_valid;
+  dwl_staged_t                                                     dwl_staged;
+  logic                                                            journal_done_valid;
+  logic                                                            journal_done_ready;
+  dwl_done_t                                                       journal_done;
+  logic                                                            control_valid;
+  logic                                                            control_ready;
+  control_record_t                                                 control;
+  logic                                                            extra_valid;
+  logic                                                            extra_ready;
+  dwl_ref_t                                                        extra;
+  logic                                                            pad_valid;
+  logic                                                            pad_ready;
+  dwl_ref_t                                                        pad;
+  logic                                                            open_durable_valid;
+  stream_e                                                         open_durable_stream;
+
+  // valid tracker table and format
+  logic            [                     SB_READERS-1:0]           sb_read_valid;
+  logic            [                     SB_READERS-1:0]           sb_read_ready;
+  logic            [                     SB_READERS-1:0][SB_W-1:0] sb_read_sb;
+  logic            [                     SB_READERS-1:0]           sb_report_valid;
+  sb_report_t                                                      sb_report;
+  logic                                                            tracker_idle;
+  logic                                                            format_clear;
+  logic                                                            format_valid;
+  logic                                                            format_ready;
+  logic            [                           SB_W-1:0]           format_sb;
+  logic                                                            format_usable;
+
+  // die port
+  logic            [                    DIE_CLIENTS-1:0]           die_cmd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // ready bits of clients not in this build
+  logic            [                    DIE_CLIENTS-1:0]           die_cmd_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  die_beat_t       [                    DIE_CLIENTS-1:0]           die_cmd;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // status of clients not in this build
+  logic            [                    DIE_CLIENTS-1:0]           die_status_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [                    DIE_CLIENTS-1:0]           die_status_ready;
+  die_status_t                                                     die_status;
+  logic                                                            dies_idle;
+
+  // DRAM port
+  logic            [                     DRAM_PORTS-1:0]           dram_ar_valid;
+  logic            [                     DRAM_PORTS-1:0]           dram_ar_ready;
+  dram_cmd_t       [                     DRAM_PORTS-1:0]           dram_ar;
+  logic            [                     DRAM_PORTS-1:0]           dram_aw_valid;
+  logic            [                     DRAM_PORTS-1:0]           dram_aw_ready;
+  dram_cmd_t       [                     DRAM_PORTS-1:0]           dram_aw;
+  logic            [                     DRAM_PORTS-1:0]           dram_w_valid;
+  logic            [                     DRAM_PORTS-1:0]           dram_w_ready;
+  dram_wbeat_t     [                     DRAM_PORTS-1:0]           dram_w;
+  logic            [                     DRAM_PORTS-1:0]           dram_r_valid;
+  logic            [                     DRAM_PORTS-1:0]           dram_r_ready;
+  dram_rbeat_t                                                     dram_r;
+  logic            [                     DRAM_PORTS-1:0]           dram_b_valid;
+  logic            [                     DRAM_PORTS-1:0]           dram_b_ready;
+  dram_bresp_t                                                     dram_b;
+
+  // status for the registers
+  always_comb begin
+    status_bits = '0;
+    status_bits.dies_idle = dies_idle;
+    status_bits.free_pool = pool_count;
+    status_bits.next_seq = seq_next;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      status_bits.streams[stream].open = alloc_running;
+      status_bits.streams[stream].sb   = stream_sb[stream];
+    end
+  end
+
+  dcf_apb_regs #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_regs (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_apb_psel         (i_apb_psel),
+      .i_apb_penable      (i_apb_penable),
+      .i_apb_pwrite       (i_apb_pwrite),
+      .i_apb_paddr        (i_apb_paddr),
+      .i_apb_pwdata       (i_apb_pwdata),
+      .i_apb_pstrb        (i_apb_pstrb),
+      .i_apb_pprot        (i_apb_pprot),
+      .o_apb_prdata       (o_apb_prdata),
+      .o_apb_pready       (o_apb_pready),
+      .o_apb_pslverr      (o_apb_pslverr),
+      .o_config           (config_bits),
+      .i_status           (status_bits),
+      .i_tables_ready     (map_idle),
+      .o_mounted          (mounted),
+      .o_format_start     (format_start),
+      .o_format_precleared(format_precleared),
+      .i_format_done      (format_done),
+      .i_format_fail      (format_fail),
+      .i_format_cause     (format_cause),
+      .o_mount_start      (),
+      // mount sequencer
+      .i_mount_done       (1'b0),
+      .i_mount_fail       (1'b0),
+      .i_mount_cause      (FATAL_NONE),
+      .o_checkpoint_start (),
+      // stream stops
+      .i_stop_valid       (1'b0),
+      .i_stop_cause       (FATAL_NONE),
+      .i_dram_error_valid (map_dram_error_valid),
+      .i_dram_error       (map_dram_error),
+      // health manager
+      .i_media_error_valid(1'b0),
+      .i_media_error      ('0),
+      .o_command_error    (),
+      .o_sb_read_valid    (sb_read_valid[READER_REGS]),
+      .i_sb_read_ready    (sb_read_ready[READER_REGS]),
+      .o_sb_read_sb       (sb_read_sb[READER_REGS]),
+      .i_sb_report_valid  (sb_report_valid[READER_REGS]),
+      .i_sb_report        (sb_report)
+  );
+
+  // interrupt status block
+  assign o_irq = 1'b0;
+
+  dcf_cmd_frontend #(
+      .NUM_LBAS(NUM_LBAS),
+      .CREDIT_W(dcf_journal_pkg::NOSLOT_COUNT_W)
+  ) u_frontend (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_mounted           (mounted),
+      .i_cmd_valid         (i_cmd_valid),
+      .o_cmd_ready         (o_cmd_ready),
+      .i_cmd               (i_cmd),
+      .i_handle_valid      (i_handle_valid),
+      .o_handle_ready      (o_handle_ready),
+      .i_handle            (i_handle),
+      .o_result_valid      (o_result_valid),
+      .i_result_ready      (i_result_ready),
+      .o_result            (o_result),
+      .o_cpl_valid         (o_cpl_valid),
+      .i_cpl_ready         (i_cpl_ready),
+      .o_cpl               (o_cpl),
+      .o_map_req_valid     (map_req_valid[MAP_CLIENT_FRONTEND]),
+      .i_map_req_ready     (map_req_ready[MAP_CLIENT_FRONTEND]),
+      .o_map_req           (map_req[MAP_CLIENT_FRONTEND]),
+      .i_map_resp_valid    (map_resp_valid),
+      .i_map_resp          (map_resp),
+      .i_seq_next          (seq_next),
+      .o_write_block_valid (write_block_valid),
+      .i_write_block_ready (write_block_ready),
+      .o_write_block       (write_block),
+      .i_block_done_valid  (block_done_valid),
+      .i_block_done        (block_done_tag),
+      .o_query_valid       (query_valid),
+      .i_query_ready       (query_ready),
+      .o_query             (query_ppa),
+      .i_query_answer_valid(answer_valid),
+      .i_query_answer      (answer),
+      .o_die_read_valid    (die_cmd_valid[DIE_UNIT_FRONTEND]),
+      .i_die_read_ready    (die_cmd_ready[DIE_UNIT_FRONTEND]),
+      .o_die_read          (die_cmd[DIE_UNIT_FRONTEND]),
+      .i_die_status_valid  (die_status_valid[DIE_UNIT_FRONTEND]),
+      .o_die_status_ready  (die_status_ready[DIE_UNIT_FRONTEND]),
+      .i_die_status        (die_status),
+      .i_trim_credit       (trim_credit),
+      .o_trim_credit_take  (trim_credit_take),
+      .o_trim_credit_return(trim_credit_return),
+      .o_barrier_req_valid (barrier_req_valid),
+      .i_barrier_req_ready (barrier_req_ready),
+      .o_barrier_req       (barrier_req),
+      .i_barrier_done      (barrier_done),
+      .i_read_epoch        (read_epoch),
+      .o_read_begin_valid  (read_begin_valid),
+      .o_read_begin_epoch  (read_begin_epoch),
+      .o_read_end_valid    (read_end_valid),
+      .o_read_end_epoch    (read_end_epoch),
+      .o_poison_req_valid  (),
+      // health manager, poisoning dropped until it exists
+      .i_poison_req_ready  (1'b1),
+      .o_poison_req        (),
+      .o_buffer_valid      (buffer_valid[BUFFER_FRONTEND]),
+      .i_buffer_ready      (buffer_ready[BUFFER_FRONTEND]),
+      .o_buffer            (buffer[BUFFER_FRONTEND])
+  );
+
+  // GC engine map client
+  assign map_req_valid[MAP_CLIENT_GC] = 1'b0;
+  assign map_req[MAP_CLIENT_GC] = '0;
+
+  // health manager map client
+  assign map_req_valid[MAP_CLIENT_HEALTH] = 1'b0;
+  assign map_req[MAP_CLIENT_HEALTH] = '0;
+
+  // mount sequencer map client
+  assign map_req_valid[MAP_CLIENT_MOUNT] = 1'b0;
+  assign map_req[MAP_CLIENT_MOUNT] = '0;
+
+  dcf_map_arbiter u_map_arbiter (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      // journal throttle
+      .i_throttle      (1'b0),
+      .i_req_valid     (map_req_valid),
+      .o_req_ready     (map_req_ready),
+      .i_req           (map_req),
+      .o_op_valid      (map_op_valid),
+      .i_op_ready      (map_op_ready),
+      .o_op            (map_op),
+      .i_accept_valid  (map_accept_valid),
+      .i_reject_valid  (map_reject_valid),
+      .i_decided_client(map_decided_client),
+      .i_decided_id    (map_decided_id),
+      .i_decided_lba   (map_decided_lba)
+  );
+
+  dcf_map_cache u_map_cache (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_map_page       (config_bits.map_base),
+      .i_op_valid       (map_op_valid),
+      .o_op_ready       (map_op_ready),
+      .i_op             (map_op),
+      .o_accept_valid   (map_accept_valid),
+      .o_reject_valid   (map_reject_valid),
+      .o_decided_client (map_decided_client),
+      .o_decided_id     (map_decided_id),
+      .o_decided_lba    (map_decided_lba),
+      .o_resp_valid     (map_resp_valid),
+      .o_resp           (map_resp),
+      .o_record_valid   (map_record_valid),
+      .i_record_ready   (map_record_ready),
+      .o_record         (map_record),
+      .o_valid_op_valid (valid_op_valid),
+      .i_valid_op_ready (valid_op_ready),
+      .o_valid_op       (valid_op),
+      .o_seq_next       (seq_next),
+      // format, and the mount sequencer once it exists
+      .i_seq_load       (seq_load),
+      .i_seq_start      (seq_start),
+      // the journal takes its barrier targets from seq_next, so no drain epoch
+      .i_drain_flip     (1'b0),
+      .o_drain_done     (),
+      // checkpoint
+      .i_clean_start    (1'b0),
+      .o_clean_done     (),
+      .o_dram_ar_valid  (dram_ar_valid[PORT_MAP]),
+      .i_dram_ar_ready  (dram_ar_ready[PORT_MAP]),
+      .o_dram_ar        (dram_ar[PORT_MAP]),
+      .i_dram_r_valid   (dram_r_valid[PORT_MAP]),
+      .o_dram_r_ready   (dram_r_ready[PORT_MAP]),
+      .i_dram_r         (dram_r),
+      .o_dram_aw_valid  (dram_aw_valid[PORT_MAP]),
+      .i_dram_aw_ready  (dram_aw_ready[PORT_MAP]),
+      .o_dram_aw        (dram_aw[PORT_MAP]),
+      .o_dram_w_valid   (dram_w_valid[PORT_MAP]),
+      .i_dram_w_ready   (dram_w_ready[PORT_MAP]),
+      .o_dram_w         (dram_w[PORT_MAP]),
+      .i_dram_b_valid   (dram_b_valid[PORT_MAP]),
+      .o_dram_b_ready   (dram_b_ready[PORT_MAP]),
+      .i_dram_b         (dram_b),
+      .o_dram_error     (map_dram_error_valid),
+      .o_dram_error_info(map_dram_error),
+      .o_writeback_fail (),
+      .o_ecc_corrected  (),
+      .o_ecc_double     (),
+      .o_idle           (map_idle)
+  );
+
+  dcf_write_alloc #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS)
+  ) u_alloc (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_start              (alloc_start),
+      .i_bbt_page           (config_bits.bad_block_base),
+      .i_seq_next           (seq_next),
+      .o_running            (alloc_running),
+      .o_stream_sb          (stream_sb),
+      .o_successor_wait     (successor_wait),
+      .i_write_valid        (write_block_valid),
+      .o_write_ready        (write_block_ready),
+      .i_write              (write_block),
+      .o_block_done_valid   (block_done_valid),
+      .o_block_done_tag     (block_done_tag),
+      .i_query_valid        (query_valid),
+      .o_query_ready        (query_ready),
+      .i_query_ppa          (query_ppa),
+      .o_answer_valid       (answer_valid),
+      .o_answer             (answer),
+      // GC engine relocations
+      .i_reloc_valid        (1'b0),
+      .o_reloc_ready        (),
+      .i_reloc              ('0),
+      .o_reloc_done_valid   (),
+      .o_reloc_done         (),
+      .o_map_valid          (map_req_valid[MAP_CLIENT_ALLOC]),
+      .i_map_ready          (map_req_ready[MAP_CLIENT_ALLOC]),
+      .o_map                (map_req[MAP_CLIENT_ALLOC]),
+      .i_map_resp_valid     (map_resp_valid),
+      .i_map_resp           (map_resp),
+      .o_buffer_valid       (buffer_valid[BUFFER_ALLOC]),
+      .i_buffer_ready       (buffer_ready[BUFFER_ALLOC]),
+      .o_buffer             (buffer[BUFFER_ALLOC]),
+      .o_die_valid          (die_cmd_valid[DIE_UNIT_ALLOC]),
+      .i_die_ready          (die_cmd_ready[DIE_UNIT_ALLOC]),
+      .o_die                (die_cmd[DIE_UNIT_ALLOC]),
+      .i_status_valid       (die_status_valid[DIE_UNIT_ALLOC]),
+      .o_status_ready       (die_status_ready[DIE_UNIT_ALLOC]),
+      .i_status             (die_status),
+      .o_dram_ar_valid      (dram_ar_valid[PORT_ALLOC]),
+      .i_dram_ar_ready      (dram_ar_ready[PORT_ALLOC]),
+      .o_dram_ar            (dram_ar[PORT_ALLOC]),
+      .i_dram_r_valid       (dram_r_valid[PORT_ALLOC]),
+      .o_dram_r_ready       (dram_r_ready[PORT_ALLOC]),
+      .i_dram_r             (dram_r),
+      .o_pool_req_valid     (pool_req_valid),
+      .i_pool_req_ready     (pool_req_ready),
+      .o_pool_req_stream    (pool_req_stream),
+      .i_pool_grant_valid   (pool_grant_valid),
+      .i_pool_grant_sb      (pool_grant_sb),
+      .o_sb_closed_valid    (sb_closed_valid),
+      .i_sb_closed_ready    (sb_closed_ready),
+      .o_sb_closed_sb       (sb_closed_sb),
+      .o_tracker_done_valid (),
+      // the valid tracker has no die word line input
+      .i_tracker_done_ready (1'b1),
+      .o_tracker_done       (),
+      .o_dwl_open_valid     (dwl_open_valid),
+      .i_dwl_open_ready     (dwl_open_ready),
+      .o_dwl_open           (dwl_open),
+      .o_dwl_seal_valid     (dwl_seal_valid),
+      .i_dwl_seal_ready     (dwl_seal_ready),
+      .o_dwl_seal           (dwl_seal),
+      .i_dwl_staged_valid   (dwl_staged_valid),
+      .i_dwl_staged         (dwl_staged),
+      .o_journal_done_valid (journal_done_valid),
+      .i_journal_done_ready (journal_done_ready),
+      .o_journal_done       (journal_done),
+      .o_control_valid      (control_valid),
+      .i_control_ready      (control_ready),
+      .o_control            (control),
+      .i_extra_valid        (extra_valid),
+      .o_extra_ready        (extra_ready),
+      .i_extra              (extra),
+      .i_pad_valid          (pad_valid),
+      .o_pad_ready          (pad_ready),
+      .i_pad                (pad),
+      .i_open_durable_valid (open_durable_valid),
+      .i_open_durable_stream(open_durable_stream),
+      .o_program_fail_valid (),
+      .o_program_fail       (),
+      .o_erase_fail_valid   (),
+      .o_erase_fail         (),
+      .o_dram_error         (),
+      .o_fatal              ()
+  );
+
+  // allocator DRAM port reads only
+  assign dram_aw_valid[PORT_ALLOC] = 1'b0;
+  assign dram_aw[PORT_ALLOC] = '0;
+  assign dram_w_valid[PORT_ALLOC] = 1'b0;
+  assign dram_w[PORT_ALLOC] = '0;
+  assign dram_b_ready[PORT_ALLOC] = 1'b1;
+
+  // one ordered buffer stream
+  dcf_alloc_merge #(
+      .N(BUFFER_SOURCES),
+      .T(buffer_msg_t)
+  ) u_buffer_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(buffer_valid),
+      .o_ready(buffer_ready),
+      .i_data (buffer),
+      .i_last ('1),
+      .o_valid(o_buffer_valid),
+      .i_ready(i_buffer_ready),
+      .o_data (o_buffer)
+  );
+
+  dcf_journal #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_WLS   (NUM_WLS)
+  ) u_journal (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_journal_page        (config_bits.journal_base),
+      .i_seq_next            (seq_next),
+      // format, and the mount sequencer once it exists
+      .i_seq_load            (seq_load),
+      .i_seq_start           (seq_start),
+      // checkpoint
+      .i_s0_load             (1'b0),
+      .i_s0                  ('0),
+      .i_span_mark           (config_bits.seq_span_mark),
+      .o_span_ok             (),
+      .o_durable_seq         (),
+      .i_record_valid        (map_record_valid),
+      .o_record_ready        (map_record_ready),
+      .i_record              (map_record),
+      .i_control_valid       (control_valid),
+      .o_control_ready       (control_ready),
+      .i_control             (control),
+      // health manager retire records
+      .i_retire_valid        (1'b0),
+      .o_retire_ready        (),
+      .i_retire              ('0),
+      .o_trim_credit         (trim_credit),
+      .i_trim_credit_take    (trim_credit_take),
+      .i_trim_credit_return  (trim_credit_return),
+      // health manager poison credits
+      .o_poison_credit       (),
+      .i_poison_credit_take  (1'b0),
+      .i_poison_credit_return(1'b0),
+      .i_dwl_open_valid      (dwl_open_valid),
+      .o_dwl_open_ready      (dwl_open_ready),
+      .i_dwl_open            (dwl_open),
+      .i_dwl_seal_valid      (dwl_seal_valid),
+      .o_dwl_seal_ready      (dwl_seal_ready),
+      .i_dwl_seal            (dwl_seal),
+      .o_dwl_staged_valid    (dwl_staged_valid),
+      .o_dwl_staged          (dwl_staged),
+      .i_dwl_done_valid      (journal_done_valid),
+      .o_dwl_done_ready      (journal_done_ready),
+      .i_dwl_done            (journal_done),
+      .i_successor_wait      (successor_wait),
+      .o_extra_valid         (extra_valid),
+      .i_extra_ready         (extra_ready),
+      .o_extra               (extra),
+      .o_pad_valid           (pad_valid),
+      .i_pad_ready           (pad_ready),
+      .o_pad                 (pad),
+      .o_open_durable_valid  (open_durable_valid),
+      .o_open_durable_stream (open_durable_stream),
+      .i_flush_valid         (barrier_req_valid),
+      .o_flush_ready         (barrier_req_ready),
+      .i_flush_target        (barrier_req),
+      .o_flush_done          (barrier_done),
+      // valid tracker erase gate
+      .i_gate_valid          (1'b0),
+      .o_gate_ready          (),
+      .i_gate_target         ('0),
+      .o_gate_done           (),
+      // checkpoint
+      .i_ckpt_valid          (1'b0),
+      .o_ckpt_ready          (),
+      .i_ckpt_target         ('0),
+      .o_ckpt_done           (),
+      .o_failed_valid        (),
+      // health manager, failed die word lines dropped until it exists
+      .i_failed_ready        (1'b1),
+      .o_failed_dwl          (),
+      .o_failed_page         (),
+      .o_failed_records      (),
+      .i_release_valid       (1'b0),
+      .o_release_ready       (),
+      .i_release             ('0),
+      .o_dram_ar_valid       (dram_ar_valid[PORT_JOURNAL]),
+      .i_dram_ar_ready       (dram_ar_ready[PORT_JOURNAL]),
+      .o_dram_ar             (dram_ar[PORT_JOURNAL]),
+      .i_dram_r_valid        (dram_r_valid[PORT_JOURNAL]),
+      .o_dram_r_ready        (dram_r_ready[PORT_JOURNAL]),
+      .i_dram_r              (dram_r),
+      .o_dram_aw_valid       (dram_aw_valid[PORT_JOURNAL]),
+      .i_dram_aw_ready       (dram_aw_ready[PORT_JOURNAL]),
+      .o_dram_aw             (dram_aw[PORT_JOURNAL]),
+      .o_dram_w_valid        (dram_w_valid[PORT_JOURNAL]),
+      .i_dram_w_ready        (dram_w_ready[PORT_JOURNAL]),
+      .o_dram_w              (dram_w[PORT_JOURNAL]),
+      .i_dram_b_valid        (dram_b_valid[PORT_JOURNAL]),
+      .o_dram_b_ready        (dram_b_ready[PORT_JOURNAL]),
+      .i_dram_b              (dram_b),
+      .o_dram_error          (),
+      .o_idle                ()
+  );
+
+  // victim selector and GC engine readers
+  assign sb_read_valid[READER_VICTIM] = 1'b0;
+  assign sb_read_sb[READER_VICTIM] = '0;
+  assign sb_read_valid[READER_GC] = 1'b0;
+  assign sb_read_sb[READER_GC] = '0;
+
+  dcf_valid_tracker #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS)
+  ) u_valid (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_bitmap_page       (config_bits.bitmap_base),
+      .i_reserve           (config_bits.reserve),
+      // victim selector epoch
+      .i_close_epoch       ('0),
+      .i_valid_op_valid    (valid_op_valid),
+      .o_valid_op_ready    (valid_op_ready),
+      .i_valid_op          (valid_op),
+      // GC engine victim clears
+      .i_victim_clear_valid(1'b0),
+      .o_victim_clear_ready(),
+      .i_victim_clear      ('0),
+      .i_pool_req_valid    (pool_req_valid),
+      .o_pool_req_ready    (pool_req_ready),
+      .i_pool_req_stream   (pool_req_stream),
+      .o_pool_grant_valid  (pool_grant_valid),
+      .o_pool_grant_sb     (pool_grant_sb),
+      .o_pool_count        (pool_count),
+      .i_sb_closed_valid   (sb_closed_valid),
+      .o_sb_closed_ready   (sb_closed_ready),
+      .i_sb_closed_sb      (sb_closed_sb),
+      // GC engine, checkpoint and mount state changes
+      .i_sb_update_valid   (1'b0),
+      .o_sb_update_ready   (),
+      .i_sb_update         ('0),
+      .i_sb_read_valid     (sb_read_valid),
+      .o_sb_read_ready     (sb_read_ready),
+      .i_sb_read_sb        (sb_read_sb),
+      .o_sb_report_valid   (sb_report_valid),
+      .o_sb_report         (sb_report),
+      .o_sb_event_valid    (),
+      .o_sb_event_op       (),
+      .o_sb_event_previous (),
+      .o_sb_event          (),
+      .i_format_clear      (format_clear),
+      .i_format_valid      (format_valid),
+      .o_format_ready      (format_ready),
+      .i_format_sb         (format_sb),
+      .i_format_usable     (format_usable),
+      .o_dram_ar_valid     (dram_ar_valid[PORT_VALID]),
+      .i_dram_ar_ready     (dram_ar_ready[PORT_VALID]),
+      .o_dram_ar           (dram_ar[PORT_VALID]),
+      .i_dram_r_valid      (dram_r_valid[PORT_VALID]),
+      .o_dram_r_ready      (dram_r_ready[PORT_VALID]),
+      .i_dram_r            (dram_r),
+      .o_dram_aw_valid     (dram_aw_valid[PORT_VALID]),
+      .i_dram_aw_ready     (dram_aw_ready[PORT_VALID]),
+      .o_dram_aw           (dram_aw[PORT_VALID]),
+      .o_dram_w_valid      (dram_w_valid[PORT_VALID]),
+      .i_dram_w_ready      (dram_w_ready[PORT_VALID]),
+      .o_dram_w            (dram_w[PORT_VALID]),
+      .i_dram_b_valid      (dram_b_valid[PORT_VALID]),
+      .o_dram_b_ready      (dram_b_ready[PORT_VALID]),
+      .i_dram_b            (dram_b),
+      .o_idle              (tracker_idle),
+      .o_dram_error        ()
+  );
+
+  dcf_format #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_format (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (format_start),
+      .i_precleared      (format_precleared),
+      .i_map_page        (config_bits.map_base),
+      .i_bitmap_page     (config_bits.bitmap_base),
+      .i_read_count_page (config_bits.read_count_base),
+      .i_bad_block_page  (config_bits.bad_block_base),
+      .o_busy            (),
+      .o_done            (format_done),
+      .o_fail            (format_fail),
+      .o_fail_cause      (format_cause),
+      .i_tracker_idle    (tracker_idle),
+      .o_tracker_clear   (format_clear),
+      .o_tracker_valid   (format_valid),
+      .i_tracker_ready   (format_ready),
+      .o_tracker_sb      (format_sb),
+      .o_tracker_usable  (format_usable),
+      .o_alloc_start     (alloc_start),
+      .o_seq_load        (seq_load),
+      .o_seq_start       (seq_start),
+      .o_dram_ar_valid   (dram_ar_valid[PORT_MOUNT]),
+      .i_dram_ar_ready   (dram_ar_ready[PORT_MOUNT]),
+      .o_dram_ar         (dram_ar[PORT_MOUNT]),
+      .i_dram_r_valid    (dram_r_valid[PORT_MOUNT]),
+      .o_dram_r_ready    (dram_r_ready[PORT_MOUNT]),
+      .i_dram_r          (dram_r),
+      .o_dram_aw_valid   (dram_aw_valid[PORT_MOUNT]),
+      .i_dram_aw_ready   (dram_aw_ready[PORT_MOUNT]),
+      .o_dram_aw         (dram_aw[PORT_MOUNT]),
+      .o_dram_w_valid    (dram_w_valid[PORT_MOUNT]),
+      .i_dram_w_ready    (dram_w_ready[PORT_MOUNT]),
+      .o_dram_w          (dram_w[PORT_MOUNT]),
+      .i_dram_b_valid    (dram_b_valid[PORT_MOUNT]),
+      .o_dram_b_ready    (dram_b_ready[PORT_MOUNT]),
+      .i_dram_b          (dram_b),
+      .o_dram_error_valid(),
+      .o_dram_error      ()
+  );
+
+  // GC engine die client
+  assign die_cmd_valid[DIE_UNIT_GC] = 1'b0;
+  assign die_cmd[DIE_UNIT_GC] = '0;
+  assign die_status_ready[DIE_UNIT_GC] = 1'b1;
+
+  // health manager die client
+  assign die_cmd_valid[DIE_UNIT_HEALTH] = 1'b0;
+  assign die_cmd[DIE_UNIT_HEALTH] = '0;
+  assign die_status_ready[DIE_UNIT_HEALTH] = 1'b1;
+
+  // journal die client, reserved
+  assign die_cmd_valid[DIE_UNIT_JOURNAL] = 1'b0;
+  assign die_cmd[DIE_UNIT_JOURNAL] = '0;
+  assign die_status_ready[DIE_UNIT_JOURNAL] = 1'b1;
+
+  // checkpoint die client
+  assign die_cmd_valid[DIE_UNIT_CKPT] = 1'b0;
+  assign die_cmd[DIE_UNIT_CKPT] = '0;
+  assign die_status_ready[DIE_UNIT_CKPT] = 1'b1;
+
+  // mount sequencer die client
+  assign die_cmd_valid[DIE_UNIT_MOUNT] = 1'b0;
+  assign die_cmd[DIE_UNIT_MOUNT] = '0;
+  assign die_status_ready[DIE_UNIT_MOUNT] = 1'b1;
+
+  dcf_die_port #(
+      .NUM_DIES(NUM_DIES)
+  ) u_die_port (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cmd_valid       (die_cmd_valid),
+      .o_cmd_ready       (die_cmd_ready),
+      .i_cmd             (die_cmd),
+      .o_die_valid       (o_die_valid),
+      .o_die_id          (o_die_id),
+      .o_die_first       (o_die_first),
+      .o_die_last        (o_die_last),
+      .o_die_beat        (o_die_beat),
+      .i_die_ready       (i_die_ready),
+      .i_die_idle        (i_die_idle),
+      .i_status_valid    (i_status_valid),
+      .o_status_ready    (o_status_ready),
+      .i_status          (i_status),
+      .o_status_valid    (die_status_valid),
+      .i_status_ready    (die_status_ready),
+      .o_status          (die_status),
+      // valid tracker erase gate
+      .i_epoch_flip      (1'b0),
+      .o_epoch           (read_epoch),
+      .i_read_begin_valid(read_begin_valid),
+      .i_read_begin_epoch(read_begin_epoch),
+      .i_read_end_valid  (read_end_valid),
+      .i_read_end_epoch  (read_end_epoch),
+      .o_epoch_drained   (),
+      .o_dies_idle       (dies_idle)
+  );
+
+  // health manager DRAM client
+  assign dram_ar_valid[PORT_HEALTH] = 1'b0;
+  assign dram_ar[PORT_HEALTH] = '0;
+  assign dram_aw_valid[PORT_HEALTH] = 1'b0;
+  assign dram_aw[PORT_HEALTH] = '0;
+  assign dram_w_valid[PORT_HEALTH] = 1'b0;
+  assign dram_w[PORT_HEALTH] = '0;
+  assign dram_r_ready[PORT_HEALTH] = 1'b1;
+  assign dram_b_ready[PORT_HEALTH] = 1'b1;
+
+  // checkpoint DRAM client
+  assign dram_ar_valid[PORT_CKPT] = 1'b0;
+  assign dram_ar[PORT_CKPT] = '0;
+  assign dram_aw_valid[PORT_CKPT] = 1'b0;
+  assign dram_aw[PORT_CKPT] = '0;
+  assign dram_w_valid[PORT_CKPT] = 1'b0;
+  assign dram_w[PORT_CKPT] = '0;
+  assign dram_r_ready[PORT_CKPT] = 1'b1;
+  assign dram_b_ready[PORT_CKPT] = 1'b1;
+
+  // GC engine DRAM client
+  assign dram_ar_valid[PORT_GC] = 1'b0;
+  assign dram_ar[PORT_GC] = '0;
+  assign dram_aw_valid[PORT_GC] = 1'b0;
+  assign dram_aw[PORT_GC] = '0;
+  assign dram_w_valid[PORT_GC] = 1'b0;
+  assign dram_w[PORT_GC] = '0;
+  assign dram_r_ready[PORT_GC] = 1'b1;
+  assign dram_b_ready[PORT_GC] = 1'b1;
+
+  dcf_dram_port u_dram_port (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ar_valid   (dram_ar_valid),
+      .o_ar_ready   (dram_ar_ready),
+      .i_ar         (dram_ar),
+      .i_aw_valid   (dram_aw_valid),
+      .o_aw_ready   (dram_aw_ready),
+      .i_aw         (dram_aw),
+      .i_w_valid    (dram_w_valid),
+      .o_w_ready    (dram_w_ready),
+      .i_w          (dram_w),
+      .o_r_valid    (dram_r_valid),
+      .i_r_ready    (dram_r_ready),
+      .o_r          (dram_r),
+      .o_b_valid    (dram_b_valid),
+      .i_b_ready    (dram_b_ready),
+      .o_b          (dram_b),
+      .o_axi_awid   (o_axi_awid),
+      .o_axi_awaddr (o_axi_awaddr),
+      .o_axi_awlen  (o_axi_awlen),
+      .o_axi_awsize (o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_wdata  (o_axi_wdata),
+      .o_axi_wstrb  (o_axi_wstrb),
+      .o_axi_wlast  (o_axi_wlast),
+      .o_axi_wvalid (o_axi_wvalid),
+      .i_axi_wready (i_axi_wready),
+      .i_axi_bid    (i_axi_bid),
+      .i_axi_bresp  (i_axi_bresp),
+      .i_axi_bvalid (i_axi_bvalid),
+      .o_axi_bready (o_axi_bready),
+      .o_axi_arid   (o_axi_arid),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .o_axi_arsize (o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready)
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule

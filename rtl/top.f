@@ -1,0 +1,44 @@
+rtl/dcf_pkg.sv
+rtl/common/dcf_secded_pkg.sv
+rtl/common/dcf_secded_enc.sv
+rtl/common/dcf_secded_dec.sv
+rtl/common/dcf_ram_sp.sv
+rtl/common/dcf_ram_1r1w.sv
+rtl/common/dcf_fifo.sv
+rtl/common/dcf_rr_arb.sv
+rtl/alloc/dcf_alloc_merge.sv
+rtl/alloc/dcf_sb_opener.sv
+rtl/alloc/dcf_slot_table.sv
+rtl/alloc/dcf_stream.sv
+rtl/alloc/dcf_write_alloc.sv
+rtl/valid/dcf_free_pool.sv
+rtl/valid/dcf_sb_state.sv
+rtl/valid/dcf_bitmap_buffer.sv
+rtl/valid/dcf_valid_tracker.sv
+rtl/port/dcf_dram_port.sv
+rtl/port/dcf_die_port.sv
+rtl/regs/dcf_apb_regs.sv
+rtl/mount/dcf_format.sv
+rtl/map/dcf_map_pkg.sv
+rtl/map/dcf_map_arbiter.sv
+rtl/map/dcf_map_oplist.sv
+rtl/map/dcf_map_mshr.sv
+rtl/map/dcf_map_writeback.sv
+rtl/map/dcf_map_lookup.sv
+rtl/map/dcf_map_execute.sv
+rtl/map/dcf_map_commit.sv
+rtl/map/dcf_map_cache.sv
+rtl/frontend/dcf_frontend_pkg.sv
+rtl/frontend/dcf_cmd_table.sv
+rtl/frontend/dcf_cmd_conflict.sv
+rtl/frontend/dcf_read_tracker.sv
+rtl/frontend/dcf_cmd_frontend.sv
+rtl/journal/dcf_journal_pkg.sv
+rtl/journal/dcf_journal_oldest.sv
+rtl/journal/dcf_journal_table.sv
+rtl/journal/dcf_journal_writer.sv
+rtl/journal/dcf_journal_header.sv
+rtl/journal/dcf_journal_barrier.sv
+rtl/journal/dcf_journal_noslot.sv
+rtl/journal/dcf_journal.sv
+rtl/dcf_top.sv
