@@ -71,6 +71,7 @@ class DramModel:
         self.write_beats = 0
         self.tasks = []
         self.error_listeners = []
+        self.write_listeners = []
 
     def fail(self, message):
         self.errors.append(message)
@@ -213,6 +214,8 @@ class DramModel:
                     self.write_word(address + BEAT_BYTES * beat, int(w.wdata))
                 self.write_beats += 1
             self.writes += 1
+            for listener in self.write_listeners:
+                listener(address, beats)
             if resp != AxiResp.OKAY:
                 self.error_log.append(("write", address, beats, int(aw.awid), resp))
                 for listener in self.error_listeners:

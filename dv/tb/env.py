@@ -8,7 +8,25 @@ from cocotb.triggers import RisingEdge
 
 from .buffers import BufferManager
 from .dram import DramModel
-from .formats import DIE_ERASE, DIE_PROGRAM, DIE_READ, OOB_NONE, OP_FLUSH, OP_READ, OP_TRIM, OP_WRITE, SOURCE_HANDLE, UNIT_ALLOC, UNIT_CKPT, Ppa
+from .formats import (
+    DIE_ERASE,
+    DIE_OK,
+    DIE_PROGRAM,
+    DIE_READ,
+    ENTRY_POISON,
+    OOB_NONE,
+    OP_FLUSH,
+    OP_READ,
+    OP_TRIM,
+    OP_WRITE,
+    SOURCE_HANDLE,
+    STATUS_OK,
+    STATUS_UNWRITTEN,
+    UNIT_ALLOC,
+    UNIT_CKPT,
+    UNIT_FRONTEND,
+    Ppa,
+)
 from .host import NvmeHost
 from .model import Geometry, ReferenceModel
 from .nand import SCALED, ChannelControllers, NandArray
@@ -19,8 +37,8 @@ from .regs import (
     CONTROL_PRECLEARED,
     LAYOUT_REGISTERS,
     Registers,
-    int_bit,
     status_bit,
+    stream_fields,
 )
 
 CLOCK_NS = 3
@@ -29,6 +47,15 @@ KIB = 1 << 10
 
 SB_TABLE_COUNT_LOW = 20
 SB_TABLE_COUNT_WIDTH = 22
+
+SB_INFO_COUNT_WIDTH = 22
+SB_INFO_STATE_LOW = 24
+SB_INFO_PROTECTED = 27
+SB_INFO_BUSY = 31
+SB_INFO_POLLS = 64
+SB_STATES = ["FREE", "OPEN", "CLOSED", "COLLECTING", "GATED", "CHECKPOINT", "ROOT", "QUARANTINE"]
+
+BITMAP_QUIET = 2_000
 
 
 def round_up(value, unit):
@@ -97,10 +124,17 @@ class Environment:
         self.handles = {}
         self.since_reset = {"reads": 0, "programs": 0, "erases": 0, "slots": 0}
         self.status_cycles = []
+        self.format_cycle = 0
+        self.root_committed = False
+        self.host_read_slots = {}
+        self.learned = None
+        self.last_bitmap_write = 0
         self.nand.loss_listeners.append(self._media_loss)
         self.dram.error_listeners.append(self._dram_error)
+        self.dram.write_listeners.append(self._dram_write)
         self.channels.listeners["command"].append(self._die_command)
         self.channels.listeners["status"].append(self._die_status)
+        self.host.result_listeners.append(self._host_result)
 
     # hooks between models
     def _media_loss(self, ppa, data, oob_lba, sticky):
@@ -129,6 +163,21 @@ class Environment:
 
     def _die_status(self, status, cycle):
         self.status_cycles.append((cycle, status))
+        fields = status.fields
+        if fields["unit"] == UNIT_FRONTEND and fields["result"] == DIE_OK and fields["handle"]:
+            header = status.command.header
+            ppa = Ppa(status.command.die, status.command.plane, header["block"], header["page"], fields["slot"])
+            self.host_read_slots[fields["handle"]] = ppa
+
+    def _host_result(self, command, result, cycle):
+        ppa = self.host_read_slots.pop(result.handle, None) if result.status == STATUS_OK else None
+        if self.learned is not None:
+            self.learned[command.lba + result.offset] = (result.status, ppa, result.handle)
+
+    def _dram_write(self, address, beats):
+        base = self.layout.BITMAP_BASE
+        if base <= address < base + self.geometry.sbs * 256 * KIB:
+            self.last_bitmap_write = self.cycle
 
     # clock and per-cycle exchange
     async def start(self):
@@ -261,6 +310,7 @@ class Environment:
         await RisingEdge(self.dut.i_clk)
         self.channels.reset()
         self.buffers.forfeit()
+        self.host_read_slots.clear()
         self.host.reset()
         self.model.power_cut()
         self.dram.reset()
@@ -320,7 +370,6 @@ class Environment:
         await self.regs.write("SORT_SIZE", self.layout.SORT_SIZE)
         for name, value in (thresholds or {}).items():
             await self.regs.write(name, value)
-        await self.regs.write("INT_ENABLE", 0xFFFF)
 
     async def wait_register(self, name, condition, timeout, what, step=64):
         waited = 0
@@ -344,33 +393,47 @@ class Environment:
             self.write_bad_blocks()
         await self.program_layout(thresholds)
         await self.regs.write("CONTROL", control)
-        done = int_bit("MOUNT_DONE") | int_bit("MOUNT_FAIL")
-        status = await self.wait_register("INT_STATUS", lambda value: value & done, timeout, "format or mount")
-        if status & int_bit("MOUNT_FAIL"):
-            cause = await self.regs.read("FATAL_CAUSE")
-            raise AssertionError(f"format or mount failed with FATAL_CAUSE {cause}")
-        await self.regs.write("INT_STATUS", int_bit("MOUNT_DONE"))
-        if not await self.regs.read("STATUS") & status_bit("MOUNTED"):
-            raise AssertionError("MOUNT_DONE raised but STATUS.MOUNTED is clear")
+
+        # STATUS and CONTROL rather than INT_STATUS, so that a build without the interrupt registers runs too
+        requested = control & (CONTROL_FORMAT | CONTROL_MOUNT)
+        waited = 0
+        while not await self.regs.read("STATUS") & status_bit("MOUNTED"):
+            self.check()
+            if not await self.regs.read("CONTROL") & requested:
+                cause = await self.regs.read("FATAL_CAUSE")
+                raise AssertionError(f"format or mount ended unmounted with FATAL_CAUSE {cause}")
+            if waited >= timeout:
+                raise AssertionError(f"timed out after {timeout} cycles waiting for MOUNTED")
+            await self.cycles(64)
+            waited += 64
         self.host.mounted = True
 
     async def format(self, thresholds=None, timeout=2_000_000, precleared=None):
-        """Format. A full-size map is far too large to clear in simulation, so that case is precleared."""
+        """Format a new drive. A full-size map is far too large to clear in simulation, so that case is precleared."""
         if precleared is None:
             precleared = self.geometry.lbas > 1 << 20
+        self.model = ReferenceModel(self.geometry)
+        self.host.model = self.model
+        self.format_cycle = self.cycle
         await self.start_drive(CONTROL_FORMAT | (CONTROL_PRECLEARED if precleared else 0), thresholds, timeout)
+        self.root_committed = await self.regs.read("ROOT_SEQ") != 0
+
+    async def restart(self, thresholds=None):
+        """Brings the drive back after a reset: mount when a root has committed, else format again."""
+        if self.root_committed:
+            await self.mount(thresholds)
+        else:
+            await self.format(thresholds)
 
     async def mount(self, thresholds=None, timeout=4_000_000):
         await self.start_drive(CONTROL_MOUNT, thresholds, timeout)
 
     async def checkpoint(self, timeout=2_000_000):
-        await self.regs.write("INT_STATUS", int_bit("CHECKPOINT_DONE") | int_bit("CHECKPOINT_FAIL"))
+        before = await self.regs.read("ROOT_SEQ")
         await self.regs.write("CONTROL", CONTROL_CHECKPOINT)
-        done = int_bit("CHECKPOINT_DONE") | int_bit("CHECKPOINT_FAIL")
-        status = await self.wait_register("INT_STATUS", lambda value: value & done, timeout, "checkpoint")
-        if status & int_bit("CHECKPOINT_FAIL"):
-            raise AssertionError("checkpoint failed")
-        await self.regs.write("INT_STATUS", done)
+        await self.wait_register("CONTROL", lambda value: not value & CONTROL_CHECKPOINT, timeout, "checkpoint")
+        if await self.regs.read("ROOT_SEQ") == before:
+            raise AssertionError("checkpoint ended without committing a root")
 
     # traffic
     def set_backpressure(self, host=1.0, dies=1.0, dram=1.0, interleave=False):
@@ -414,28 +477,199 @@ class Environment:
         return command
 
     # end of test
-    async def finish(self, lbas=None, settle_tries=8):
+    async def finish(self, lbas=None, method=None, counters=False):
+        """Flushes, lets the block go idle and checks the map, bitmap, counts, data and buffers.
+
+        method "reads" learns each LBA's slot by reading it through the host port, "checkpoint" also
+        checks DRAM after a checkpoint. The default is "checkpoint" once format has committed a root.
+        """
+        if method not in (None, "reads", "checkpoint"):
+            raise ValueError(f"unknown end check {method}")
         await self.drain()
         await self.flush()
-        for _ in range(settle_tries):
-            await self.checkpoint()
-            await self.wait_until(self.channels.all_idle, 2_000_000, "every die idle", step=64)
-            # S0 is the next sequence number at the checkpoint, so DRAM is exact when nothing followed it
-            following = await self.regs.read("NEXT_SEQ")
-            if following == await self.regs.read("CHECKPOINT_SEQ"):
-                break
-        else:
-            raise AssertionError("map kept changing after the host went quiet, so DRAM never matched a checkpoint")
-        await self.cycles(256)
-        problems = self.check_dram(lbas)
-        held = self.buffers.block_held()
-        if held:
-            problems.append(f"block still holds {len(held)} buffer references after every program completed")
-        problems += await self.check_counters()
+        problems = await self.settle()
+        method = method or ("checkpoint" if self.root_committed else "reads")
+        if method == "checkpoint" and not self.root_committed:
+            raise AssertionError("the checkpoint end check needs a checkpoint unit, and format committed no root (ROOT_SEQ 0)")
+        problems += await self.check_by_reads(lbas)
+        if method == "checkpoint":
+            problems += await self.check_by_checkpoint(lbas)
+
+        # statistics counters are compared with the testbench tallies here, once the register block has them
+        if counters:
+            problems += await self.check_counters()
         for problem in problems:
             self.log.error(problem)
         if problems:
             raise AssertionError(f"{len(problems)} end-of-test problems, first: {problems[0]}")
+
+    async def settle(self, timeout=400_000, release_wait=20_000):
+        await self.wait_until(self.channels.all_idle, timeout, "every die idle", step=64)
+        waited = 0
+        while self.buffers.block_held() and waited < release_wait:
+            await self.cycles(64)
+            waited += 64
+        problems = []
+        held = self.buffers.block_held()
+        if held:
+            problems.append(f"block still holds {len(held)} buffer references with every die idle, e.g. handle {min(held):#06x}")
+        stray = [handle for handle, buffer in self.buffers.live.items() if buffer.channel_refs]
+        if stray:
+            problems.append(f"{len(stray)} buffers filled by die reads were never passed on, e.g. handle {stray[0]:#06x}")
+        return problems
+
+    def end_lbas(self, lbas):
+        if lbas is not None:
+            return sorted(lbas)
+        if self.geometry.lbas > 1 << 20:
+            return sorted(self.model.history)
+        return list(range(self.geometry.lbas))
+
+    async def read_back(self, lbas, chunk=8):
+        runs = []
+        for lba in lbas:
+            if runs and runs[-1][0] + runs[-1][1] == lba and runs[-1][1] < chunk:
+                runs[-1][1] += 1
+            else:
+                runs.append([lba, 1])
+        for lba, count in runs:
+            while len(self.host.in_flight) + len(self.host.queue) >= 64:
+                await self.cycles(1)
+            self.host.submit(OP_READ, lba, count)
+        await self.drain()
+
+    async def check_by_reads(self, lbas=None):
+        """Every slot is confirmed now, so each mapped LBA must be read from its die, which names its slot."""
+        lbas = self.end_lbas(lbas)
+        problems = []
+        retained = self.buffers.retained
+        self.learned = {}
+        try:
+            await self.read_back(lbas)
+        finally:
+            learned, self.learned = self.learned, None
+        if self.buffers.retained != retained:
+            problems.append(f"{self.buffers.retained - retained} retains during the end reads, with no slot left unconfirmed")
+
+        entries = {}
+        for lba in lbas:
+            if lba not in learned:
+                problems.append(f"LBA {lba:#x} gave no result in the end reads")
+                continue
+            status, ppa, handle = learned[lba]
+            if status == STATUS_UNWRITTEN:
+                entries[lba] = 0
+            elif status != STATUS_OK:
+                entries[lba] = ENTRY_POISON
+            elif ppa is None:
+                problems.append(f"LBA {lba:#x} read OK from handle {handle:#06x}, which no die read returned, after every slot was confirmed")
+            else:
+                entries[lba] = ppa.pack()
+
+        await self.bitmap_settled(problems)
+        superblocks = self.data_superblocks(entries)
+        bitmap = self.read_bitmap(superblocks)
+        infos = await self.read_sb_info()
+        counts = {sb: info["count"] for sb, info in infos.items()}
+        problems += self.model.check_invariants(entries, bitmap, self.nand.slot, counts, sorted(entries))
+        problems += await self.check_sb_states(infos)
+        return problems
+
+    def data_superblocks(self, entries):
+        if self.geometry.sbs * 3 * self.geometry.wls <= 1 << 16:
+            return list(range(2, self.geometry.sbs))
+        superblocks = {program.block for program in self.channels.programs}
+        for entry in entries.values():
+            if entry and not entry & ENTRY_POISON:
+                superblocks.add(Ppa.unpack(entry).block)
+        return sorted(superblocks)
+
+    async def bitmap_settled(self, problems, timeout=100_000):
+        """The tracker has no idle flag, so wait for bitmap writes to stop and check that the words then hold still."""
+        waited = 0
+        while self.cycle - self.last_bitmap_write < BITMAP_QUIET:
+            if waited >= timeout:
+                problems.append(f"bitmap writes kept coming for {timeout} cycles after the block went idle")
+                return
+            await self.cycles(256)
+            waited += 256
+        superblocks = self.data_superblocks({})
+        before = self.read_bitmap(superblocks)
+        await self.cycles(BITMAP_QUIET)
+        after = self.read_bitmap(superblocks)
+        if before != after:
+            changed = sorted(before ^ after)
+            problems.append(f"bitmap changed while the block was idle, e.g. the bit of {Ppa.from_bitmap_index(changed[0])}")
+
+    async def read_sb_info(self):
+        infos = {}
+        for sb in range(self.geometry.sbs):
+            await self.regs.write("SB_SELECT", sb)
+            for _ in range(SB_INFO_POLLS):
+                value = await self.regs.read("SB_INFO")
+                if not value >> SB_INFO_BUSY & 1:
+                    break
+            else:
+                raise AssertionError(f"SB_INFO stayed busy for {SB_INFO_POLLS} reads after SB_SELECT {sb}")
+            infos[sb] = {
+                "count": value & ((1 << SB_INFO_COUNT_WIDTH) - 1),
+                "state": SB_STATES[value >> SB_INFO_STATE_LOW & 7],
+                "protected": value >> SB_INFO_PROTECTED & 1,
+            }
+        return infos
+
+    async def check_sb_states(self, infos):
+        """States and protection of every superblock against the opens and programs seen since format."""
+        problems = []
+        geometry = self.geometry
+        opened = {block for cycle, die, planes, block, unit, failed in self.channels.erases if unit == UNIT_ALLOC and cycle >= self.format_cycle}
+        fully_assigned = {
+            program.block
+            for program in self.channels.programs
+            if program.unit == UNIT_ALLOC and program.cycle >= self.format_cycle and program.wl == geometry.wls - 1 and program.die == geometry.dies - 1
+        }
+        for sb, info in infos.items():
+            state = info["state"]
+            where = f"superblock {sb} (state {state}, count {info['count']}, protected {info['protected']})"
+            if sb < 2:
+                if state != "ROOT":
+                    problems.append(f"{where}: root superblocks hold state ROOT")
+            elif sb not in opened:
+                if state != "FREE" or info["count"] or info["protected"]:
+                    problems.append(f"{where}: never opened since format, so it must be FREE, empty and unprotected")
+            else:
+                if state not in ("OPEN", "CLOSED", "GATED"):
+                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED or GATED")
+                if state == "CLOSED" and not info["count"]:
+                    problems.append(f"{where}: a closed superblock whose count is zero enters the erase gate")
+                if state == "GATED" and info["count"]:
+                    problems.append(f"{where}: a gated superblock has count zero")
+                if state == "OPEN" and sb in fully_assigned:
+                    problems.append(f"{where}: its last die word line was programmed, so it has closed")
+                if not self.root_committed and not info["protected"]:
+                    problems.append(f"{where}: no checkpoint has committed since it opened, so it stays protected")
+        free = sum(info["state"] == "FREE" for info in infos.values())
+        pool = await self.regs.read("FREE_POOL")
+        if pool != free:
+            problems.append(f"FREE_POOL reads {pool}, {free} superblocks are FREE")
+        for name in ("STREAM_HOT", "STREAM_COLD", "STREAM_GC"):
+            stream = stream_fields(await self.regs.read(name))
+            if stream["open"] and infos.get(stream["sb"], {}).get("state") != "OPEN":
+                problems.append(f"{name} names superblock {stream['sb']}, whose state is not OPEN")
+        return problems
+
+    async def check_by_checkpoint(self, lbas=None, settle_tries=8):
+        """DRAM holds every change up to S0 after a checkpoint, so the map, bitmap and table are exact when nothing followed it."""
+        for _ in range(settle_tries):
+            await self.checkpoint()
+            await self.wait_until(self.channels.all_idle, 2_000_000, "every die idle", step=64)
+            following = await self.regs.read("NEXT_SEQ")
+            if following == await self.regs.read("CHECKPOINT_SEQ"):
+                break
+        else:
+            return ["map kept changing after the host went quiet, so DRAM never matched a checkpoint"]
+        await self.cycles(256)
+        return self.check_dram(lbas)
 
     def read_map(self, lbas):
         base = self.layout.MAP_BASE

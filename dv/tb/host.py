@@ -44,6 +44,7 @@ class HostCommand:
     handles: list = field(default_factory=list)
     data_tags: list = field(default_factory=list)
     handles_sent: int = 0
+    waited: bool = False
     accepted: int | None = None
     expected_status: int | None = None
     versions: list = field(default_factory=list)
@@ -98,6 +99,7 @@ class NvmeHost:
         self.in_flight = {}
         self.error_pending = {}
         self.handle_order = []
+        self.handle_script = deque()
         self.mounted = False
         self.interleave = False
         self.command_probability = 1.0
@@ -175,6 +177,10 @@ class NvmeHost:
                 self.buffers.host_release(handle)
             command.handles = []
             return
+        if command.op == OP_WRITE:
+            # a write that waits on any older command sends its handles after every older write's
+            command.waited = any(older.op != OP_FLUSH and older.overlaps(command)
+                                 for older in self.in_flight.values())
         self.in_flight[command.tag] = command
         if command.op == OP_WRITE:
             command.versions = self.model.accept_write(command.lba, command.data_tags)
@@ -202,10 +208,14 @@ class NvmeHost:
     def drive_handle(self):
         if self.handle_presenting is None and self.stray_handle is not None:
             self.handle_presenting = self.stray_handle
-        if self.handle_presenting is None and self.handle_order and self.rng.random() < self.handle_probability:
+        if self.handle_presenting is None and self.handle_script and self.rng.random() < self.handle_probability:
+            command = self.handle_script[0]
+            if command in self.handle_order:
+                self.handle_presenting = (command, command.handles[command.handles_sent])
+        if self.handle_presenting is None and self.handle_order and not self.handle_script and self.rng.random() < self.handle_probability:
             candidates = []
             for index, command in enumerate(self.handle_order):
-                blocked = any(older.overlaps(command) for older in self.handle_order[:index])
+                blocked = index > 0 and command.waited
                 if not blocked:
                     candidates.append(command)
                 if not self.interleave:
@@ -229,8 +239,14 @@ class NvmeHost:
             self.stray_handle = None
             return
         command.handles_sent += 1
+        if self.handle_script and self.handle_script[0] is command:
+            self.handle_script.popleft()
         if command.handles_sent == command.nlb:
             self.handle_order.remove(command)
+
+    def script_handles(self, commands):
+        """Sends one handle of each listed write in this order, ahead of the usual choice."""
+        self.handle_script.extend(commands)
 
     def send_stray_handle(self, tag):
         """A handle whose tag names no write that expects one; the block must release it at once."""
@@ -348,6 +364,7 @@ class NvmeHost:
         self.in_flight.clear()
         self.error_pending.clear()
         self.handle_order.clear()
+        self.handle_script.clear()
         self.mounted = False
         for monitor in (self.result_monitor, self.cpl_monitor, self.buffer_monitor):
             monitor.reset()

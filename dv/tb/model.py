@@ -1,3 +1,4 @@
+import random
 from dataclasses import dataclass, field
 
 from .formats import (
@@ -420,3 +421,521 @@ class ReferenceModel:
 def entry_word(ppa, poison=False):
     return ppa.pack() | (ENTRY_POISON if poison else 0)
 
+
+
+# write amplification trace run
+
+STREAM_HOT, STREAM_COLD, STREAM_GC = range(3)
+STREAM_NAMES = ("hot", "cold", "gc")
+ROOT_SUPERBLOCKS = 2
+CHECKPOINT_SUPERBLOCK_LIMIT = 4
+OPEN_RECORDS = 4
+GENERATIONS = 8
+BUCKETS = 64
+
+
+class TraceStall(ModelError):
+    pass
+
+
+@dataclass(frozen=True)
+class Policy:
+    reserve: int = 2
+    gc_start: int = 6
+    gc_stop: int = 8
+    epoch_closes: int = 8
+    checkpoint_opens: int = 64
+    seq_span_mark: int = 0x0010_0000
+
+
+def wa_geometry():
+    """The test plan's write amplification geometry, with N giving 7% overprovisioning."""
+    dies, planes, sbs, wls = 2, 2, 512, 4
+    data_slots = (sbs - ROOT_SUPERBLOCKS) * dies * (12 * planes - 1) * wls
+    return Geometry(dies, planes, sbs, wls, data_slots * 100 // 107)
+
+
+def checkpoint_pages(geometry, fresh=False):
+    """Pages of a checkpoint image, every part starting on a new page."""
+    parts = []
+    if not fresh:
+        parts.append(-(-geometry.lbas // 1024))
+        parts += [-(-3 * geometry.wls // 32)] * geometry.sbs
+    parts += [-(-geometry.sbs // 128), -(-geometry.sbs // 8), -(-geometry.sbs // 512)]
+    return sum(-(-slots // 4) for slots in parts)
+
+
+@dataclass(eq=False)
+class TraceSuperblock:
+    number: int
+    state: str = "FREE"
+    count: int = 0
+    protected: bool = False
+    close_epoch: int = 0
+    confirmed_dwls: int = 0
+    confirmed_order: int = 0
+    clearing: dict = field(default_factory=dict)
+    list_key: tuple | None = None
+
+
+@dataclass(eq=False)
+class TraceStream:
+    index: int
+    sb: TraceSuperblock | None = None
+    next_dwl: int = 0
+    dwl: DieWordLine | None = None
+    dwl_serial: int = 0
+    dwl_index: int = 0
+    programmed_serial: int = 0
+    successor: TraceSuperblock | None = None
+
+
+@dataclass
+class TraceResult:
+    host_blocks: int
+    slots: dict
+    wa: float
+    window_wa: float | None
+    pool_min: int
+    pool_min_window: int | None
+    victims: int
+    relocations: int
+    checkpoints: int
+    abandoned_checkpoints: int
+
+
+class WriteAmplificationRun:
+    """Applies the allocation, pacing and victim rules to a host trace, one operation at a time.
+
+    Walks, programs and checkpoints complete at once, a gated superblock is freed when the die word
+    lines holding its clearing records have programmed, and the erase gate timeout is not modelled.
+    """
+
+    def __init__(self, geometry, policy=Policy()):
+        self.geometry = geometry
+        self.policy = policy
+        self.positions = member_positions((1 << geometry.planes) - 1)
+        self.dwl_slots = len(self.positions)
+        self.dwls_per_sb = geometry.dies * geometry.wls
+        self.sb_capacity = self.dwls_per_sb * self.dwl_slots
+        self.nominal_capacity = geometry.capacity
+        self.superblocks = [TraceSuperblock(number) for number in range(geometry.sbs)]
+        for sb in self.superblocks[:ROOT_SUPERBLOCKS]:
+            sb.state = "ROOT"
+        self.pool = list(self.superblocks[ROOT_SUPERBLOCKS:])
+        self.gated = set()
+        self.streams = [TraceStream(index) for index in range(3)]
+        self.mapping = {}
+        self.valid = {sb.number: {} for sb in self.superblocks}
+        self.slots = {"data": 0, "relocation": 0, "padding": 0, "summary": 0, "checkpoint": 0}
+        self.host_blocks = 0
+        self.programs = 0
+        self.seq = 1
+        self.committed_s0 = 1
+        self.epoch = 0
+        self.closes_since_epoch = 0
+        self.opens_since_checkpoint = 0
+        self.lists = {epoch: [dict() for _ in range(BUCKETS)] for epoch in range(1 - GENERATIONS, 1)}
+        self.gc_active = False
+        self.grant = 0
+        self.checkpoint_sbs = []
+        self.checkpoints = 0
+        self.abandoned_checkpoints = 0
+        self.checkpoint_problem = None
+        self.abandon_reason = None
+        self.confirm_counter = 0
+        self.victims = 0
+        self.relocations = 0
+        self.pool_min = len(self.pool)
+        self.window = None
+        self.format()
+
+    # free pool
+    @property
+    def free(self):
+        return len(self.pool)
+
+    def may_take(self, stream):
+        limit = self.policy.reserve if stream == STREAM_GC else self.policy.reserve + 1
+        return self.free > limit
+
+    def take(self):
+        sb = self.pool.pop(0)
+        self.pool_min = min(self.pool_min, self.free)
+        if self.window is not None:
+            self.window["pool_min"] = min(self.window["pool_min"], self.free)
+        return sb
+
+    def open_superblock(self):
+        sb = self.take()
+        sb.state = "OPEN"
+        sb.protected = True
+        sb.count = 0
+        sb.confirmed_dwls = 0
+        sb.clearing = {}
+        self.opens_since_checkpoint += 1
+        return sb
+
+    def format(self):
+        for stream in self.streams:
+            stream.sb = self.open_superblock()
+        self.opens_since_checkpoint = 0
+        if not self.checkpoint(fresh=True):
+            raise TraceStall("format could not commit its checkpoint")
+
+    # die word lines
+    def assign(self, stream):
+        """Starts the next die word line of the stream; False when a rule holds it back."""
+        if stream.next_dwl == self.dwls_per_sb:
+            if stream.successor is None:
+                raise ModelError(f"{STREAM_NAMES[stream.index]} stream reached the end of superblock {stream.sb.number} without a successor")
+            stream.sb = stream.successor
+            stream.successor = None
+            stream.next_dwl = 0
+        open_dwl = stream.next_dwl == open_record_wordline(self.geometry.wls) * self.geometry.dies
+        if open_dwl and stream.successor is None:
+            if not self.may_take(stream.index):
+                return False
+        host = stream.index != STREAM_GC
+        if host and self.gc_active and self.grant < self.dwl_slots:
+            return False
+        if open_dwl and stream.successor is None:
+            stream.successor = self.open_superblock()
+        if host and self.gc_active:
+            self.grant -= self.dwl_slots
+        stream.dwl = DieWordLine(self.positions)
+        stream.dwl_serial += 1
+        stream.dwl_index = stream.next_dwl
+        if open_dwl:
+            for _ in range(OPEN_RECORDS):
+                if not stream.dwl.take_record():
+                    raise ModelError("a die word line has no room for the OPEN records")
+        stream.next_dwl += 1
+        if stream.next_dwl == self.dwls_per_sb:
+            self.close(stream.sb)
+        return True
+
+    def take_slot(self, stream):
+        while True:
+            if stream.dwl is None and not self.assign(stream):
+                return None
+            position = stream.dwl.take_data()
+            if position is not None:
+                return (stream.sb.number, stream.dwl_index, position)
+            self.program(stream)
+
+    def program(self, stream, padded=False):
+        dwl = stream.dwl
+        if padded:
+            dwl.padded = True
+        data = len(dwl.data)
+        summaries = summaries_needed(dwl.records)
+        self.slots["relocation" if stream.index == STREAM_GC else "data"] += data
+        self.slots["summary"] += summaries
+        self.slots["padding"] += dwl.slots - data - summaries
+        self.programs += 1
+        stream.dwl = None
+        stream.programmed_serial = stream.dwl_serial
+        sb = stream.sb
+        sb.confirmed_dwls += 1
+        if sb.confirmed_dwls == self.dwls_per_sb:
+            self.confirm_counter += 1
+            sb.confirmed_order = self.confirm_counter
+        self.release_gated()
+
+    def close(self, sb):
+        sb.state = "CLOSED"
+        sb.close_epoch = self.epoch
+        self.closes_since_epoch += 1
+        if self.closes_since_epoch >= self.policy.epoch_closes:
+            self.closes_since_epoch = 0
+            self.advance_epoch()
+        if sb.count == 0:
+            self.gate(sb)
+
+    # valid counts and the erase gate
+    def set_slot(self, slot, lba):
+        sb = self.superblocks[slot[0]]
+        self.valid[sb.number][slot] = lba
+        self.count_change(sb, +1)
+
+    def clear_slot(self, slot, stream):
+        sb = self.superblocks[slot[0]]
+        del self.valid[sb.number][slot]
+        sb.clearing[stream.index] = stream.dwl_serial
+        self.count_change(sb, -1)
+
+    def count_change(self, sb, delta):
+        sb.count += delta
+        if sb.list_key is not None:
+            epoch, old = sb.list_key
+            if not sb.count:
+                self.unlist(sb)
+            elif bucket(sb.count, self.nominal_capacity) != old:
+                self.unlist(sb)
+                self.enlist(sb, epoch)
+        if sb.count == 0 and sb.state in ("CLOSED", "COLLECTING"):
+            self.gate(sb)
+
+    def gate(self, sb):
+        if sb.list_key is not None:
+            self.unlist(sb)
+        sb.state = "GATED"
+        self.gated.add(sb)
+        self.release_gated()
+
+    def release_gated(self):
+        for sb in sorted(self.gated, key=lambda sb: sb.number):
+            if sb.protected:
+                continue
+            if any(self.streams[index].programmed_serial < serial for index, serial in sb.clearing.items()):
+                continue
+            self.gated.discard(sb)
+            sb.state = "FREE"
+            sb.clearing = {}
+            self.pool.append(sb)
+        self.update_gc()
+
+    # victim lists
+    def enlist(self, sb, epoch):
+        epoch = max(epoch, self.epoch - GENERATIONS + 1)
+        b = bucket(sb.count, self.nominal_capacity)
+        self.lists[epoch][b][sb.number] = sb
+        sb.list_key = (epoch, b)
+
+    def unlist(self, sb):
+        epoch, b = sb.list_key
+        del self.lists[epoch][b][sb.number]
+        sb.list_key = None
+
+    def advance_epoch(self):
+        oldest = self.epoch - GENERATIONS + 1
+        younger = oldest + 1
+        for b in range(BUCKETS):
+            merged = dict(self.lists[oldest][b])
+            merged.update(self.lists[younger][b])
+            self.lists[younger][b] = merged
+            for sb in merged.values():
+                sb.list_key = (younger, b)
+        del self.lists[oldest]
+        self.epoch += 1
+        self.lists[self.epoch] = [dict() for _ in range(BUCKETS)]
+
+    def choose_victim(self):
+        best = None
+        for epoch, buckets in self.lists.items():
+            b = next((b for b in range(BUCKETS) if buckets[b]), None)
+            if b is None:
+                continue
+            age = self.epoch - epoch + 1
+            key = (weight(b) * age, age, -b)
+            if best is None or key > best[0]:
+                best = (key, buckets[b])
+        if best is None:
+            return None
+        return next(iter(best[1].values()))
+
+    # garbage collection
+    def update_gc(self):
+        if not self.gc_active and self.free <= self.policy.gc_start:
+            self.gc_active = True
+            self.grant = 0
+        elif self.gc_active and self.free >= self.policy.gc_stop:
+            self.gc_active = False
+            self.grant = 0
+
+    def collect(self):
+        """Selects one victim and walks it; False when none is eligible even after a checkpoint."""
+        victim = self.choose_victim()
+        if victim is None:
+            self.checkpoint()
+            victim = self.choose_victim()
+            if victim is None:
+                return False
+        self.unlist(victim)
+        victim.state = "COLLECTING"
+        self.grant += pacing_grant(self.sb_capacity, victim.count, self.free, self.policy.gc_start)
+        self.victims += 1
+        gc = self.streams[STREAM_GC]
+        dies = self.geometry.dies
+
+        def bitmap_order(item):
+            _, dwl_index, position = item[0]
+            plane, rest = divmod(position, 12)
+            level, slot = divmod(rest, 4)
+            return (dwl_index // dies, level, dwl_index % dies, plane, slot)
+
+        slots = sorted(self.valid[victim.number].items(), key=bitmap_order)
+        for old, lba in slots:
+            new = self.take_slot(gc)
+            if new is None:
+                raise TraceStall(f"GC stream found no superblock with {self.free} free")
+            self.mapping[lba] = new
+            self.set_slot(new, lba)
+            self.clear_slot(old, gc)
+            self.seq += 1
+            self.relocations += 1
+            if gc.dwl.full:
+                self.program(gc)
+        if victim.count:
+            raise ModelError(f"victim {victim.number} ends its walk with count {victim.count}")
+        if victim.state == "COLLECTING":
+            self.gate(victim)
+        self.update_gc()
+        return True
+
+    # checkpoint
+    def checkpoint(self, fresh=False):
+        """Runs one checkpoint at once; True when its root commits."""
+        pages = checkpoint_pages(self.geometry, fresh)
+        pages_per_dwl = 3 * self.geometry.planes
+        pages_per_sb = pages_per_dwl * self.dwls_per_sb
+        needed = -(-pages // pages_per_sb)
+        taken = min(needed, CHECKPOINT_SUPERBLOCK_LIMIT)
+        if self.free - taken <= self.policy.reserve:
+            self.checkpoint_problem = f"the free pool holds {self.free}, too few for {taken} checkpoint superblocks"
+            return False
+        self.opens_since_checkpoint = 0
+        s0 = self.seq
+        closed = [sb for sb in self.superblocks if sb.protected and sb.confirmed_dwls == self.dwls_per_sb]
+        sbs = [self.take() for _ in range(taken)]
+        for sb in sbs:
+            sb.state = "CHECKPOINT"
+        programmed_pages = min(pages, taken * pages_per_sb)
+        self.slots["checkpoint"] += 12 * self.geometry.planes * -(-programmed_pages // pages_per_dwl)
+        for stream in self.streams:
+            if stream.dwl is not None and stream.dwl.records:
+                self.program(stream, padded=True)
+        if needed > CHECKPOINT_SUPERBLOCK_LIMIT:
+            self.abandoned_checkpoints += 1
+            self.abandon_reason = f"the image of {pages} pages needs {needed} superblocks"
+            self.checkpoint_problem = self.abandon_reason
+            for sb in sbs:
+                sb.state = "GATED"
+                self.gated.add(sb)
+            self.release_gated()
+            return False
+        self.checkpoints += 1
+        self.committed_s0 = s0
+        for sb in self.checkpoint_sbs:
+            sb.state = "GATED"
+            self.gated.add(sb)
+        self.checkpoint_sbs = sbs
+        for sb in sorted(closed, key=lambda sb: sb.confirmed_order):
+            sb.protected = False
+            if sb.state == "CLOSED" and sb.count:
+                self.enlist(sb, sb.close_epoch)
+        self.release_gated()
+        return True
+
+    def checkpoint_due(self):
+        if self.policy.checkpoint_opens and self.opens_since_checkpoint >= self.policy.checkpoint_opens:
+            return True
+        return self.seq - self.committed_s0 >= self.policy.seq_span_mark
+
+    # host trace
+    def write(self, lba):
+        hot = self.streams[STREAM_HOT]
+        while True:
+            if self.gc_active and hot.dwl is None:
+                self.collect()
+            slot = self.take_slot(hot)
+            if slot is not None:
+                break
+            if not self.gc_active or not self.collect():
+                cause = "GC is idle" if not self.gc_active else "no superblock is eligible as a victim"
+                if self.gc_active and self.checkpoint_problem:
+                    cause += f", and the checkpoint that would end protections cannot commit: {self.checkpoint_problem}"
+                if self.abandoned_checkpoints:
+                    cause += f" ({self.abandoned_checkpoints} checkpoints abandoned because {self.abandon_reason})"
+                raise TraceStall(f"host write {self.host_blocks} (LBA {lba}) stalls with {self.free} free: {cause}")
+        old = self.mapping.get(lba)
+        self.mapping[lba] = slot
+        self.set_slot(slot, lba)
+        if old is not None:
+            self.clear_slot(old, hot)
+        self.seq += 1
+        self.host_blocks += 1
+        if hot.dwl.full:
+            self.program(hot)
+        if self.checkpoint_due():
+            self.checkpoint()
+
+    def start_window(self):
+        self.window = {"slots": dict(self.slots), "host_blocks": self.host_blocks, "pool_min": self.free}
+
+    def run(self, trace, window_start=None):
+        for index, lba in enumerate(trace):
+            if index == window_start:
+                self.start_window()
+            self.write(lba)
+        return self.result()
+
+    def programmed_slots(self, slots=None):
+        return sum((slots or self.slots).values())
+
+    def result(self):
+        wa = self.programmed_slots() / self.host_blocks if self.host_blocks else 0.0
+        window_wa = None
+        pool_min_window = None
+        if self.window is not None:
+            blocks = self.host_blocks - self.window["host_blocks"]
+            slots = self.programmed_slots() - self.programmed_slots(self.window["slots"])
+            window_wa = slots / blocks if blocks else None
+            pool_min_window = self.window["pool_min"]
+        return TraceResult(
+            self.host_blocks,
+            dict(self.slots),
+            wa,
+            window_wa,
+            self.pool_min,
+            pool_min_window,
+            self.victims,
+            self.relocations,
+            self.checkpoints,
+            self.abandoned_checkpoints,
+        )
+
+    def check(self):
+        """Counts against the mapping, states against the pool and the lists."""
+        problems = []
+        mapped = {}
+        for lba, slot in self.mapping.items():
+            mapped.setdefault(slot[0], []).append(lba)
+            if self.valid[slot[0]].get(slot) != lba:
+                problems.append(f"LBA {lba} maps to {slot}, which is not valid for it")
+        for sb in self.superblocks:
+            if sb.count != len(self.valid[sb.number]) or sb.count != len(mapped.get(sb.number, [])):
+                problems.append(f"superblock {sb.number} count {sb.count}, valid slots {len(self.valid[sb.number])}")
+            if sb.state == "FREE" and (sb.count or sb not in self.pool):
+                problems.append(f"free superblock {sb.number} has count {sb.count} or is missing from the pool")
+            if sb.state == "GATED" and sb.count:
+                problems.append(f"gated superblock {sb.number} has count {sb.count}")
+            listed = sb.list_key is not None
+            eligible = sb.state == "CLOSED" and not sb.protected and sb.count > 0
+            if listed != eligible:
+                problems.append(f"superblock {sb.number} listed {listed}, eligible {eligible}")
+            if listed and sb.list_key[1] != bucket(sb.count, self.nominal_capacity):
+                problems.append(f"superblock {sb.number} is in bucket {sb.list_key[1]} with count {sb.count}")
+        if sum(sb.count for sb in self.superblocks) != len(self.mapping):
+            problems.append("counts do not sum to the mapped LBAs")
+        if len(self.pool) != sum(sb.state == "FREE" for sb in self.superblocks):
+            problems.append("free pool and FREE states differ")
+        return problems
+
+
+def overwrite_trace(geometry, overwrites, seed=1):
+    """Sequential fill of every LBA, then uniform random 4 KiB overwrites."""
+    rng = random.Random(seed)
+    trace = list(range(geometry.lbas))
+    trace += [rng.randrange(geometry.lbas) for _ in range(overwrites)]
+    return trace
+
+
+def write_amplification(geometry=None, policy=Policy(), overwrite_factor=3, window_factor=2, seed=1):
+    """The model's figure for the test plan's run: fill, then overwrite_factor x N random overwrites."""
+    geometry = geometry or wa_geometry()
+    trace = overwrite_trace(geometry, overwrite_factor * geometry.lbas, seed)
+    run = WriteAmplificationRun(geometry, policy)
+    result = run.run(trace, window_start=len(trace) - window_factor * geometry.lbas)
+    return run, result

@@ -1,3 +1,4 @@
+import fcntl
 from pathlib import Path
 
 from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
@@ -9,14 +10,28 @@ WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
 
 
 def top_sources(file_list=TOP_FILE_LIST):
-    if not file_list.exists():
-        raise AssertionError(f"{file_list.relative_to(REPO)} is missing, so the top level cannot be built")
-    lines = file_list.read_text().splitlines()
-    return [REPO / line.strip() for line in lines if line.strip() and not line.strip().startswith("//")]
+    """The top level's file list, or the package, the common RTL, every unit list and dcf_top in that order."""
+    if file_list.exists():
+        lists = [file_list]
+        head, tail = [], []
+    else:
+        top = REPO / "rtl" / "dcf_top.sv"
+        if not top.exists():
+            raise AssertionError("rtl/dcf_top.sv is missing, so the top level cannot be built")
+        common = REPO / "rtl" / "common.f"
+        lists = [common] + sorted(path for path in (REPO / "rtl").glob("*.f") if path != common)
+        head, tail = [REPO / "rtl" / "dcf_pkg.sv"], [top]
+    files = []
+    for path in lists:
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("//"):
+                files.append(REPO / line)
+    return head + files + tail
 
 
-def run_top(test_module, build_name, geometry, testcase=None, seed=1, sources=None, extra_env=None):
-    """Builds dcf_tb_top at the given geometry in build/top_<name>/ and runs the cocotb tests of test_module."""
+def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=None, extra_env=None):
+    """Builds dcf_tb_top once per geometry under build/top_v2_<geometry>/ and runs test_module there for each seed."""
     parameters = {
         "NUM_DIES": geometry.dies,
         "NUM_PLANES": geometry.planes,
@@ -26,30 +41,42 @@ def run_top(test_module, build_name, geometry, testcase=None, seed=1, sources=No
     }
     files = [VerilatorControlFile(WAIVERS)] if WAIVERS.exists() else []
     files += list(sources if sources is not None else top_sources()) + [SHELL]
-    build_dir = REPO / "build" / f"top_{build_name}"
+    shape = "_".join(str(value) for value in parameters.values())
+    build_dir = REPO / "build" / f"top_v2_{shape}"
+    build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=files,
-        hdl_toplevel="dcf_tb_top",
-        parameters=parameters,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=build_dir,
-    )
-    environment = {
-        "DCF_GEOMETRY": f"{geometry.dies},{geometry.planes},{geometry.sbs},{geometry.wls},{geometry.lbas}",
-        "DCF_SEED": str(seed),
-    }
-    environment.update(extra_env or {})
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel="dcf_tb_top",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env=environment,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests > 0, f"no cocotb test ran for {build_name}"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {build_name}"
+
+    # pytest workers share one build per geometry, so the build is serialized and later ones find it current
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=files,
+            hdl_toplevel="dcf_tb_top",
+            parameters=parameters,
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+            build_dir=build_dir,
+        )
+
+    failures = []
+    for seed in seeds:
+        environment = {
+            "DCF_GEOMETRY": ",".join(str(value) for value in parameters.values()),
+            "DCF_SEED": str(seed),
+        }
+        environment.update(extra_env or {})
+        results = runner.test(
+            test_module=test_module,
+            hdl_toplevel="dcf_tb_top",
+            build_dir=build_dir,
+            test_dir=build_dir / run_name / f"seed_{seed}",
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env=environment,
+        )
+        num_tests, num_failed = get_results(results)
+        if num_tests == 0:
+            failures.append(f"no cocotb test ran for {run_name} seed {seed}")
+        elif num_failed:
+            failures.append(f"{num_failed} of {num_tests} cocotb tests failed for {run_name} seed {seed}")
+    assert not failures, "; ".join(failures)

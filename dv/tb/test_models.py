@@ -39,10 +39,18 @@ from tb.formats import (
     position_ppa,
 )
 from tb.model import (
+    STREAM_GC,
+    STREAM_HOT,
     DieWordLine,
     Geometry,
     ModelError,
+    Policy,
     ReferenceModel,
+    WriteAmplificationRun,
+    checkpoint_pages,
+    overwrite_trace,
+    wa_geometry,
+    write_amplification,
     bucket,
     bucket_thresholds,
     member_positions,
@@ -428,3 +436,72 @@ def test_geometry_rules():
     assert SMALL.check() == []
     assert Geometry.full().check() == []
     assert Geometry(4, 2, 16, 8, 11_000).check() == ["NUM_LBAS leaves less than 7% overprovisioning"]
+
+
+# write amplification trace
+
+CHECKPOINT_LIMIT = 4
+
+
+def seven_percent(dies, planes, sbs, wls):
+    return Geometry(dies, planes, sbs, wls, (sbs - 2) * dies * (12 * planes - 1) * wls * 100 // 107)
+
+
+def checkpoint_fits(geometry):
+    return checkpoint_pages(geometry) <= CHECKPOINT_LIMIT * 3 * geometry.planes * geometry.dies * geometry.wls
+
+
+def check_trace_run(run, result, trace, policy):
+    geometry = run.geometry
+    assert run.check() == []
+    assert len(run.mapping) == len(set(trace))
+    assert result.host_blocks == len(trace)
+    assert result.pool_min >= policy.reserve
+    assert result.pool_min_window is None or result.pool_min_window >= result.pool_min
+
+    # every stream program accounts for all 12P slots of its die word line
+    dwl_slots = 12 * geometry.planes
+    stream_slots = sum(result.slots[kind] for kind in ("data", "relocation", "padding", "summary"))
+    assert stream_slots == run.programs * dwl_slots
+    assert result.slots["checkpoint"] % dwl_slots == 0
+    filling = {stream.index: len(stream.dwl.data) if stream.dwl else 0 for stream in run.streams}
+    assert result.slots["data"] + filling[STREAM_HOT] == result.host_blocks
+    assert result.slots["relocation"] + filling[STREAM_GC] == result.relocations
+    assert result.slots["summary"] >= run.programs
+    assert result.wa == pytest.approx(sum(result.slots.values()) / result.host_blocks)
+
+
+def test_write_amplification_short_trace():
+    geometry = seven_percent(dies=4, planes=2, sbs=256, wls=4)
+    assert geometry.check() == [] and checkpoint_fits(geometry)
+    policy = Policy()
+    run = WriteAmplificationRun(geometry, policy)
+    trace = overwrite_trace(geometry, geometry.lbas // 16, seed=3)
+    result = run.run(trace, window_start=geometry.lbas)
+    check_trace_run(run, result, trace, policy)
+
+    # the fill is sequential and relocates nothing, the overwrites must collect
+    assert result.victims > 0 and result.relocations > 0
+    assert result.checkpoints > 1 and result.abandoned_checkpoints == 0
+    assert 1 < result.wa < result.window_wa
+
+
+def test_write_amplification_fill_only():
+    geometry = seven_percent(dies=4, planes=2, sbs=256, wls=4)
+    policy = Policy()
+    run = WriteAmplificationRun(geometry, policy)
+    trace = overwrite_trace(geometry, 0)
+    result = run.run(trace)
+    check_trace_run(run, result, trace, policy)
+    assert result.victims == 0 and result.relocations == 0
+    assert result.wa > 1 + 1 / (12 * geometry.planes)
+
+
+def test_write_amplification_at_plan_geometry():
+    geometry = wa_geometry()
+    assert geometry == Geometry(2, 2, 512, 4, 87_700)
+    policy = Policy()
+    run, result = write_amplification(geometry, policy, overwrite_factor=1, window_factor=1)
+    check_trace_run(run, result, overwrite_trace(geometry, geometry.lbas), policy)
+    assert result.abandoned_checkpoints == 0
+    assert result.victims > 0 and result.wa > 1

@@ -17,15 +17,14 @@ from tb.formats import (
 from tb.model import Geometry
 from tb.runner import run_top
 
-GEOMETRY = Geometry(dies=4, planes=2, sbs=16, wls=8, lbas=3000)
-THRESHOLDS = {"GC_START": 4, "GC_STOP": 6}
+GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 
 
 async def formatted(dut):
     env = Environment(dut)
     await env.start()
     await env.reset()
-    await env.format(THRESHOLDS)
+    await env.format()
     return env
 
 
@@ -43,7 +42,13 @@ def program_holding(env, handle):
     return None
 
 
-@cocotb.test()
+def expect_data(command, tags):
+    assert command.status == STATUS_OK, f"{command.describe()} completed with {command.status}"
+    got = [command.results[offset] for offset in range(command.nlb)]
+    assert got == [(STATUS_OK, tag) for tag in tags], f"{command.describe()} read {got}"
+
+
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
 async def write_read_trim_flush(dut):
     env = await formatted(dut)
     host = env.host
@@ -67,14 +72,14 @@ async def write_read_trim_flush(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
 async def immediate_errors(dut):
     env = Environment(dut)
     await env.start()
     await env.reset()
     early = env.host.submit(OP_READ, 0, 1)
     assert await complete(env, early) == STATUS_NOT_READY
-    await env.format(THRESHOLDS)
+    await env.format()
 
     assert await complete(env, env.host.submit(OP_READ, 0, 0)) == STATUS_ZERO_LENGTH
     assert await complete(env, env.host.submit(OP_WRITE, 10, 0)) == STATUS_ZERO_LENGTH
@@ -98,7 +103,7 @@ async def immediate_errors(dut):
     await env.finish()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
 async def overwrite_while_program_awaits_status(dut):
     env = await formatted(dut)
     host = env.host
@@ -121,32 +126,52 @@ async def overwrite_while_program_awaits_status(dut):
     env.channels.status_probability = 1.0
     await env.wait_until(lambda: old_handle not in env.buffers.block_held(), 200_000, "release after program success")
     await env.drain()
-
-    # the same race with a failing program: the dead slot is released at once and not re-driven
-    third = host.submit(OP_WRITE, 41, 1)
-    await complete(env, third)
-    dead_handle = third.handles[0]
-    host.submit(OP_FLUSH, 0, 1)
-    await env.wait_until(lambda: program_holding(env, dead_handle) is not None, 200_000, "program of the doomed copy")
-    program = program_holding(env, dead_handle)
-    header = program.header
-    env.nand.fail_program(program.die, header["planes"], block=header["block"], wl=header["page"] // 3)
-    env.channels.status_probability = 0.0
-    fourth = host.submit(OP_WRITE, 41, 1)
-    await complete(env, fourth)
-    env.channels.status_probability = 1.0
-    await env.wait_until(lambda: dead_handle not in env.buffers.block_held(), 200_000, "release of the dead slot")
-    redrives = [
-        command
-        for command in env.channels.die_commands
-        if command is not program
-        and command.kind == DIE_PROGRAM
-        and any(beat["source"] == SOURCE_HANDLE and beat["handle"] == dead_handle for beat in command.beats)
-    ]
-    assert not redrives, "a dead failed slot was re-driven"
-    read = host.submit(OP_READ, 41, 1)
+    read = host.submit(OP_READ, 40, 1)
     await complete(env, read)
-    assert read.results[0] == (STATUS_OK, fourth.data_tags[0])
+    assert read.results[0] == (STATUS_OK, second.data_tags[0])
+    await env.finish()
+
+
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
+async def handle_order_overlapping_writes(dut):
+    env = await formatted(dut)
+    host = env.host
+
+    # both commands accepted before any handle, then handles strictly in acceptance order
+    host.handle_probability = 0.0
+    older = host.submit(OP_WRITE, 100, 8)
+    younger = host.submit(OP_WRITE, 104, 8)
+    await env.wait_until(lambda: younger.accepted is not None, 2000, "both writes accepted")
+    host.handle_probability = 1.0
+    assert await complete(env, older) == STATUS_OK
+    assert await complete(env, younger) == STATUS_OK
+    assert older.completed < younger.completed, "the younger overlapping write completed before the older one"
+
+    read = host.submit(OP_READ, 100, 12)
+    await complete(env, read)
+    expect_data(read, older.data_tags[:4] + younger.data_tags)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
+async def handle_order_interleaved_writes(dut):
+    env = await formatted(dut)
+    host = env.host
+
+    host.handle_probability = 0.0
+    first = host.submit(OP_WRITE, 200, 4)
+    second = host.submit(OP_WRITE, 300, 4)
+    await env.wait_until(lambda: second.accepted is not None, 2000, "both writes accepted")
+    host.script_handles([second, first, second, first, first, second, second, first])
+    host.handle_probability = 1.0
+    assert await complete(env, first) == STATUS_OK
+    assert await complete(env, second) == STATUS_OK
+    assert not host.handle_script
+
+    reads = [host.submit(OP_READ, 200, 4), host.submit(OP_READ, 300, 4)]
+    await env.drain()
+    expect_data(reads[0], first.data_tags)
+    expect_data(reads[1], second.data_tags)
     await env.finish()
 
 

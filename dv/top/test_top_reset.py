@@ -3,11 +3,10 @@ import cocotb
 from tb.env import Environment
 from tb.formats import DIE_PROGRAM, OP_READ, OP_WRITE, STATUS_NOT_READY
 from tb.model import Geometry
-from tb.regs import BY_NAME
+from tb.regs import BY_NAME, status_bit
 from tb.runner import run_top
 
-GEOMETRY = Geometry(dies=4, planes=2, sbs=16, wls=8, lbas=3000)
-THRESHOLDS = {"GC_START": 4, "GC_STOP": 6}
+GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 ID_VALUE = BY_NAME["ID"].reset
 
 
@@ -15,7 +14,7 @@ async def formatted(dut):
     env = Environment(dut)
     await env.start()
     await env.reset()
-    await env.format(THRESHOLDS)
+    await env.format()
     return env
 
 
@@ -37,7 +36,27 @@ async def reset_with_first_cycle_access(env):
     assert int.from_bytes(data, "little") == ID_VALUE, "ID register read in the first cycle after reset"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
+async def reset_idle(dut):
+    env = await formatted(dut)
+    env.host.submit(OP_WRITE, 7, 4)
+    await env.drain()
+    await env.flush()
+    await env.settle()
+    await env.reset()
+    assert not await env.regs.read("STATUS") & status_bit("MOUNTED"), "block mounted after reset"
+    for name in ("NEXT_SEQ", "FREE_POOL", "SB_SELECT"):
+        assert await env.regs.read(name) == 0, f"{name} holds a value across reset"
+    command = env.host.submit(OP_WRITE, 7, 1)
+    await env.wait_until(lambda: command.completed is not None, GEOMETRY.sbs + 512, "NOT_READY completion")
+    assert command.status == STATUS_NOT_READY
+
+    await env.restart()
+    await env.random_traffic(100, lbas=256)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
 async def reset_in_traffic(dut):
     env = await formatted(dut)
     env.set_backpressure(host=0.7, dies=0.6, dram=0.8)
@@ -46,7 +65,8 @@ async def reset_in_traffic(dut):
     await reset_with_first_cycle_access(env)
 
     env.set_backpressure()
-    await env.mount(THRESHOLDS)
+    await env.drain()
+    await env.restart()
     await env.read_all(1024)
     await env.random_traffic(300, lbas=1024)
     await env.drain()
@@ -62,7 +82,7 @@ def queued_program(env):
     return any(command.kind == DIE_PROGRAM for state in env.channels.die_state for command in state.queue)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
 async def reset_with_program_beats_half_sent(dut):
     env = await formatted(dut)
     env.channels.queue_limit = 6
@@ -79,8 +99,11 @@ async def reset_with_program_beats_half_sent(dut):
     if busy:
         assert not env.channels.die_idle(busy[0]), "the running operation should outlast the reset"
     env.channels.ready_probability = 1.0
-    await env.mount(THRESHOLDS)
+    await env.drain()
+    await env.restart()
     await env.read_all(960)
+    env.host.submit(OP_WRITE, 0, 16)
+    await env.drain()
     await env.finish()
 
 

@@ -1,0 +1,56 @@
+import cocotb
+
+from tb.env import Environment
+from tb.formats import DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK
+from tb.model import Geometry
+from tb.runner import run_top
+
+GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
+
+
+def programs_holding(env, handle):
+    return [
+        command
+        for command in env.channels.die_commands
+        if command.kind == DIE_PROGRAM and any(beat["source"] == SOURCE_HANDLE and beat["handle"] == handle for beat in command.beats)
+    ]
+
+
+async def complete(env, command, timeout=200_000):
+    await env.wait_until(lambda: command.completed is not None, timeout, command.describe(), step=4)
+    return command.status
+
+
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
+async def overwrite_while_program_fails(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format()
+    host = env.host
+
+    first = host.submit(OP_WRITE, 41, 1)
+    await complete(env, first)
+    dead_handle = first.handles[0]
+    host.submit(OP_FLUSH, 0, 1)
+    await env.wait_until(lambda: programs_holding(env, dead_handle), 200_000, "program of the doomed copy")
+    (program,) = programs_holding(env, dead_handle)
+    header = program.header
+    env.nand.fail_program(program.die, header["planes"], block=header["block"], wl=header["page"] // 3)
+
+    # the overwrite lands while the failing program still awaits its status
+    env.channels.status_probability = 0.0
+    second = host.submit(OP_WRITE, 41, 1)
+    assert await complete(env, second) == STATUS_OK
+    env.channels.status_probability = 1.0
+    await env.wait_until(lambda: dead_handle not in env.buffers.block_held(), 200_000, "release of the dead slot")
+    assert programs_holding(env, dead_handle) == [program], "a dead failed slot was re-driven"
+
+    read = host.submit(OP_READ, 41, 1)
+    await complete(env, read)
+    assert read.results[0] == (STATUS_OK, second.data_tags[0])
+    await env.finish()
+
+
+def test_top_program_fail():
+    run_top("test_top_program_fail", "program_fail", GEOMETRY)
