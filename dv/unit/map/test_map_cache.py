@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 from cocotb_tools.runner import get_results, get_runner
 from cocotbext.axi import AxiResp
 
-from map_env import CAS, CLIENTS, LINE_ENTRIES, LOOKUP, POISON, TRIM, UPDATE, Harness, lba_of, line_in_set
+from map_env import (CAS, CLIENTS, LINE_ENTRIES, LOOKUP, POISON, TRIM, UPDATE, WAYS, Harness, lba_of,
+                     line_in_set)
 
 REPO = Path(__file__).resolve().parents[3]
 BUILD_DIR = REPO / "build" / "unit_map"
@@ -30,7 +31,7 @@ def hot_lines():
         line_in_set(5, 77)]
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_random_traffic(dut):
     """Random operations from every client on a few hot lines, with backpressure on the journal and
     valid-tracker channels; DRAM equals the reference map after a clean."""
@@ -65,7 +66,7 @@ def cycles_per_accept(harness, start):
     return (accepts[-1] - accepts[0]) / (len(accepts) - 1)
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_lookup_rate_hit(dut):
     """Lookups that all hit: one accepted every 2 cycles."""
     harness = await setup(dut)
@@ -92,7 +93,7 @@ async def test_lookup_rate_hit(dut):
     assert many <= 2.0, f"{many:.2f} cycles per lookup on hits"
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_lookup_rate_miss(dut):
     """Lookups that all miss with 200 cycles of DRAM latency: one every 8 cycles or better."""
     harness = await setup(dut, read_latency=200)
@@ -173,7 +174,7 @@ async def test_reject_keeps_client_order(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_dram_error(dut):
     """SLVERR and DECERR on fill beats poison the four entries of each failing beat, raise the
     interrupt and reach DRAM through the dirty line."""
@@ -192,7 +193,7 @@ async def test_map_dram_error(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_writeback_error(dut):
     """One write-back error is retried; two leave the slot failed, raise the interrupt, and the
     next miss on the line takes its fill from the slot."""
@@ -220,7 +221,7 @@ async def test_map_writeback_error(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_single_bit(dut):
     """A single-bit error is corrected, counted and written back."""
     harness = await setup(dut)
@@ -238,7 +239,7 @@ async def test_map_single_bit(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_double_bit(dut):
     """A double-bit error in a clean line refetches it, with an operation on the same line right
     behind; in a dirty line it poisons the entry; in a dirty victim the entry is written back
@@ -280,7 +281,7 @@ async def test_map_double_bit(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_fill_waits_for_write_back(dut):
     """A dirty victim is evicted and its line is asked for at once: the fill waits for the write
     response (the DRAM model fails a read that overtakes a pending write)."""
@@ -300,7 +301,7 @@ async def test_fill_waits_for_write_back(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_all_ways_reserved(dut):
     """Nine misses on one set with a long DRAM latency: the ninth waits until an MSHR of the set
     frees, and hits to other sets pass it."""
@@ -318,7 +319,61 @@ async def test_all_ways_reserved(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=25, timeout_unit="us")
+async def test_victim_round_robin(dut):
+    """With all 8 ways of a set valid and dirty, misses on the set one at a time evict the ways in
+    round-robin order from the set's pointer, never a line just filled."""
+    harness = await setup(dut)
+    set_index = 170
+    lines = [line_in_set(tag, set_index) for tag in range(12)]
+    harness.preload(lines)
+
+    # fill the invalid ways, lowest first
+    for tag in range(WAYS):
+        harness.issue(tag % CLIENTS, UPDATE, lba_of(lines[tag], tag), desired=0x600 + tag)
+        await harness.wait_idle()
+    assert harness.dram.reads == WAYS, f"{harness.dram.reads} fills for {WAYS} fresh lines"
+    assert harness.dram.writes == 0, "write-back while the set still had invalid ways"
+    for tag in range(WAYS):
+        assert harness.way_of(lines[tag]) == (tag, True), f"line {tag} not dirty in way {tag}"
+
+    # four more misses, one at a time so no way is reserved
+    evicted = []
+    for tag in range(WAYS, WAYS + 4):
+        writes = len(harness.dram.write_log)
+        harness.issue(tag % CLIENTS, UPDATE, lba_of(lines[tag], 15 - tag), desired=0x700 + tag)
+        await harness.wait_idle()
+        log = harness.dram.write_log[writes:]
+        assert len(log) == 1, f"miss on line {tag} wrote back {len(log)} lines"
+        address, error = log[0]
+        assert not error
+        victim = [line for line in lines if harness.dram.line_address(line) == address]
+        assert victim, f"write-back at {address:#x} is not a line of set {set_index}"
+        evicted.append(lines.index(victim[0]))
+        harness.check_dram([lba_of(victim[0], offset) for offset in range(LINE_ENTRIES)])
+
+    # the pointer starts anywhere but then steps one way per eviction
+    first = evicted[0]
+    expected = [(first + step) % WAYS for step in range(4)]
+    assert evicted == expected, f"lines evicted in order {evicted}, expected {expected}"
+
+    # every line not evicted still hits
+    resident = [tag for tag in range(WAYS + 4) if tag not in evicted]
+    reads = harness.dram.reads
+    for tag in resident:
+        harness.issue(tag % CLIENTS, LOOKUP, lba_of(lines[tag], tag % LINE_ENTRIES))
+    await harness.wait_idle()
+    assert harness.dram.reads == reads, "a line that round robin kept was fetched again"
+
+    for tag in evicted:
+        harness.issue(tag % CLIENTS, LOOKUP, lba_of(lines[tag], 3))
+        await harness.wait_idle()
+    assert harness.dram.reads == reads + 4, "evicted lines did not miss"
+    await harness.clean()
+    harness.check_dram()
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_same_entry_back_to_back(dut):
     """Changes to one entry from every client in consecutive slots read each other's writes
     through the W-to-E bypass, and the trim of a whole line gives one result per entry."""
@@ -340,7 +395,7 @@ async def test_same_entry_back_to_back(dut):
     harness.check_dram()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_drain_epoch(dut):
     """After a flip, drain done waits for every operation accepted before it."""
     harness = await setup(dut, read_latency=120)
@@ -376,7 +431,7 @@ async def test_drain_epoch(dut):
     await harness.wait_idle()
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_throttle(dut):
     """While throttled the arbiter grants lookups only."""
     harness = await setup(dut)
@@ -394,7 +449,7 @@ async def test_throttle(dut):
     assert harness.counts["records"] == 1
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset in the middle of traffic, with a request in the first cycle after reset; the map is
     what DRAM held, and later traffic checks against it."""
@@ -462,4 +517,4 @@ def test_map_cache():
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
 
 
-EXPECTED_TESTS = 16
+EXPECTED_TESTS = 17
