@@ -220,6 +220,11 @@ module dcf_top
   logic            [                     SB_READERS-1:0]           sb_report_valid;
   sb_report_t                                                      sb_report;
   logic                                                            tracker_idle;
+  logic            [                  CLOSE_EPOCH_W-1:0]           close_epoch;
+  logic                                                            sb_event_valid;
+  sb_op_t                                                          sb_event_op;
+  sb_info_t                                                        sb_event_previous;
+  sb_report_t                                                      sb_event;
   logic                                                            format_clear;
   logic                                                            format_valid;
   logic                                                            format_ready;
@@ -680,11 +685,35 @@ module dcf_top
       .o_idle                ()
   );
 
-  // victim selector and GC engine readers
+  // GC engine reader, and the victim selector's, which follows the events instead
   assign sb_read_valid[READER_VICTIM] = 1'b0;
   assign sb_read_sb[READER_VICTIM] = '0;
   assign sb_read_valid[READER_GC] = 1'b0;
   assign sb_read_sb[READER_GC] = '0;
+
+  dcf_victim_select #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS)
+  ) u_victim (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_epoch_closes     (config_bits.epoch_closes),
+      .o_close_epoch      (close_epoch),
+      .i_sb_event_valid   (sb_event_valid),
+      .i_sb_event_op      (sb_event_op),
+      .i_sb_event_previous(sb_event_previous),
+      .i_sb_event         (sb_event),
+      // GC engine
+      .i_victim_req_valid (1'b0),
+      .o_victim_req_ready (),
+      .o_victim_valid     (),
+      .o_victim_found     (),
+      .o_victim_sb        (),
+      .o_no_victim        (),
+      .o_event_overflow   ()
+  );
 
   dcf_valid_tracker #(
       .NUM_DIES  (NUM_DIES),
@@ -695,8 +724,7 @@ module dcf_top
       .i_rst_n             (i_rst_n),
       .i_bitmap_page       (config_bits.bitmap_base),
       .i_reserve           (config_bits.reserve),
-      // victim selector epoch
-      .i_close_epoch       ('0),
+      .i_close_epoch       (close_epoch),
       .i_valid_op_valid    (valid_op_valid),
       .o_valid_op_ready    (valid_op_ready),
       .i_valid_op          (valid_op),
@@ -722,10 +750,10 @@ module dcf_top
       .i_sb_read_sb        (sb_read_sb),
       .o_sb_report_valid   (sb_report_valid),
       .o_sb_report         (sb_report),
-      .o_sb_event_valid    (),
-      .o_sb_event_op       (),
-      .o_sb_event_previous (),
-      .o_sb_event          (),
+      .o_sb_event_valid    (sb_event_valid),
+      .o_sb_event_op       (sb_event_op),
+      .o_sb_event_previous (sb_event_previous),
+      .o_sb_event          (sb_event),
       .i_format_clear      (format_clear),
       .i_format_valid      (format_valid),
       .o_format_ready      (format_ready),

@@ -15,6 +15,10 @@ rtl/valid/dcf_free_pool.sv
 rtl/valid/dcf_sb_state.sv
 rtl/valid/dcf_bitmap_buffer.sv
 rtl/valid/dcf_valid_tracker.sv
+rtl/gc/dcf_victim_tables_pkg.sv
+rtl/gc/dcf_victim_pkg.sv
+rtl/gc/dcf_victim_lists.sv
+rtl/gc/dcf_victim_select.sv
 rtl/port/dcf_dram_port.sv
 rtl/port/dcf_die_port.sv
 rtl/regs/dcf_apb_regs.sv

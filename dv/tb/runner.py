@@ -1,3 +1,4 @@
+import re
 import fcntl
 from pathlib import Path
 
@@ -30,6 +31,12 @@ def top_sources(file_list=TOP_FILE_LIST):
     return head + files + tail
 
 
+def cocotb_cases(path):
+    """The cocotb tests of a test module, in file order, for one pytest case each."""
+    text = Path(path).read_text()
+    return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", text)
+
+
 def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=None, extra_env=None):
     """Builds dcf_tb_top once per geometry under build/top_v2_<geometry>/ and runs test_module there for each seed."""
     parameters = {
@@ -53,7 +60,8 @@ def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=
             sources=files,
             hdl_toplevel="dcf_tb_top",
             parameters=parameters,
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+            # -O1 compiles the whole design several times faster than the default -Os
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1"],
             build_dir=build_dir,
         )
 
@@ -68,7 +76,7 @@ def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=
             test_module=test_module,
             hdl_toplevel="dcf_tb_top",
             build_dir=build_dir,
-            test_dir=build_dir / run_name / f"seed_{seed}",
+            test_dir=build_dir / run_name / (testcase or "all") / f"seed_{seed}",
             testcase=testcase,
             seed=seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],

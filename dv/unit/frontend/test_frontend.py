@@ -180,7 +180,8 @@ def test_frontend():
         sources=sources,
         hdl_toplevel="dcf_cmd_frontend",
         parameters={"NUM_LBAS": NUM_LBAS},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+        # -O1 compiles the 256-entry tables several times faster than the default -Os
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",
                     str(REPO / "rtl" / "lint" / "verilator.vlt")],
         build_dir=BUILD_DIR,
         always=True,
