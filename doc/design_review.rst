@@ -59,7 +59,8 @@ First review
      - count corruption, then data loss
      - A count changes only when the read-modify-write flips the bit. GC clears the victim bit
        after every failed compare-and-swap, which also removes orphans. (Valid tracking)
-     - not yet written: ``test_gc_cas_race``
+     - unit level: ``dv/unit/valid/test_valid_tracker.py`` ``double_clear_race`` (the count rule
+       only); top level: ``test_gc_cas_race`` not yet written
    * - DR-5
      - The host hot stream fills its last word line with the pool at the reserve and cannot open
        a successor. A trim's record has nowhere to go, the victim's erase waits for it and the
@@ -70,7 +71,10 @@ First review
        its last word line. Host streams open only above RESERVE + 1, a trim or poison is accepted
        only with a record place reserved, and such records fall back to the GC stream while the
        hot stream waits. (Opening and closing, Record routing)
-     - not yet written: ``test_reserve_trim_flush``, ``test_cut_after_open``
+     - unit level: ``dv/unit/alloc/test_alloc.py`` checks the successor and its OPEN records
+       before the last word line, and ``dv/unit/valid/test_valid_tracker.py``
+       ``pool_grants_and_reserve`` checks the reserve-plus-one rule; top level: ``test_reserve_trim_flush``,
+       ``test_cut_after_open`` not yet written
    * - DR-6
      - After a mount the streams open fresh superblocks whose open records have nowhere to go. A
        write flushed there is lost at a second cut before the next checkpoint.
@@ -93,7 +97,9 @@ First review
      - corruption and hang
      - The die side of the port resets with the block and drops partial and queued commands, and
        the block sends no die command until every die reports idle. (Reset)
-     - not yet written: ``test_reset_mid_program``, ``test_reset_first_cycle``
+     - unit level: ``dv/unit/port/test_die_port.py`` ``no_command_before_dies_idle``; top level:
+       ``dv/top/test_top_reset.py`` ``reset_with_program_beats_half_sent``, ``reset_in_traffic``
+       (state in the known issues)
    * - DR-9
      - A cold or GC stream stops receiving writes while its open superblock is read heavily. The
        refresh waits for a close that never comes, and reads turn uncorrectable.
@@ -179,7 +185,9 @@ Second review
        its word line W-2, and again in its next die word line if that one fails. The stream
        programs nothing in the successor until they are durable, and stops with a fatal interrupt
        if no die word line is left. (Opening and closing)
-     - not yet written: ``test_program_fail_open_records``
+     - unit level: ``dv/unit/alloc/test_alloc.py`` checks that nothing is programmed into the
+       successor before its OPEN records are durable; the failure case
+       ``test_program_fail_open_records`` is not yet written
    * - R2-3
      - The root search probed one die word line at a time, stopped at a die that the root log
        skips, and mounted an obsolete checkpoint.
