@@ -1,3 +1,4 @@
+import pytest
 import cocotb
 
 from tb.env import Environment
@@ -15,7 +16,7 @@ from tb.formats import (
     STATUS_ZERO_LENGTH,
 )
 from tb.model import Geometry
-from tb.runner import run_top
+from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 
@@ -175,5 +176,6 @@ async def handle_order_interleaved_writes(dut):
     await env.finish()
 
 
-def test_top_basic():
-    run_top("test_top_basic", "basic", GEOMETRY)
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_basic(case):
+    run_top("test_top_basic", "basic", GEOMETRY, testcase=case)

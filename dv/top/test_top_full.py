@@ -1,10 +1,11 @@
+import pytest
 import cocotb
 
 from tb.env import Environment
 from tb.formats import OP_READ, OP_TRIM, OP_WRITE, STATUS_OK, STATUS_UNWRITTEN
 from tb.model import Geometry
 from tb.nand import NOMINAL, SCALED
-from tb.runner import run_top
+from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry.full()
 MISS_TARGET = 8
@@ -127,5 +128,6 @@ async def read_rate_nominal(dut):
     await env.finish(lbas=range(written))
 
 
-def test_top_full():
-    run_top("test_top_full", "full", GEOMETRY)
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_full(case):
+    run_top("test_top_full", "full", GEOMETRY, testcase=case)

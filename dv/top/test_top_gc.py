@@ -1,8 +1,9 @@
+import pytest
 import cocotb
 
 from tb.env import Environment
 from tb.model import Geometry
-from tb.runner import run_top
+from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 
@@ -22,5 +23,6 @@ async def overwrite_into_gc(dut):
     await env.finish()
 
 
-def test_top_gc():
-    run_top("test_top_gc", "gc", GEOMETRY)
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_gc(case):
+    run_top("test_top_gc", "gc", GEOMETRY, testcase=case)

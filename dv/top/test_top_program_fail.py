@@ -1,9 +1,10 @@
+import pytest
 import cocotb
 
 from tb.env import Environment
 from tb.formats import DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK
 from tb.model import Geometry
-from tb.runner import run_top
+from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 
@@ -52,5 +53,6 @@ async def overwrite_while_program_fails(dut):
     await env.finish()
 
 
-def test_top_program_fail():
-    run_top("test_top_program_fail", "program_fail", GEOMETRY)
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_program_fail(case):
+    run_top("test_top_program_fail", "program_fail", GEOMETRY, testcase=case)

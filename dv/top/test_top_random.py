@@ -1,8 +1,9 @@
+import pytest
 import cocotb
 
 from tb.env import Environment
 from tb.model import Geometry
-from tb.runner import run_top
+from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 
@@ -35,5 +36,6 @@ async def random_traffic_backpressure(dut):
     await env.finish()
 
 
-def test_top_random():
-    run_top("test_top_random", "random", GEOMETRY, seeds=(1, 2))
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_random(case):
+    run_top("test_top_random", "random", GEOMETRY, testcase=case, seeds=(1, 2))

@@ -1,10 +1,11 @@
+import pytest
 import cocotb
 
 from tb.env import Environment
 from tb.formats import DIE_PROGRAM, OP_READ, OP_WRITE, STATUS_NOT_READY
 from tb.model import Geometry
 from tb.regs import BY_NAME, status_bit
-from tb.runner import run_top
+from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 ID_VALUE = BY_NAME["ID"].reset
@@ -107,5 +108,6 @@ async def reset_with_program_beats_half_sent(dut):
     await env.finish()
 
 
-def test_top_reset():
-    run_top("test_top_reset", "reset", GEOMETRY)
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_reset(case):
+    run_top("test_top_reset", "reset", GEOMETRY, testcase=case)
