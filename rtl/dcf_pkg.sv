@@ -260,17 +260,17 @@ package dcf_pkg;
 
   // header beat of every die command
   typedef struct packed {
-    die_cmd_e                 kind;
-    logic [DIE_W-1:0]         die;
-    die_ctx_t                 ctx;
-    logic                     priority_read;
-    logic                     to_dram;
-    logic [MAX_PLANES-1:0]    planes;
-    logic [BLOCK_W-1:0]       block;
-    logic [PAGE_W-1:0]        page;
+    die_cmd_e                  kind;
+    logic [DIE_W-1:0]          die;
+    die_ctx_t                  ctx;
+    logic                      priority_read;
+    logic                      to_dram;
+    logic [MAX_PLANES-1:0]     planes;
+    logic [BLOCK_W-1:0]        block;
+    logic [PAGE_W-1:0]         page;
     logic [SLOTS_PER_PAGE-1:0] slots;
-    logic [AXI_ADDR_W-1:0]    dram_addr;
-    logic [38:0]              reserved;
+    logic [AXI_ADDR_W-1:0]     dram_addr;
+    logic [38:0]               reserved;
   } die_header_t;
 
   // one beat per programmed slot after a program header
@@ -292,16 +292,16 @@ package dcf_pkg;
   } die_result_e;
 
   typedef struct packed {
-    die_ctx_t              ctx;
-    logic [DIE_W-1:0]      die;
-    die_result_e           result;
-    logic [SLOT_W-1:0]     slot;
-    logic                  last;
-    logic [MAX_PLANES-1:0] failed_planes;
+    die_ctx_t               ctx;
+    logic [DIE_W-1:0]       die;
+    die_result_e            result;
+    logic [SLOT_W-1:0]      slot;
+    logic                   last;
+    logic [MAX_PLANES-1:0]  failed_planes;
     logic [CORRECTED_W-1:0] corrected;
-    logic [HANDLE_W-1:0]   handle;
-    logic [LBA_W-1:0]      oob_lba;
-    logic [SEQ_W-1:0]      oob_seq;
+    logic [HANDLE_W-1:0]    handle;
+    logic [LBA_W-1:0]       oob_lba;
+    logic [SEQ_W-1:0]       oob_seq;
   } die_status_t;
 
   // per-superblock state
@@ -326,13 +326,13 @@ package dcf_pkg;
   localparam logic AXI_ID_MAP_CACHE = 1'b0;
 
   typedef enum logic [2:0] {
-    DRAM_CLIENT_VALID  = 3'd0,
+    DRAM_CLIENT_VALID   = 3'd0,
     DRAM_CLIENT_JOURNAL = 3'd1,
-    DRAM_CLIENT_HEALTH = 3'd2,
-    DRAM_CLIENT_CKPT   = 3'd3,
-    DRAM_CLIENT_MOUNT  = 3'd4,
-    DRAM_CLIENT_GC     = 3'd5,
-    DRAM_CLIENT_ALLOC  = 3'd6
+    DRAM_CLIENT_HEALTH  = 3'd2,
+    DRAM_CLIENT_CKPT    = 3'd3,
+    DRAM_CLIENT_MOUNT   = 3'd4,
+    DRAM_CLIENT_GC      = 3'd5,
+    DRAM_CLIENT_ALLOC   = 3'd6
   } dram_client_e;
 
   // unit interfaces
@@ -381,6 +381,52 @@ package dcf_pkg;
     logic [SB_W-1:0]  sb;
     logic [WL_W-1:0]  wl;
   } dwl_t;
+
+  // member plane helpers
+  function automatic logic [DWL_SLOT_W-1:0] good_slots(input logic [MAX_PLANES-1:0] planes);
+    logic [DWL_SLOT_W-1:0] total;
+    total = '0;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (planes[plane]) begin
+        total = total + DWL_SLOT_W'(unsigned'(LEVELS * SLOTS_PER_PAGE));
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] lowest_plane(input logic [MAX_PLANES-1:0] planes);
+    logic [PLANE_W-1:0] found;
+    found = '0;
+    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
+      if (planes[plane]) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] plane_after(input logic [MAX_PLANES-1:0] planes,
+                                                     input logic [PLANE_W-1:0] current);
+    logic [PLANE_W-1:0] found;
+    found = current;
+    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
+      if (planes[plane] && plane > int'(current)) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] highest_plane(input logic [MAX_PLANES-1:0] planes);
+    logic [PLANE_W-1:0] found;
+    found = '0;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (planes[plane]) begin
+        found = PLANE_W'(unsigned'(plane));
+      end
+    end
+    return found;
+  endfunction
 
   // address helpers
   function automatic logic [PAGE_W-1:0] wl_page(input logic [WL_W-1:0] wl,

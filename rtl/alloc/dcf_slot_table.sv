@@ -84,51 +84,6 @@ module dcf_slot_table
     return ADDR_W'({die, 5'b00000}) + ADDR_W'({die, 4'b0000}) + ADDR_W'(position);
   endfunction
 
-  function automatic logic [PLANE_W-1:0] lowest_plane(input logic [MAX_PLANES-1:0] planes);
-    logic [PLANE_W-1:0] found;
-    found = '0;
-    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
-      if (planes[plane]) begin
-        found = PLANE_W'(unsigned'(plane));
-      end
-    end
-    return found;
-  endfunction
-
-  function automatic logic [PLANE_W-1:0] plane_after(input logic [MAX_PLANES-1:0] planes,
-                                                     input logic [PLANE_W-1:0] current);
-    logic [PLANE_W-1:0] found;
-    found = current;
-    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
-      if (planes[plane] && plane > int'(current)) begin
-        found = PLANE_W'(unsigned'(plane));
-      end
-    end
-    return found;
-  endfunction
-
-  function automatic logic [PLANE_W-1:0] highest_plane(input logic [MAX_PLANES-1:0] planes);
-    logic [PLANE_W-1:0] found;
-    found = '0;
-    for (int plane = 0; plane < MAX_PLANES; plane++) begin
-      if (planes[plane]) begin
-        found = PLANE_W'(unsigned'(plane));
-      end
-    end
-    return found;
-  endfunction
-
-  function automatic logic [DWL_SLOT_W-1:0] good_slots(input logic [MAX_PLANES-1:0] planes);
-    logic [DWL_SLOT_W-1:0] total;
-    total = '0;
-    for (int plane = 0; plane < MAX_PLANES; plane++) begin
-      if (planes[plane]) begin
-        total = total + DWL_SLOT_W'(unsigned'(LEVELS * SLOTS_PER_PAGE));
-      end
-    end
-    return total;
-  endfunction
-
   // single-port arrays
   logic                              word_en;
   logic                              word_we;

@@ -100,40 +100,6 @@ module dcf_stream
     WL_FAILED    = 4'd8
   } wl_state_e;
 
-  function automatic logic [DWL_SLOT_W-1:0] good_slots(input logic [MAX_PLANES-1:0] planes);
-    logic [DWL_SLOT_W-1:0] total;
-    total = '0;
-    for (int plane = 0; plane < MAX_PLANES; plane++) begin
-      if (planes[plane]) begin
-        total = total + DWL_SLOT_W'(unsigned'(LEVELS * SLOTS_PER_PAGE));
-      end
-    end
-    return total;
-  endfunction
-
-  function automatic logic [PLANE_W-1:0] lowest_plane(input logic [MAX_PLANES-1:0] planes);
-    logic [PLANE_W-1:0] found;
-    found = '0;
-    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
-      if (planes[plane]) begin
-        found = PLANE_W'(unsigned'(plane));
-      end
-    end
-    return found;
-  endfunction
-
-  function automatic logic [PLANE_W-1:0] plane_after(input logic [MAX_PLANES-1:0] planes,
-                                                     input logic [PLANE_W-1:0] current);
-    logic [PLANE_W-1:0] found;
-    found = current;
-    for (int plane = MAX_PLANES - 1; plane >= 0; plane--) begin
-      if (planes[plane] && plane > int'(current)) begin
-        found = PLANE_W'(unsigned'(plane));
-      end
-    end
-    return found;
-  endfunction
-
   // lowest die at or above the given one with a good plane
   function automatic logic [DIE_W:0] good_die_from(input logic [NUM_DIES-1:0] good,
                                                    input logic [DIE_W:0] start);
