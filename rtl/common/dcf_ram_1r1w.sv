@@ -59,13 +59,19 @@ module dcf_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  logic write;
+
+  // Writes are gated with reset because the enables come from control state that is not yet
+  // reset in the first cycle of a reset.
+  assign write = i_we && i_rst_n;
+
   // A read and a write of the same address in one cycle return the old word.
   if (!USE_MACRO) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge i_clk) begin
-      if (i_we) begin
+      if (write) begin
         mem[i_waddr] <= i_wdata;
       end
     end
@@ -78,6 +84,21 @@ module dcf_ram_1r1w #(
         o_rdata <= 'x;
       end
     end
+
+`ifndef SYNTHESIS
+    logic [ADDR_WIDTH-1:0] check_addr_r;
+    logic [     WIDTH-1:0] check_word_r;
+
+    // word at the write address before the edge
+    always_ff @(posedge i_clk) begin
+      check_addr_r <= i_waddr;
+      check_word_r <= mem[i_waddr];
+    end
+
+    assert property (@(posedge i_clk) !i_rst_n && int'(i_waddr) < DEPTH |=>
+                     mem[check_addr_r] == check_word_r)
+    else $error("RAM word changed in reset");
+`endif
 
   end else begin : g_macro
 
@@ -117,7 +138,7 @@ module dcf_ram_1r1w #(
       logic macro_we;
 
       assign macro_re = i_re && (ROWS == 1 || read_row == row_index);
-      assign macro_we = i_we && (ROWS == 1 || write_row == row_index);
+      assign macro_we = write && (ROWS == 1 || write_row == row_index);
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic [MACRO_WIDTH-1:0] macro_wdata;
@@ -191,6 +212,10 @@ module dcf_ram_1r1w #(
       i_waddr
   ) && int'(i_waddr) < DEPTH)
   else $error("RAM write address unknown or out of range");
+
+  // no write in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !write)
+  else $error("RAM written in reset");
 
   cover property (@(posedge i_clk) i_re && i_we && i_raddr == i_waddr);
 `endif

@@ -82,6 +82,12 @@ module dcf_ram_sp #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
+  logic write;
+
+  // Writes are gated with reset because the enables come from control state that is not yet
+  // reset in the first cycle of a reset.
+  assign write = i_en && i_we && i_rst_n;
+
   if (!USE_MACRO) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
@@ -91,13 +97,28 @@ module dcf_ram_sp #(
     always_ff @(posedge i_clk) begin
       if (i_en) begin
         o_rdata <= mem[i_addr];
-        if (i_we) begin
+        if (write) begin
           mem[i_addr] <= i_wdata;
         end
       end else begin
         o_rdata <= 'x;
       end
     end
+
+`ifndef SYNTHESIS
+    logic [ADDR_WIDTH-1:0] check_addr_r;
+    logic [     WIDTH-1:0] check_word_r;
+
+    // word at the write address before the edge
+    always_ff @(posedge i_clk) begin
+      check_addr_r <= i_addr;
+      check_word_r <= mem[i_addr];
+    end
+
+    assert property (@(posedge i_clk) !i_rst_n && int'(i_addr) < DEPTH |=>
+                     mem[check_addr_r] == check_word_r)
+    else $error("RAM word changed in reset");
+`endif
 
   end else begin : g_macro
 
@@ -145,7 +166,7 @@ module dcf_ram_sp #(
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -155,7 +176,7 @@ module dcf_ram_sp #(
             fakeram7_256x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -165,7 +186,7 @@ module dcf_ram_sp #(
             fakeram7_256x34 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -175,7 +196,7 @@ module dcf_ram_sp #(
             fakeram7_256x32 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -185,7 +206,7 @@ module dcf_ram_sp #(
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -195,7 +216,7 @@ module dcf_ram_sp #(
             fakeram7_64x256 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -205,7 +226,7 @@ module dcf_ram_sp #(
             fakeram7_64x28 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -215,7 +236,7 @@ module dcf_ram_sp #(
             fakeram7_64x25 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -225,7 +246,7 @@ module dcf_ram_sp #(
             fakeram7_64x21 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -235,7 +256,7 @@ module dcf_ram_sp #(
             fakeram_256x128 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -245,7 +266,7 @@ module dcf_ram_sp #(
             fakeram_256x64 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -255,7 +276,7 @@ module dcf_ram_sp #(
             fakeram_512x8 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -265,7 +286,7 @@ module dcf_ram_sp #(
             fakeram_64x22 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -275,7 +296,7 @@ module dcf_ram_sp #(
             fakeram_64x20 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -285,7 +306,7 @@ module dcf_ram_sp #(
             fakeram_32x46 u_macro (
                 .clk    (i_clk),
                 .ce_in  (macro_en),
-                .we_in  (i_we),
+                .we_in  (write),
                 .addr_in(macro_addr),
                 .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
@@ -309,6 +330,10 @@ module dcf_ram_sp #(
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> int'(i_addr) < DEPTH)
   else $error("RAM address out of range");
+
+  // no write in reset
+  assert property (@(posedge i_clk) !i_rst_n |-> !write)
+  else $error("RAM written in reset");
 `endif
 
 endmodule

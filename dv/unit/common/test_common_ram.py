@@ -102,6 +102,91 @@ async def r1w_random_access(dut):
     assert collisions > 100
 
 
+RESET_CYCLES = 6
+
+
+async def fill(dut, write, addresses, width):
+    contents = {}
+    for address in addresses:
+        await FallingEdge(dut.i_clk)
+        contents[address] = random.getrandbits(width)
+        write(1, address, contents[address])
+    return contents
+
+
+async def write_through_reset(dut, write, contents, width):
+    """Writes in every reset cycle, the first included, then one in the first cycle after it."""
+    mask = (1 << width) - 1
+    for cycle in range(RESET_CYCLES):
+        await FallingEdge(dut.i_clk)
+        if cycle == 0:
+            dut.i_rst_n.value = 0
+        address = random.choice(list(contents))
+        write(1, address, contents[address] ^ mask)
+
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    address = random.choice(list(contents))
+    contents[address] = random.getrandbits(width)
+    write(1, address, contents[address])
+    await FallingEdge(dut.i_clk)
+    write(0, 0, 0)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def sp_write_in_reset(dut):
+    depth, width = shape(dut)
+    dut.i_rst_n.value = 1
+    dut.i_en.value = 0
+    dut.i_we.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+
+    def write(enable, address, data):
+        dut.i_en.value = enable
+        dut.i_we.value = enable
+        dut.i_addr.value = address
+        dut.i_wdata.value = data
+
+    contents = await fill(dut, write, random.sample(range(depth), min(depth, 8)), width)
+    await write_through_reset(dut, write, contents, width)
+
+    for address, value in contents.items():
+        await FallingEdge(dut.i_clk)
+        dut.i_en.value = 1
+        dut.i_we.value = 0
+        dut.i_addr.value = address
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        got = int(dut.o_rdata.value)
+        assert got == value, f"address {address:#x} holds {got:#x} after reset, expected {value:#x}"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def r1w_write_in_reset(dut):
+    depth, width = shape(dut)
+    dut.i_rst_n.value = 1
+    dut.i_re.value = 0
+    dut.i_we.value = 0
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+
+    def write(enable, address, data):
+        dut.i_we.value = enable
+        dut.i_waddr.value = address
+        dut.i_wdata.value = data
+
+    contents = await fill(dut, write, random.sample(range(depth), min(depth, 8)), width)
+    await write_through_reset(dut, write, contents, width)
+
+    for address, value in contents.items():
+        await FallingEdge(dut.i_clk)
+        dut.i_re.value = 1
+        dut.i_raddr.value = address
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        got = int(dut.o_rdata.value)
+        assert got == value, f"address {address:#x} holds {got:#x} after reset, expected {value:#x}"
+
+
 SP_SHAPES = [(256, 32), (48, 39), (2048, 39)]
 R1W_SHAPES = [(64, 64), (20, 46)]
 
@@ -113,7 +198,7 @@ def test_ram_sp(depth, width):
         test_module="test_common_ram",
         build_name=f"ram_sp_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
-        testcase="sp_random_access",
+        testcase=["sp_random_access", "sp_write_in_reset"],
     )
 
 
@@ -124,5 +209,5 @@ def test_ram_1r1w(depth, width):
         test_module="test_common_ram",
         build_name=f"ram_1r1w_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
-        testcase="r1w_random_access",
+        testcase=["r1w_random_access", "r1w_write_in_reset"],
     )
