@@ -145,7 +145,7 @@ module dcf_dram_port
     end
   end
 
-  assign o_axi_arvalid = ar_valid_r;
+  assign o_axi_arvalid = ar_valid_r && i_rst_n;
   assign o_axi_arid = ar_id_r;
   assign o_axi_araddr = ar_addr_r;
   assign o_axi_arlen = ar_len_r;
@@ -186,7 +186,7 @@ module dcf_dram_port
     end
   end
 
-  assign o_axi_awvalid = aw_valid_r;
+  assign o_axi_awvalid = aw_valid_r && i_rst_n;
   assign o_axi_awid = aw_id_r;
   assign o_axi_awaddr = aw_addr_r;
   assign o_axi_awlen = aw_len_r;
@@ -232,7 +232,7 @@ module dcf_dram_port
     end
   end
 
-  assign o_axi_wvalid = w_valid_r;
+  assign o_axi_wvalid = w_valid_r && i_rst_n;
   assign o_axi_wdata  = w_r.data;
   assign o_axi_wstrb  = w_r.strb;
   assign o_axi_wlast  = w_r.last;
@@ -261,7 +261,7 @@ module dcf_dram_port
 
   always_comb begin
     o_r_valid = '0;
-    o_r_valid[r_port_r] = r_valid_r && r_known_r;
+    o_r_valid[r_port_r] = r_valid_r && r_known_r && i_rst_n;
   end
 
   assign o_r = r_r;
@@ -288,7 +288,7 @@ module dcf_dram_port
 
   always_comb begin
     o_b_valid = '0;
-    o_b_valid[b_port_r] = b_valid_r && b_known_r;
+    o_b_valid[b_port_r] = b_valid_r && b_known_r && i_rst_n;
   end
 
   assign o_b = b_r;
@@ -356,6 +356,10 @@ module dcf_dram_port
   assert property (disable iff (1'b0) !i_rst_n |-> o_ar_ready == '0 && o_aw_ready == '0
                    && o_w_ready == '0 && !o_axi_rready && !o_axi_bready)
   else $error("DRAM port takes a transfer in reset");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_axi_arvalid && !o_axi_awvalid &&
+                   !o_axi_wvalid && o_r_valid == '0 && o_b_valid == '0)
+  else $error("DRAM port offers a transfer in reset");
 
   cover property (aw_load && order_valid && !w_load);
   cover property (int'(order_count) == WRITE_ORDER_DEPTH && |i_aw_valid);

@@ -204,5 +204,72 @@ async def round_robin_reads(dut):
     await ClockCycles(dut.clk, 50)
 
 
+AXI_VALIDS = ("axi_arvalid", "axi_awvalid", "axi_wvalid")
+RESET_LOW = AXI_VALIDS + ("axi_rready", "axi_bready", "ar_ready", "aw_ready", "w_ready", "r_valid", "b_valid")
+
+
+def check_quiet(dut, when):
+    for name in RESET_LOW:
+        assert int(getattr(dut, name).value) == 0, f"{name} high {when}"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def reset_in_traffic(dut):
+    bench = await start(dut, 4)
+    bench.response_ready = 1.0
+
+    # requests held on every AXI channel by a stalled interconnect
+    for channel in (bench.ram.read_if.ar_channel, bench.ram.write_if.aw_channel, bench.ram.write_if.w_channel):
+        channel.set_pause_generator(iter(lambda: True, None))
+    bench.ar[0].append(cmd(5, 0x4000, 0))
+    bench.aw[3].append(cmd(1, 0x8000, 0))
+    bench.w[3].append(wbeat(0x1234, 1))
+    await bench.wait_for(lambda: all(int(getattr(dut, name).value) for name in AXI_VALIDS), limit=100)
+
+    # every output low from the first cycle of reset on
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    check_quiet(dut, "in the first cycle of reset")
+    for cycle in range(3):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        check_quiet(dut, f"after reset edge {cycle + 1}")
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        check_quiet(dut, f"in reset cycle {cycle + 2}")
+        for queues in (bench.ar, bench.aw, bench.w):
+            for queue in queues:
+                queue.clear()
+
+    # a read and a write presented in the first cycle after reset
+    await RisingEdge(dut.clk)
+    bench.latency(0.0)
+    read_data = random.getrandbits(128)
+    write_data = random.getrandbits(128)
+    bench.ram.write(0x2_0000, read_data.to_bytes(16, "little"))
+    bench.ar[2].append(cmd(3, 0x2_0000, 0))
+    bench.aw[6].append(cmd(2, 0x3_0000, 0))
+    bench.w[6].append(wbeat(write_data, 1))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.ar_ready.value) == 1 << 2, "read not taken in the first cycle after reset"
+    assert int(dut.aw_ready.value) == 1 << 6, "write not taken in the first cycle after reset"
+    assert int(dut.axi_rready.value) and int(dut.axi_bready.value), "response ready low after reset"
+
+    await bench.wait_for(lambda: bench.r_seen[2] and bench.b_seen[6], limit=200)
+    await ClockCycles(dut.clk, 20)
+    assert bench.r_seen[2] == [(3, read_data, 0, 1)], f"read after reset returned {bench.r_seen[2]}"
+    assert bench.b_seen[6] == [(2, 0)], f"write after reset answered {bench.b_seen[6]}"
+    value = int.from_bytes(bench.ram.read(0x3_0000, 16), "little")
+    assert value == write_data, f"DRAM word after reset holds {value:#x}, expected {write_data:#x}"
+    assert bench.ram.read(0x8000, 16) == bytes(16), "a write abandoned in reset reached DRAM"
+    others = [port for port in range(PORTS) if port not in (2, 6) and (bench.r_seen[port] or bench.b_seen[port])]
+    assert not others, f"responses for requests abandoned in reset on ports {others}"
+    assert [addr for _, addr in bench.ar_ids] == [0x2_0000], f"AXI reads {bench.ar_ids}"
+    assert [addr for _, addr in bench.aw_ids] == [0x3_0000], f"AXI writes {bench.aw_ids}"
+
+
 def test_dram_port():
-    run("tb_dram_port", "test_dram_port", "dram_port", {}, expected_tests=3, extra=("tb_dram_port.sv",))
+    run("tb_dram_port", "test_dram_port", "dram_port", {}, expected_tests=4, extra=("tb_dram_port.sv",))
