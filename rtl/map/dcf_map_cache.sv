@@ -175,6 +175,8 @@ module dcf_map_cache
   logic      [LINE_ENTRIES-1:0][   CODEWORD_W-1:0] data_rdata;
   logic                                            fill_blocked;
   logic                                            refetch;
+  logic                                            ecc_corrected;
+  logic                                            ecc_double;
   logic                                            w_tag;
 
   // commit, drain and clean
@@ -314,7 +316,7 @@ module dcf_map_cache
   );
 
   // A refetch at E holds T1 for one slot, so nothing that T1 decided is kept.
-  assign t1_live = t1_r.valid && !hold;
+  assign t1_live = t1_r.valid && !hold && i_rst_n;
   assign d_nxt = t1_live ? lookup_back : '0;
   assign o_accept_valid = t1_live && t1_r.source == SOURCE_CLIENT && lookup_accept;
   assign o_reject_valid = t1_live && t1_r.source == SOURCE_CLIENT && lookup_reject;
@@ -546,9 +548,12 @@ module dcf_map_cache
       .o_refetch       (refetch),
       .o_victim_load   (victim_load),
       .o_victim_entries(victim_entries),
-      .o_corrected     (o_ecc_corrected),
-      .o_double        (o_ecc_double)
+      .o_corrected     (ecc_corrected),
+      .o_double        (ecc_double)
   );
+
+  assign o_ecc_corrected = ecc_corrected && i_rst_n;
+  assign o_ecc_double = ecc_double && i_rst_n;
 
   assign hold = refetch;
 
@@ -639,15 +644,15 @@ module dcf_map_cache
     end
   end
 
-  assign o_clean_done = clean_done_r;
+  assign o_clean_done = clean_done_r && i_rst_n;
 
   // errors
-  assign o_dram_error = read_error || write_failed;
+  assign o_dram_error = (read_error || write_failed) && i_rst_n;
   assign o_dram_error_info.write = !read_error;
   assign o_dram_error_info.id = read_error ? {AXI_ID_MAP_CACHE, read_error_tag} :
       {AXI_ID_MAP_CACHE, MSHR_W'(write_failed_slot)};
   assign o_dram_error_info.addr = read_error ? read_error_addr : write_failed_addr;
-  assign o_writeback_fail = write_failed;
+  assign o_writeback_fail = write_failed && i_rst_n;
 
   assign o_idle = !clearing_r && !t0_r.valid && !t1_r.valid && !d_r.valid && !e_r.valid &&
       !c_r.valid && !w_r.valid && mshr_idle && slots_idle && op_free == (OP_INDEX_W + 1)'(unsigned'(OPS)) &&
@@ -703,6 +708,13 @@ module dcf_map_cache
 
   assert property (list_length[replay_index] != '0 || !replay_valid)
   else $error("MSHR in the replay queue with an empty list");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_op_ready && !o_accept_valid &&
+                   !o_reject_valid && !o_resp_valid && !o_record_valid && !o_valid_op_valid &&
+                   !o_dram_ar_valid && !o_dram_r_ready && !o_dram_aw_valid && !o_dram_w_valid &&
+                   !o_dram_b_ready && !o_drain_done && !o_clean_done && !o_dram_error &&
+                   !o_writeback_fail && !o_ecc_corrected && !o_ecc_double)
+  else $error("map cache handshake or event in reset");
 
   cover property (refetch);
   cover property (hit_check);

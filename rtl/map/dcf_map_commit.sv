@@ -101,7 +101,7 @@ module dcf_map_commit
     end
   end
 
-  assign o_resp_valid = resp_valid_r;
+  assign o_resp_valid = resp_valid_r && i_rst_n;
   assign o_resp = resp_r;
 
 `ifndef SYNTHESIS

@@ -156,7 +156,7 @@ module dcf_map_mshr
     end
   end
 
-  assign o_dram_ar_valid = ar_valid_r;
+  assign o_dram_ar_valid = ar_valid_r && i_rst_n;
   assign o_dram_ar.tag = DRAM_TAG_W'(ar_index_r);
   assign o_dram_ar.addr = line_address(i_map_page, line_r[ar_index_r]);
   assign o_dram_ar.len = LINE_LEN;

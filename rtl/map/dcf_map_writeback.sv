@@ -119,11 +119,11 @@ module dcf_map_writeback
     end
   end
 
-  assign o_dram_aw_valid = sending_r && !aw_done_r;
+  assign o_dram_aw_valid = sending_r && !aw_done_r && i_rst_n;
   assign o_dram_aw.tag = DRAM_TAG_W'(send_slot_r);
   assign o_dram_aw.addr = line_address(i_map_page, line_r[send_slot_r]);
   assign o_dram_aw.len = LINE_LEN;
-  assign o_dram_w_valid = sending_r && !w_done_r;
+  assign o_dram_w_valid = sending_r && !w_done_r && i_rst_n;
   assign o_dram_w.data = data_r[send_slot_r][w_beat_r];
   assign o_dram_w.strb = '1;
   assign o_dram_w.last = w_beat_r == LAST_BEAT;

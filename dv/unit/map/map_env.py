@@ -87,6 +87,13 @@ def unpack_valid_op(value):
     }
 
 
+RESET_LOW = (
+    "req_ready", "accept_valid", "reject_valid", "resp_valid", "record_valid", "valid_op_valid",
+    "drain_done", "clean_done", "dram_error", "writeback_fail", "ecc_corrected", "ecc_double",
+    "axi_arvalid", "axi_awvalid", "axi_wvalid", "axi_rready", "axi_bready",
+)
+
+
 class MapDram:
     """AXI4 DRAM over a SparseMemory with a fixed read latency, overlapped across reads, and
     error responses chosen per line (reads per beat, writes per response)."""
@@ -321,13 +328,16 @@ class Harness:
         dut.seq_start.value = 0
         dut.drain_flip.value = 0
         dut.clean_start.value = 0
-        for _ in range(cycles):
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            for name in ("req_ready", "record_valid", "valid_op_valid", "resp_valid", "axi_arvalid",
-                         "axi_awvalid", "axi_wvalid", "axi_rready", "axi_bready"):
+
+        # checked from the first reset cycle on, before its closing edge
+        await ReadOnly()
+        for cycle in range(cycles + 1):
+            for name in RESET_LOW:
                 if int(getattr(dut, name).value) != 0:
-                    self.fail(f"{name} high during reset")
+                    self.fail(f"{name} high in reset cycle {cycle}")
+            if cycle < cycles:
+                await RisingEdge(dut.clk)
+                await ReadOnly()
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         self.current = [None] * CLIENTS
