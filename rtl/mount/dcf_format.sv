@@ -514,10 +514,11 @@ module dcf_format
 
   default disable iff (!i_rst_n);
 
-  // nothing on the DRAM port or to the tracker in reset
+  // no handshake or pulse in reset
   assert property (@(posedge i_clk) disable iff (1'b0)
       !i_rst_n |-> !o_dram_aw_valid && !o_dram_w_valid && !o_dram_b_ready && !o_dram_ar_valid &&
-      !o_dram_r_ready && !o_tracker_valid && !o_tracker_clear)
+      !o_dram_r_ready && !o_tracker_valid && !o_tracker_clear && !o_alloc_start && !o_seq_load &&
+      !o_done && !o_fail && !o_dram_error_valid)
   else $error("format engine active in reset");
 
   // channel handshakes

@@ -92,6 +92,12 @@ def draw_bad_blocks(g, rng):
     return table
 
 
+RESET_LOW = (
+    "axi_awvalid", "axi_wvalid", "axi_bready", "axi_arvalid", "axi_rready", "tracker_valid", "tracker_clear",
+    "seq_load", "alloc_start", "done", "fail", "dram_error_valid",
+)
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -146,6 +152,8 @@ class Bench:
             dut.tracker_ready.value = int(random.random() < self.ready_probability)
             await ReadOnly()
             if not int(dut.rst_n.value):
+                for name in RESET_LOW:
+                    assert not int(getattr(dut, name).value), f"{name} high in reset"
                 self.started = None
                 continue
             if int(dut.start.value):
@@ -267,6 +275,10 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.start.value = 0
         dut.precleared.value = 0
+        await self.wait_finish(limit)
+
+    async def wait_finish(self, limit=200_000):
+        dut = self.dut
         for _ in range(limit):
             await FallingEdge(dut.clk)
             if any(name in ("done", "fail") for _, name in self.events):
@@ -434,6 +446,30 @@ async def reset_mid_sweep(dut):
     bench.check_memory([])
 
 
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def start_in_first_cycle_after_reset(dut):
+    bench = await start(dut)
+    bench.fill()
+    await FallingEdge(dut.clk)
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    while len(bench.bursts) < 10:
+        await FallingEdge(dut.clk)
+
+    # reset mid-clear, then a start seen by the edge that ends the reset
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    bench.clear_log()
+    dut.rst_n.value = 1
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    await bench.wait_finish()
+    bench.check_sequence()
+    bench.check_memory(cleared_words(bench.g))
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_format(name):
     parameters = GEOMETRIES[name]
@@ -469,5 +505,5 @@ def test_format(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 7, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 8, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
