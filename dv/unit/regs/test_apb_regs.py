@@ -4,7 +4,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotb_tools.runner import get_results, get_runner
 from cocotbext.apb import ApbBus, ApbMaster
 
@@ -591,6 +591,19 @@ async def first_cycle_after_reset(dut):
     assert await read == REGISTERS[gc_start].reset
     await bench.expect("MAP_BASE", 0)
     await bench.expect("STATUS", 0x100)
+
+    # a write whose access phase is the first cycle after reset
+    await bench.write(gc_start, 55)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    write = cocotb.start_soon(bench.write(gc_start, 77))
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.apb_psel.value) and not int(dut.apb_penable.value), "setup phase not in the last reset cycle"
+    await write
+    await bench.expect("GC_START", 77)
 
     # setup phase in the cycle after that edge, a write then a read back
     await FallingEdge(dut.clk)
