@@ -515,7 +515,7 @@ module dcf_journal
       .o_idle         (writer_idle)
   );
 
-  assign o_dram_error = writer_error || header_error;
+  assign o_dram_error = (writer_error || header_error) && i_rst_n;
 
   // next record expected from the commit stage, counted when it is placed or queued aside
   always_ff @(posedge i_clk) begin
@@ -722,6 +722,16 @@ module dcf_journal
 
   assert property (i_seq_load |-> !table_busy && noslot_empty && !divert_valid_r)
   else $error("sequence start loaded with records staged");
+
+  // nothing offered or taken in reset
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_record_ready && !o_control_ready &&
+                   !o_retire_ready && !o_dwl_open_ready && !o_dwl_seal_ready &&
+                   !o_dwl_staged_valid && !o_dwl_done_ready && !o_extra_valid && !o_pad_valid &&
+                   !o_open_durable_valid && !o_flush_ready && !o_flush_done && !o_gate_ready &&
+                   !o_gate_done && !o_ckpt_ready && !o_ckpt_done && !o_failed_valid &&
+                   !o_release_ready && !o_dram_ar_valid && !o_dram_r_ready && !o_dram_aw_valid &&
+                   !o_dram_w_valid && !o_dram_b_ready && !o_dram_error)
+  else $error("journal handshake or event in reset");
 `endif
 
 endmodule

@@ -703,7 +703,8 @@ class JournalEnv:
         for name in ("record_ready", "control_ready", "retire_ready", "open_ready", "seal_ready", "done_ready",
                      "staged_valid", "extra_valid", "pad_valid", "open_durable_valid", "flush_ready",
                      "gate_ready", "ckpt_ready", "flush_done", "gate_done", "ckpt_done", "failed_valid",
-                     "release_ready"):
+                     "release_ready", "dram_error", "axi_arvalid", "axi_awvalid", "axi_wvalid", "axi_rready",
+                     "axi_bready"):
             assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
         for name in ("trim_credit", "poison_credit"):
             assert self.value(name) == 0, f"cycle {self.cycle}: {name} offered in reset"
