@@ -1811,6 +1811,9 @@ low at the rising edge, and reset ends with the first edge at which it is high. 
 command port and the DRAM interconnect are reset together with the block, and the buffer manager takes
 back the references the block held. A reset alone keeps DRAM and NAND contents.
 
+Every valid and ready output listed below is gated with ``i_rst_n`` itself, so it is low in every reset
+cycle, the first one included, also where a register drives it.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 38 46

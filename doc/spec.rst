@@ -1541,6 +1541,39 @@ die command until every die reports idle, and issues no DRAM access until firmwa
 or format. A die status that arrives before the block has issued a command since reset is a
 protocol error and is asserted.
 
+RAM contents in reset
+---------------------
+
+Reset does not clear the RAMs. The RAM wrappers gate their write enables with ``i_rst_n``, so no
+RAM is written in any cycle of a reset, the first one included, whatever the control state of its
+unit holds before the first reset edge. In the map cache and the journal, a RAM word is used after
+reset only behind state that is held in reset flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - RAM
+     - unit
+     - guard after reset
+   * - tag array
+     - map cache
+     - Reset starts a walk that writes every set invalid, and no operation is admitted until the
+       walk has ended (``clearing_r``).
+   * - data arrays
+     - map cache
+     - A way is read only when its tag, written since the walk, is valid.
+   * - waiting-list entries
+     - map cache
+     - An entry is read only at the head of a list whose length (``length_r``) is not zero.
+   * - side queue
+     - journal
+     - An entry is read only while the count of stored records (``stored_r``) is not zero.
+
+The arrays of these units that are held in flops without reset (MSHRs, write-back slots, arbiter
+queues, journal buffer table, FIFOs) follow the same rule with their own state or count registers.
+The journal reads back from DRAM only records it has staged since reset.
+
 
 Protocol models
 ===============
