@@ -1,3 +1,4 @@
+import itertools
 import random
 from collections import deque
 
@@ -220,7 +221,7 @@ async def reset_in_traffic(dut):
 
     # requests held on every AXI channel by a stalled interconnect
     for channel in (bench.ram.read_if.ar_channel, bench.ram.write_if.aw_channel, bench.ram.write_if.w_channel):
-        channel.set_pause_generator(iter(lambda: True, None))
+        channel.set_pause_generator(itertools.repeat(True))
     bench.ar[0].append(cmd(5, 0x4000, 0))
     bench.aw[3].append(cmd(1, 0x8000, 0))
     bench.w[3].append(wbeat(0x1234, 1))
