@@ -2,7 +2,8 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
-PYTEST_FLAGS ?= -q -n auto
+JOBS ?= $(shell nproc)
+PYTEST_FLAGS ?= -q -n $(JOBS)
 RUMUR ?= rumur
 CC := cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
@@ -43,41 +44,47 @@ SLANG_WAIVERS := rtl/lint/slang.f
 SLANG_PKG_WAIVERS := rtl/lint/slang_pkg.f
 
 build_name = $(word 1,$(subst ., ,$(1)))
-build_list = $(BUILD_DIR)/lists/$(1).f
 build_top = $(word 2,$(subst ., ,$(1)))
-make_list = mkdir -p $(BUILD_DIR)/lists && if [ $(call build_name,$(1)) = top ]; then \
-  cp rtl/top.f $(call build_list,$(1)); else { echo rtl/dcf_pkg.sv; cat rtl/common.f; \
-  if [ $(call build_name,$(1)) != common ]; then cat rtl/$(call build_name,$(1)).f; fi; } \
-  > $(call build_list,$(1)); fi
 
-.PHONY: all lint test elab model mutants clean
+# Lint and elaboration run their builds in a sub-make with JOBS jobs. Output is grouped per build,
+# and -k reports every failing build before the target fails.
+PARALLEL = $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target
+
+.PHONY: all lint test elab model mutants clean FORCE
 
 all: lint test elab
 
-lint: $(addprefix lint-verilator.,$(BUILDS)) $(addprefix lint-slang.,$(BUILDS)) \
-      $(addprefix lint-package.,$(PACKAGES))
+lint:
+	@$(PARALLEL) $(addprefix lint-verilator.,$(BUILDS)) $(addprefix lint-slang.,$(BUILDS)) \
+	  $(addprefix lint-package.,$(PACKAGES))
 
-lint-verilator.%:
-	@$(call make_list,$*)
-	$(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) -f $(call build_list,$*) --top-module $(call build_top,$*)
+# A list is rewritten once per run, so the Verilator and slang jobs of one build never race on it.
+.PRECIOUS: $(BUILD_DIR)/lists/%.f
+$(BUILD_DIR)/lists/%.f: FORCE
+	@mkdir -p $(@D)
+	@if [ $(call build_name,$*) = top ]; then cp rtl/top.f $@; else { echo rtl/dcf_pkg.sv; \
+	  cat rtl/common.f; if [ $(call build_name,$*) != common ]; then cat rtl/$(call build_name,$*).f; fi; \
+	  } > $@; fi
 
-lint-slang.%:
-	@$(call make_list,$*)
-	$(SLANG) -q -f $(SLANG_WAIVERS) -f $(call build_list,$*) --top $(call build_top,$*)
+lint-verilator.%: $(BUILD_DIR)/lists/%.f
+	$(VERILATOR) --lint-only --quiet -Wall $(VERILATOR_WAIVERS) -f $< --top-module $(call build_top,$*)
+
+lint-slang.%: $(BUILD_DIR)/lists/%.f
+	$(SLANG) -q -f $(SLANG_WAIVERS) -f $< --top $(call build_top,$*)
 
 lint-package.%:
-	$(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) rtl/$*.sv
+	$(VERILATOR) --lint-only --quiet -Wall $(VERILATOR_WAIVERS) rtl/$*.sv
 	$(SLANG) -q -f $(SLANG_WAIVERS) -f $(SLANG_PKG_WAIVERS) rtl/$*.sv
 
 test:
 	$(PYTHON) -m pytest $(PYTEST_FLAGS) dv
 
-elab: $(addprefix elab.,$(BUILDS))
+elab:
+	@$(PARALLEL) $(addprefix elab.,$(BUILDS))
 
-elab.%:
-	@$(call make_list,$*)
+elab.%: $(BUILD_DIR)/lists/%.f
 	@mkdir -p $(BUILD_DIR)/elab
-	ELAB_FILE_LIST=$(call build_list,$*) ELAB_TOP=$(call build_top,$*) \
+	ELAB_FILE_LIST=$< ELAB_TOP=$(call build_top,$*) \
 	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c scripts/elab.tcl
 
 model: $(addprefix model.,$(MODELS))
