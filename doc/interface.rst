@@ -1109,8 +1109,10 @@ is given in the design specification (Resume).
 Checkpoint image
 ----------------
 
-The image is a sequence of parts. Every part starts at slot 0 of a new page, and the unused slots of a
-part's last page are padding. Slot *j* of a part is copied from the part's DRAM address + 4096 x *j*.
+The image is a sequence of parts laid end to end by slot. A part starts at the slot after the end of
+the previous part, so one page can hold the end of one part and the start of the next, and only the
+unused slots of the image's last page are padding. Slot *j* of a part is copied from the part's DRAM
+address + 4096 x *j*.
 
 .. list-table::
    :header-rows: 1
@@ -1119,35 +1121,39 @@ part's last page are padding. Slot *j* of a part is copied from the part's DRAM 
    * - Part, in image order
      - DRAM source
      - Slots
-     - Pages at full size
+     - Slots at full size
    * - Map (absent when ``fresh``)
      - ``MAP_BASE``
      - ceil(``NUM_LBAS`` / 1024)
-     - 457,764
+     - 1,831,055
    * - Bitmap of superblock *b*, for *b* = 0 to ``NUM_SBS`` - 1 (absent when ``fresh``)
      - ``BITMAP_BASE`` + *b* x 256 KiB
      - ceil(3 x ``NUM_WLS`` / 32)
-     - 16 each, 16,384 in all
+     - 64 each, 65,536 in all
    * - Bad-block table
      - ``BAD_BLOCK_BASE``
      - ceil(``NUM_SBS`` / 128)
-     - 2
+     - 8
    * - Read counts
      - ``READ_COUNT_BASE``
      - ceil(``NUM_SBS`` / 8)
-     - 32
+     - 128
    * - Superblock table
      - ``SCRATCH_BASE``
      - ceil(``NUM_SBS`` / 512)
-     - 1
+     - 2
 
-The full-size image is 474,183 pages, which fits one superblock (523,776 pages with no bad blocks). Pages
-are laid over the checkpoint superblocks in list order, within a superblock by die word line in stream
-order, and within a die word line over the good planes of the recorded member mask in increasing *k*, so
-page by page in the order plane, then lower, middle and upper page. Checkpoint superblocks hold no
-summaries. Die word lines past the end of the image are not programmed. A checkpoint that would need a
-fifth superblock, or that meets a program or erase failure, is abandoned without a root and raises
-``CHECKPOINT_FAIL``.
+The full-size image is 1,896,729 slots in 474,183 pages, which fits one superblock (523,776 pages with
+no bad blocks). Pages are laid over the checkpoint superblocks in list order, within a superblock by die
+word line in stream order, and within a die word line over the good planes of the recorded member mask in
+increasing *k*, so page by page in the order plane, then lower, middle and upper page. Checkpoint
+superblocks hold no summaries. Die word lines past the end of the image are not programmed. A checkpoint
+that would need a fifth superblock, or that meets a program or erase failure, is abandoned without a root
+and raises ``CHECKPOINT_FAIL``.
+
+Mount reads the image page by page with ``to_dram`` set. A page that holds slots of more than one part is
+read once per part, each read selecting that part's slots, so that every slot lands at its own DRAM
+address.
 
 Registers
 =========

@@ -455,14 +455,23 @@ def wa_geometry():
     return Geometry(dies, planes, sbs, wls, data_slots * 100 // 107)
 
 
-def checkpoint_pages(geometry, fresh=False):
-    """Pages of a checkpoint image, every part starting on a new page."""
+def checkpoint_parts(geometry, fresh=False):
+    """Slot counts of the image parts in image order: map, bitmap per superblock, bad blocks, read counts, superblock table."""
     parts = []
     if not fresh:
         parts.append(-(-geometry.lbas // 1024))
         parts += [-(-3 * geometry.wls // 32)] * geometry.sbs
     parts += [-(-geometry.sbs // 128), -(-geometry.sbs // 8), -(-geometry.sbs // 512)]
-    return sum(-(-slots // 4) for slots in parts)
+    return parts
+
+
+def checkpoint_slots(geometry, fresh=False):
+    return sum(checkpoint_parts(geometry, fresh))
+
+
+def checkpoint_pages(geometry, fresh=False):
+    """Pages of a checkpoint image; parts follow one another slot by slot."""
+    return -(-checkpoint_slots(geometry, fresh) // 4)
 
 
 @dataclass(eq=False)
@@ -561,6 +570,8 @@ class WriteAmplificationRun:
 
     def take(self):
         sb = self.pool.pop(0)
+        if self.free < self.policy.reserve:
+            raise ModelError(f"superblock {sb.number} taken with {self.free} left in the free pool, below the reserve")
         self.pool_min = min(self.pool_min, self.free)
         if self.window is not None:
             self.window["pool_min"] = min(self.window["pool_min"], self.free)
@@ -864,11 +875,15 @@ class WriteAmplificationRun:
     def start_window(self):
         self.window = {"slots": dict(self.slots), "host_blocks": self.host_blocks, "pool_min": self.free}
 
-    def run(self, trace, window_start=None):
+    def run(self, trace, window_start=None, check_every=None):
         for index, lba in enumerate(trace):
             if index == window_start:
                 self.start_window()
             self.write(lba)
+            if check_every and (index + 1) % check_every == 0:
+                problems = self.check()
+                if problems:
+                    raise ModelError(f"after host write {index + 1}: " + "; ".join(problems[:4]))
         return self.result()
 
     def programmed_slots(self, slots=None):
@@ -932,10 +947,11 @@ def overwrite_trace(geometry, overwrites, seed=1):
     return trace
 
 
-def write_amplification(geometry=None, policy=Policy(), overwrite_factor=3, window_factor=2, seed=1):
+def write_amplification(geometry=None, policy=Policy(), overwrite_factor=3, window_factor=2, seed=1, check_every=None):
     """The model's figure for the test plan's run: fill, then overwrite_factor x N random overwrites."""
     geometry = geometry or wa_geometry()
     trace = overwrite_trace(geometry, overwrite_factor * geometry.lbas, seed)
     run = WriteAmplificationRun(geometry, policy)
-    result = run.run(trace, window_start=len(trace) - window_factor * geometry.lbas)
+    result = run.run(trace, window_start=len(trace) - window_factor * geometry.lbas, check_every=check_every)
     return run, result
+

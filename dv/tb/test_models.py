@@ -48,6 +48,7 @@ from tb.model import (
     ReferenceModel,
     WriteAmplificationRun,
     checkpoint_pages,
+    checkpoint_slots,
     overwrite_trace,
     wa_geometry,
     write_amplification,
@@ -497,17 +498,26 @@ def test_write_amplification_fill_only():
     assert result.wa > 1 + 1 / (12 * geometry.planes)
 
 
-@pytest.mark.xfail(
-    reason="at the test plan's write-amplification geometry one checkpoint image needs more pages than "
-    "four checkpoint superblocks hold, so no checkpoint commits and the run stalls after the fill "
-    "(listed in the known issues)",
-    strict=False,
-)
+def test_checkpoint_image_fits_its_superblocks():
+    full = Geometry.full()
+    assert checkpoint_slots(full) == 1_831_055 + 65_536 + 8 + 128 + 2
+    assert checkpoint_pages(full) == 474_183
+    assert checkpoint_pages(full) <= 3 * full.planes * full.dies * full.wls
+    assert checkpoint_pages(full, fresh=True) == 35
+
+    # at the plan geometry a bitmap part is one slot, so four share a page
+    geometry = wa_geometry()
+    assert checkpoint_slots(geometry) == 86 + 512 + 4 + 64 + 1
+    assert checkpoint_pages(geometry) == 167
+    assert checkpoint_fits(geometry)
+
+
 def test_write_amplification_at_plan_geometry():
     geometry = wa_geometry()
     assert geometry == Geometry(2, 2, 512, 4, 87_700)
     policy = Policy()
-    run, result = write_amplification(geometry, policy, overwrite_factor=1, window_factor=1)
-    check_trace_run(run, result, overwrite_trace(geometry, geometry.lbas), policy)
-    assert result.abandoned_checkpoints == 0
-    assert result.victims > 0 and result.wa > 1
+    run, result = write_amplification(geometry, policy, check_every=geometry.lbas // 4)
+    check_trace_run(run, result, overwrite_trace(geometry, 3 * geometry.lbas), policy)
+    assert result.abandoned_checkpoints == 0 and result.checkpoints > 1
+    assert result.victims > 0 and result.window_wa > 1
+
