@@ -298,8 +298,15 @@ Checkpoint, roots and mount
      - twenty cuts each shortly after mount reports mounted; the free pool does not shrink, and
        the ninth mount without a checkpoint takes one (R2-4)
    * - ``test_mount_reads``
-     - the NAND read log of a mount holds only roots, the checkpoint, summaries and the tail-check
-       word lines
+     - cuts at random cycles on ``small``, each followed by a mount whose reads are counted from
+       the channel controllers' read log. Before the mount the model computes from the media the
+       reads allowed: root probes (slot 0 of a lower page of plane 0 in superblocks 0 and 1, at
+       most 2D x (ceil(log2 W) + 4) of them), one read per image part on each page of the
+       checkpoint named by the newest root, the summary slots of the scanned superblocks, and
+       every page of each die's tail word line (and of the programmed word line below a tail
+       whose summary is unreadable). A read outside this set fails, and so does an image part,
+       summary slot or tail page left unread. The number of reads and of tail-check pages is
+       reported beside the mount-read target
    * - ``test_format``
      - format on a fresh NAND model, cut at once, mount finds the first root; format with
        ``PRECLEARED`` on a zeroed DRAM; format of a used NAND model whose root superblock 1 holds

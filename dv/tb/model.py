@@ -2,13 +2,22 @@ import random
 from dataclasses import dataclass, field
 
 from .formats import (
+    CONTROL_RECORD,
+    DIE_ERASED,
+    DIE_OK,
     ENTRY_POISON,
+    POSITION,
+    ROOT_HEADER,
+    ROOT_MAGIC,
+    SUMMARY_HEADER,
+    SUMMARY_MAGIC,
     STATUS_OK,
     STATUS_POISONED,
     STATUS_UNCORRECTABLE,
     STATUS_UNWRITTEN,
     Ppa,
     entry_poisoned,
+    position_ppa,
 )
 
 RECORDS_PER_SUMMARY = 255
@@ -954,4 +963,226 @@ def write_amplification(geometry=None, policy=Policy(), overwrite_factor=3, wind
     run = WriteAmplificationRun(geometry, policy)
     result = run.run(trace, window_start=len(trace) - window_factor * geometry.lbas, check_every=check_every)
     return run, result
+
+
+# mount reads
+
+ROOT_CHECKPOINT_ENTRY = 1
+ROOT_STREAM_ENTRY = 13
+ROOT_RESUME_ENTRY = 22
+RESUME_POSITIONS = 8
+CONTROL_OPEN = 1
+OPEN_CHUNKS = 4
+
+
+def slot_entries(data):
+    raw = data.as_bytes()
+    return [int.from_bytes(raw[16 * i : 16 * i + 16], "little") for i in range(len(raw) // 16)]
+
+
+def die_planes(mask, die):
+    return mask >> 4 * die & 0xF
+
+
+@dataclass(frozen=True)
+class Position:
+    sb: int
+    wl: int
+    die: int
+    mask: int
+
+
+def root_position(entries, index, always=False):
+    fields = POSITION.unpack(entries[index])
+    if not (fields.valid or always):
+        return None
+    return Position(fields.sb, fields.wl, fields.die, entries[index + 1] | entries[index + 2] << 128)
+
+
+def page_key(ppa):
+    return (ppa.die, ppa.plane, ppa.block, ppa.page)
+
+
+@dataclass
+class MountReads:
+    """Pages that a mount may read, each with the slots it may select."""
+
+    probe_limit: int
+    checkpoint: dict = field(default_factory=dict)
+    summaries: dict = field(default_factory=dict)
+    tails: dict = field(default_factory=dict)
+
+    @property
+    def tail_pages(self):
+        return len(self.tails)
+
+    @property
+    def checkpoint_reads(self):
+        return sum(len(masks) for masks in self.checkpoint.values())
+
+    def allowed(self, key):
+        mask = self.summaries.get(key, 0) | self.tails.get(key, 0)
+        for part in self.checkpoint.get(key, []):
+            mask |= part
+        return mask
+
+    def check(self, reads):
+        """reads: the page reads of one mount, each with die, plane, block, page and slots."""
+        problems = []
+        probes = 0
+        done = {}
+        for read in reads:
+            key = (read.die, read.plane, read.block, read.page)
+            done.setdefault(key, []).append(read.slots)
+            if read.block < 2 and read.plane == 0 and read.page % 3 == 0 and read.slots == 1:
+                probes += 1
+                continue
+            if read.slots & ~self.allowed(key):
+                problems.append(
+                    f"read of die {read.die} plane {read.plane} block {read.block} page {read.page} "
+                    f"slots {read.slots:#x} is outside the roots, the checkpoint, the summaries and the tails"
+                )
+        if probes > self.probe_limit:
+            problems.append(f"{probes} root probes, more than the {self.probe_limit} of a root search")
+        for key, masks in self.checkpoint.items():
+            for mask in masks:
+                if mask not in done.get(key, []):
+                    problems.append(f"checkpoint page {key} slots {mask:#x} was not read")
+        for kind, pages in (("summary", self.summaries), ("tail", self.tails)):
+            for key, mask in pages.items():
+                seen = 0
+                for slots in done.get(key, []):
+                    seen |= slots
+                if mask & ~seen:
+                    problems.append(f"{kind} page {key} slots {mask & ~seen:#x} were not read")
+        return problems
+
+
+def newest_root(geometry, read):
+    best = None
+    for block in range(ROOT_SUPERBLOCKS):
+        for wl in range(geometry.wls):
+            for die in range(geometry.dies):
+                outcome = read(Ppa(die, 0, block, 3 * wl, 0))
+                if outcome.result != DIE_OK or outcome.data is None:
+                    continue
+                entries = slot_entries(outcome.data)
+                header = ROOT_HEADER.unpack(entries[0])
+                if header.magic == ROOT_MAGIC and (best is None or header.root_seq > best[0].root_seq):
+                    best = (header, entries)
+    return best
+
+
+def checkpoint_reads(geometry, header, entries):
+    """Reads of the image: one per part on every page that the part touches."""
+    pages = []
+    for index in range(header.checkpoint_sbs):
+        position = root_position(entries, ROOT_CHECKPOINT_ENTRY + 3 * index, always=True)
+        for wl in range(geometry.wls):
+            for die in range(geometry.dies):
+                planes = die_planes(position.mask, die)
+                for plane in range(geometry.planes):
+                    if planes >> plane & 1:
+                        pages += [(die, plane, position.sb, 3 * wl + level) for level in range(3)]
+    reads = {}
+    start = 0
+    for slots in checkpoint_parts(geometry, header.fresh):
+        end = start + slots
+        if -(-end // 4) > len(pages):
+            raise ModelError(f"the checkpoint image needs more than the {len(pages)} pages of its superblocks")
+        for page in range(start // 4, -(-end // 4)):
+            mask = 0
+            for slot in range(max(start, 4 * page) - 4 * page, min(end, 4 * page + 4) - 4 * page):
+                mask |= 1 << slot
+            reads.setdefault(pages[page], []).append(mask)
+        start = end
+    return reads
+
+
+def expected_mount_reads(geometry, read):
+    """What a mount may read from the media as it stands after a cut. read(ppa) must not change the media."""
+    found = newest_root(geometry, read)
+    if found is None:
+        raise ModelError("no readable root")
+    header, entries = found
+    search_steps = max(1, (geometry.wls - 1).bit_length()) + 4
+    expected = MountReads(probe_limit=ROOT_SUPERBLOCKS * geometry.dies * search_steps)
+    expected.checkpoint = checkpoint_reads(geometry, header, entries)
+
+    def note(pages, ppa):
+        pages[page_key(ppa)] = pages.get(page_key(ppa), 0) | 1 << ppa.slot
+
+    def read_summary(ppa):
+        note(expected.summaries, ppa)
+        return read(ppa)
+
+    def tail(die, sb, wl, planes):
+        for plane in range(geometry.planes):
+            if planes >> plane & 1:
+                for level in range(3):
+                    expected.tails[(die, plane, sb, 3 * wl + level)] = 0xF
+
+    def scan(position, first_wl, stream):
+        found = {}
+        opens = {}
+        dies = [die for die in range(geometry.dies) if die_planes(position.mask, die)]
+        for wl in range(first_wl, geometry.wls):
+            erased = True
+            for die in dies:
+                positions = member_positions(die_planes(position.mask, die))
+                outcome = read_summary(position_ppa(die, position.sb, wl, positions[-1]))
+                if outcome.result == DIE_ERASED:
+                    continue
+                erased = False
+                summary = None
+                if outcome.result == DIE_OK and outcome.data is not None:
+                    summary = slot_entries(outcome.data)
+                    if SUMMARY_HEADER.get(summary[0], "magic") != SUMMARY_MAGIC:
+                        summary = None
+                found.setdefault(die, []).append((wl, summary is not None))
+                if summary is None:
+                    continue
+                summaries = [summary]
+                for index in range(1, SUMMARY_HEADER.get(summary[0], "summaries")):
+                    more = read_summary(position_ppa(die, position.sb, wl, positions[-1 - index]))
+                    if more.result == DIE_OK and more.data is not None:
+                        summaries.append(slot_entries(more.data))
+                for entries_of_slot in summaries:
+                    records = SUMMARY_HEADER.get(entries_of_slot[0], "records")
+                    for word in entries_of_slot[1 : 1 + records]:
+                        record = CONTROL_RECORD.unpack(word)
+                        if record.control and record.kind == CONTROL_OPEN and record.stream == stream:
+                            opens.setdefault(record.sb, {})[record.chunk] = record.payload
+            if erased:
+                break
+
+        # tail check
+        for die, written in found.items():
+            planes = die_planes(position.mask, die)
+            wl, readable = written[-1]
+            tail(die, position.sb, wl, planes)
+            if not readable and len(written) > 1:
+                tail(die, position.sb, written[-2][0], planes)
+
+        for sb, chunks in opens.items():
+            if len(chunks) == OPEN_CHUNKS:
+                mask = sum(chunks[chunk] << 64 * chunk for chunk in range(OPEN_CHUNKS))
+                return Position(sb, 0, 0, mask)
+        return None
+
+    for stream in range(len(STREAM_NAMES)):
+        starts = [root_position(entries, ROOT_STREAM_ENTRY + 3 * stream)]
+        starts += [
+            root_position(entries, ROOT_RESUME_ENTRY + 3 * (RESUME_POSITIONS * stream + index))
+            for index in range(RESUME_POSITIONS)
+        ]
+        reached = set()
+        for start in starts:
+            if start is None or start.sb in reached:
+                continue
+            position, first_wl = start, start.wl
+            while position is not None and position.sb not in reached:
+                reached.add(position.sb)
+                position, first_wl = scan(position, first_wl, stream), 0
+    return expected
 

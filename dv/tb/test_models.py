@@ -21,9 +21,11 @@ from tb.formats import (
     HOST_CMD,
     MAP_RECORD,
     CONTROL_RECORD,
+    POSITION,
     OOB_NONE,
     READ_RESULT,
     ROOT_HEADER,
+    ROOT_MAGIC,
     SOURCE_DRAM,
     SOURCE_HANDLE,
     SOURCE_PAD,
@@ -32,8 +34,10 @@ from tb.formats import (
     STATUS_UNCORRECTABLE,
     STATUS_UNWRITTEN,
     SUMMARY_HEADER,
+    SUMMARY_MAGIC,
     UNIT_ALLOC,
     UNIT_FRONTEND,
+    UNIT_MOUNT,
     WRITE_HANDLE,
     Ppa,
     position_ppa,
@@ -49,6 +53,7 @@ from tb.model import (
     WriteAmplificationRun,
     checkpoint_pages,
     checkpoint_slots,
+    expected_mount_reads,
     overwrite_trace,
     wa_geometry,
     write_amplification,
@@ -60,7 +65,7 @@ from tb.model import (
     summaries_needed,
     weight,
 )
-from tb.nand import SCALED, ChannelControllers, NandArray, NandError
+from tb.nand import SCALED, ChannelControllers, NandArray, NandError, PageRead
 
 SMALL = Geometry(dies=4, planes=2, sbs=16, wls=8, lbas=3000)
 
@@ -520,4 +525,138 @@ def test_write_amplification_at_plan_geometry():
     check_trace_run(run, result, overwrite_trace(geometry, 3 * geometry.lbas), policy)
     assert result.abandoned_checkpoints == 0 and result.checkpoints > 1
     assert result.victims > 0 and result.window_wa > 1
+
+
+# mount reads
+
+MOUNT = Geometry(dies=2, planes=2, sbs=16, wls=6, lbas=2000)
+ALL_GOOD = 0x33
+
+
+def slot_bytes(entries):
+    raw = b"".join(entry.to_bytes(16, "little") for entry in entries)
+    return SlotData(payload=raw + bytes(4096 - len(raw)))
+
+
+def root_slot(root_seq, checkpoint_sbs, streams=(), resumes=()):
+    entries = [0] * 95
+    entries[0] = ROOT_HEADER.pack(magic=ROOT_MAGIC, root_seq=root_seq, s0=100, dies=MOUNT.dies, planes=MOUNT.planes,
+                                  sbs=MOUNT.sbs, wls=MOUNT.wls, checkpoint_sbs=len(checkpoint_sbs))
+
+    def place(index, sb, wl, mask, valid=1):
+        entries[index] = POSITION.pack(sb=sb, wl=wl, valid=valid)
+        entries[index + 1] = mask & (1 << 128) - 1
+        entries[index + 2] = mask >> 128
+
+    for index, sb in enumerate(checkpoint_sbs):
+        place(1 + 3 * index, sb, 0, ALL_GOOD, valid=0)
+    for stream, (sb, wl, mask) in streams:
+        place(13 + 3 * stream, sb, wl, mask)
+    for stream, index, (sb, wl, mask) in resumes:
+        place(22 + 3 * (8 * stream + index), sb, wl, mask)
+    return slot_bytes(entries)
+
+
+def summary_slot(stream, sb, wl, die, records=(), index=0, summaries=1):
+    header = SUMMARY_HEADER.pack(magic=SUMMARY_MAGIC, stream=stream, sb=sb, wl=wl, die=die, records=len(records),
+                                 summary_index=index, summaries=summaries)
+    return slot_bytes([header] + list(records))
+
+
+def open_records(stream, successor, mask):
+    return [
+        CONTROL_RECORD.pack(control=1, kind=1, stream=stream, sb=successor, chunk=chunk, payload=mask >> 64 * chunk & (1 << 64) - 1)
+        for chunk in range(4)
+    ]
+
+
+def program_dwl(nand, die, planes, sb, wl, stream, records=(), summaries=1):
+    positions = member_positions(planes)
+    contents = [(SlotData(tag=wl * 100 + k), 10 * wl + k, 1000 + k) for k in range(len(positions))]
+    for index in range(summaries):
+        contents[-1 - index] = (summary_slot(stream, sb, wl, die, records, index, summaries), OOB_NONE, 0)
+    assert nand.program(die, planes, sb, wl, contents) == 0
+
+
+def wordline_pages(die, planes, sb, wl):
+    return {(die, plane, sb, 3 * wl + level) for plane in range(2) if planes >> plane & 1 for level in range(3)}
+
+
+def mount_media():
+    nand = NandArray(MOUNT.dies, MOUNT.planes, MOUNT.sbs, MOUNT.wls)
+    hot, cold, gc = (0, (5, 1, ALL_GOOD)), (1, (6, 0, ALL_GOOD)), (2, (7, 0, 0x13))
+    nand.program(0, 0b01, 0, 0, [(root_slot(1, [2]), OOB_NONE, 0)] + [(None, OOB_NONE, 0)] * 11)
+    nand.program(0, 0b01, 1, 0, [(root_slot(2, [3], [hot, cold, gc], [(1, 0, (10, 2, ALL_GOOD))]), OOB_NONE, 0)] + [(None, OOB_NONE, 0)] * 11)
+
+    # hot stream: OPEN records at word line 2 of die 0, a lost summary at word line 3 of die 0
+    for wl in range(4):
+        for die in range(2):
+            records = open_records(0, 9, ALL_GOOD) if (wl, die) == (2, 0) else ()
+            program_dwl(nand, die, 0b11, 5, wl, 0, records)
+    nand.inject_uncorrectable(position_ppa(0, 5, 3, 23))
+
+    # its successor, with die 1 erased at word line 0 and written at word line 1
+    program_dwl(nand, 0, 0b11, 9, 0, 0)
+    program_dwl(nand, 1, 0b11, 9, 1, 0)
+
+    # cold stream: nothing written since the checkpoint, then a resume position with two summaries
+    program_dwl(nand, 0, 0b11, 10, 2, 1, summaries=2)
+
+    # GC stream with plane 1 of die 1 retired
+    program_dwl(nand, 0, 0b11, 7, 0, 2)
+    program_dwl(nand, 1, 0b01, 7, 0, 2)
+    return nand
+
+
+def reads_of(expected, probes):
+    reads = [PageRead(0, die, 0, block, 3 * wl, 1, UNIT_MOUNT, True) for die, block, wl in probes]
+    for key, masks in expected.checkpoint.items():
+        reads += [PageRead(0, *key, mask, UNIT_MOUNT, True) for mask in masks]
+    for pages in (expected.summaries, expected.tails):
+        reads += [PageRead(0, *key, mask, UNIT_MOUNT, True) for key, mask in pages.items()]
+    return reads
+
+
+def test_mount_read_set():
+    nand = mount_media()
+    expected = expected_mount_reads(MOUNT, nand.read)
+
+    # the image of 22 slots fills die 0 word line 0 of superblock 3 and is read once per part on each page
+    assert checkpoint_slots(MOUNT) == 22
+    assert set(expected.checkpoint) == wordline_pages(0, 0b11, 3, 0)
+    assert expected.checkpoint[(0, 0, 3, 0)] == [0b0011, 0b0100, 0b1000]
+    assert expected.checkpoint[(0, 1, 3, 1)] == [0b0001, 0b0010, 0b0100, 0b1000]
+    assert expected.checkpoint[(0, 1, 3, 2)] == [0b0001, 0b0010]
+    assert expected.checkpoint_reads == 21
+
+    # primary summaries at plane 1 upper page slot 3, or plane 0 for the die with one member plane
+    summaries = {(die, 1, 5, 3 * wl + 2) for wl in range(1, 5) for die in range(2)}
+    summaries |= {(die, 1, 9, 3 * wl + 2) for wl in range(3) for die in range(2)}
+    summaries |= {(die, 1, 6, 2) for die in range(2)}
+    summaries |= {(die, 1, 10, 3 * wl + 2) for wl in (2, 3) for die in range(2)}
+    summaries |= {(0, 1, 7, 3 * wl + 2) for wl in (0, 1)} | {(1, 0, 7, 3 * wl + 2) for wl in (0, 1)}
+    assert set(expected.summaries) == summaries
+    assert expected.summaries[(0, 1, 10, 8)] == 0b1100
+    assert expected.summaries[(1, 0, 7, 2)] == 0b1000
+
+    # the lost summary of die 0 also checks the word line below it
+    tails = wordline_pages(0, 0b11, 5, 3) | wordline_pages(0, 0b11, 5, 2) | wordline_pages(1, 0b11, 5, 3)
+    tails |= wordline_pages(0, 0b11, 9, 0) | wordline_pages(1, 0b11, 9, 1)
+    tails |= wordline_pages(0, 0b11, 10, 2)
+    tails |= wordline_pages(0, 0b11, 7, 0) | wordline_pages(1, 0b01, 7, 0)
+    assert set(expected.tails) == tails
+    assert expected.tail_pages == 45
+
+    probes = [(die, block, wl) for block in (0, 1) for die in range(2) for wl in (0, 3, 1, 0)]
+    assert expected.check(reads_of(expected, probes)) == []
+
+    # a data page that is no tail, a checkpoint page past the image, too many probes, a skipped tail
+    data_read = PageRead(0, 0, 0, 5, 3, 0b0001, UNIT_MOUNT, True)
+    assert any("outside" in problem for problem in expected.check(reads_of(expected, probes) + [data_read]))
+    past_image = PageRead(0, 1, 0, 3, 0, 0b0001, UNIT_MOUNT, True)
+    assert any("outside" in problem for problem in expected.check(reads_of(expected, probes) + [past_image]))
+    many = probes * 10
+    assert any("root probes" in problem for problem in expected.check(reads_of(expected, many)))
+    skipped = [read for read in reads_of(expected, probes) if (read.die, read.plane, read.block, read.page) != (1, 0, 7, 0)]
+    assert any("tail page" in problem for problem in expected.check(skipped))
 
