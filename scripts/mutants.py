@@ -7,8 +7,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -152,22 +154,32 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     env = dict(os.environ, DCF_MUTANT=row["id"])
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-s", "-p", "no:cacheprovider",
-                                 row["test"]], cwd=tree, capture_output=True, text=True,
-                                timeout=TIMEOUT, env=env)
-    except subprocess.TimeoutExpired:
-        return row, "time-out", ""
-    log = result.stdout + result.stderr
+
+    # the run gets its own process group, so a time-out also stops the simulator that pytest started
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-s", "-p", "no:cacheprovider", row["test"]]
+    with subprocess.Popen(command, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          env=env, start_new_session=True) as process:
+        try:
+            log, _ = process.communicate(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.communicate()
+            return row, "time-out", ""
     (WORK / f"{row['id']}.log").write_text(log)
-    if result.returncode == 0:
+    if process.returncode == 0:
         return row, "survived", log
     started = "Running on " in log
     if not started:
         return row, "build error", log
-    if result.returncode == 1:
+    if process.returncode == 1:
         return row, "killed", log
     return row, "no result", log
+
+
+def timed(row):
+    start = time.monotonic()
+    row, outcome, _ = run_one(row)
+    return row, outcome, time.monotonic() - start
 
 
 def run(args):
@@ -182,7 +194,7 @@ def run(args):
     WORK.mkdir(parents=True, exist_ok=True)
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _ in pool.map(run_one, rows):
+        for row, outcome, seconds in pool.map(timed, rows):
             verdict = outcome
             if outcome == "survived" and row["waiver"]:
                 verdict = "survived, waived"
@@ -190,7 +202,7 @@ def run(args):
                 verdict = f"{outcome}, known issue"
             elif outcome != "killed":
                 failures += 1
-            print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{verdict}", flush=True)
+            print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{verdict}\t{seconds:.0f} s", flush=True)
     killed = len(rows) - failures
     print(f"mutants: {killed} passed, {failures} failed")
     sys.exit(1 if failures else 0)
