@@ -1109,10 +1109,9 @@ is given in the design specification (Resume).
 Checkpoint image
 ----------------
 
-The image is a sequence of parts laid end to end by slot. A part starts at the slot after the end of
-the previous part, so one page can hold the end of one part and the start of the next, and only the
-unused slots of the image's last page are padding. Slot *j* of a part is copied from the part's DRAM
-address + 4096 x *j*.
+The image is a sequence of parts laid end to end by slot, so one page can hold the end of one part and
+the start of the next. Only the unused slots of the image's last page are padding. Slot *j* of a part is
+copied from the part's DRAM address + 4096 x *j*.
 
 .. list-table::
    :header-rows: 1

@@ -90,8 +90,7 @@ Geometries
 For ``wa`` the data slots of superblocks 2 to B-1 with every plane good are
 (B - 2) x D x (12P - 1) x W = 93,840, and N = floor(93,840 / 1.07) gives 7% overprovisioning.
 A checkpoint image at ``wa`` is 667 slots (the bitmap of each superblock is one slot), which
-take 167 of the 192 pages of four checkpoint superblocks. The full-size image takes 474,183 of
-the 523,776 pages of one superblock.
+take 167 of the 192 pages of four checkpoint superblocks.
 
 Directed tests
 ==============
