@@ -1034,7 +1034,7 @@ class MountReads:
         for read in reads:
             key = (read.die, read.plane, read.block, read.page)
             done.setdefault(key, []).append(read.slots)
-            if read.block < 2 and read.plane == 0 and read.page % 3 == 0 and read.slots == 1:
+            if read.block < ROOT_SUPERBLOCKS and read.plane == 0 and read.page % 3 == 0 and read.slots == 1:
                 probes += 1
                 continue
             if read.slots & ~self.allowed(key):
