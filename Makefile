@@ -25,6 +25,7 @@ BUILDS += top.dcf_top
 BUILDS += map.dcf_map_cache map.dcf_map_arbiter
 BUILDS += frontend.dcf_cmd_frontend
 BUILDS += gc.dcf_victim_select
+BUILDS += gc.dcf_gc_engine
 BUILDS += journal.dcf_journal
 
 # packages under rtl/ checked on their own
