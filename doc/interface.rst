@@ -766,7 +766,7 @@ ID, relying on AXI ordering within an ID.
    * - ``1_100_xx``
      - Mount sequencer
    * - ``1_101_xx``
-     - GC engine (summary lookups)
+     - GC engine (victim bitmap and member mask on ``1_101_00``, summary lookups)
    * - ``1_110_xx``
      - Write allocator (member masks from the bad-block table)
 

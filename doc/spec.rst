@@ -565,6 +565,69 @@ Valid tracker
      - registers, victim selector, GC engine
      - 22-bit counts and per-superblock state
 
+GC engine
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - channel
+     - direction
+     - content
+   * - victim request
+     - victim selector
+     - request, and the answer {found, sb} a fixed number of cycles later, with ``no_victim``
+   * - ``refresh``
+     - from health manager
+     - ``refresh_req_t`` {sb, erase generation}
+   * - superblock read
+     - valid tracker reader 2
+     - {sb} out, ``sb_report_t`` back
+   * - superblock events
+     - from valid tracker
+     - ``sb_report_t`` of every change, no backpressure
+   * - ``sb_update``
+     - to valid tracker
+     - state ``COLLECTING`` at selection, ``GATED`` or ``QUARANTINE`` at the walk end
+   * - ``victim_clear``
+     - to valid tracker
+     - {ppa}
+   * - tracker idle
+     - from valid tracker
+     - every bitmap operation and count change taken so far is applied
+   * - ``relocation``, ``relocation_done``
+     - allocator
+     - as given under the write allocator
+   * - pacing
+     - to allocator
+     - ``pacing`` (GC active) and the 26-bit grant count, registered
+   * - grant takes
+     - from allocator
+     - one per host stream, {valid, S_d}
+   * - buffer stream
+     - top level
+     - release of the read buffer of an orphan whose out-of-band LBA is N or more
+   * - die reads
+     - to die port
+     - one beat per read, context unit GC, index {plane, page}, offered only for a ready die
+       (``i_die_ready``), statuses back with no backpressure
+   * - bitmap and member masks
+     - DRAM client GC
+     - reads on sub-ID 0, data taken in every cycle
+   * - lost slot
+     - to health manager
+     - {ppa} of an uncorrectable or erased victim slot
+   * - quarantine
+     - to registers
+     - {sb} of a quarantined victim
+   * - checkpoint request
+     - to checkpoint unit
+     - one-cycle pulse when the selector finds no eligible victim
+   * - collecting
+     - to registers
+     - ``GC_ACTIVE`` status bit
+
 Die port
 --------
 
@@ -1151,37 +1214,113 @@ no RAM.
 Garbage collection
 ==================
 
+The GC engine (``dcf_gc_engine`` with ``dcf_gc_walk`` and ``dcf_gc_move``) collects one victim at
+a time. The walk of a victim is pipelined: bitmap words are fetched ahead, reads go to every
+ready die in turn, and statuses, relocations and clears are handled one per cycle, so many pages
+of a victim are in flight together.
+
 Start and stop
 --------------
 
 Let F be the number of ``FREE`` superblocks. GC becomes active when F <= GC_START and stays active
-until F >= GC_STOP with no victim walk in progress. While active it selects a victim whenever no
-walk is in progress. A pending refresh is walked before any GC victim and also while GC is not
-active. When no superblock is eligible, GC asks for a checkpoint (which ends protections) and
-waits.
+until F >= GC_STOP with no victim in progress. While active it selects a victim whenever none is
+in progress. A pending refresh is walked before any GC victim and also while GC is not active.
+Nothing is selected while the block is unmounted.
+
+When the selector answers that no superblock is eligible, GC asks once for a checkpoint (which
+ends protections) and asks the selector again only after the selector reports a non-empty list
+and at least RETRY_CYCLES cycles have passed.
+
+Choosing a victim
+-----------------
+
+The engine takes the head of the refresh queue if there is one, and otherwise asks the victim
+selector. It then reads the candidate's count, state, protection and erase generation from the
+valid tracker. A GC candidate is taken only if it is still ``CLOSED``, unprotected and has a
+nonzero count. Otherwise the engine waits RETRY_CYCLES cycles before it asks the selector again,
+so that the selector can act on the change that made its answer stale. The engine sets the
+victim's state to ``COLLECTING``, which also takes it off the selector's lists, and starts the
+walk with a read of the victim's member mask from the bad-block table.
 
 Victim walk
 -----------
 
-The victim's state becomes ``COLLECTING``. The engine reads the victim's bitmap in page order and,
-for each (die, plane, page) with valid slots, issues one read with the mask of those slots. For
-each slot read with status ``OK`` it hands the out-of-band LBA, the victim PPA and the read
-buffer's handle to the allocator, which assigns a GC-stream slot and issues a compare-and-swap
-with expected = victim PPA and new = GC slot. The GC slot takes the read buffer's handle as its
-data. On success the map record is made as for any change. On failure the
-LBA was overwritten or trimmed meanwhile, or the slot was an orphan, and the engine clears the
-victim slot's bit. A slot whose out-of-band LBA is N or more is treated as an orphan and cleared,
-and its read buffer is released at once.
+The engine reads the victim's bitmap from DRAM in page order, one burst per page of
+ceil(D / 8) words, because a 128-bit word holds the slots of eight dies. Room for every word is
+reserved when its burst is requested, so read data is always taken. Each word is split into one
+entry per die with the page and the slot masks of its planes, and the entry waits in a small
+queue of that die.
 
-An uncorrectable or erased read of a victim slot makes the engine read the summary slots of that
-die word line and find the record whose new entry names the slot. The health manager then
-poisons that LBA by compare-and-swap (expected = victim PPA, new = victim PPA with the poison
-flag). A failed poison clears the bit as above. If the summary is unreadable or holds no such
-record, the victim is quarantined and reported, and the walk goes on.
+One read is issued per cycle. A die's head entry is offered only while the die's ready bit is
+high, its planes are read in increasing order, and the die is chosen by round robin among the
+ready dies, so reads to different dies are in flight together and a busy die holds up no other.
+An offer that the die port does not take may be replaced by another die's in the next cycle.
+Each read names one plane and page with the mask of its valid slots, and carries the context
+index {plane, page}. Every slot of a read is reserved in the status buffer when the read is
+issued, so a status is taken in the cycle it arrives and never holds up the shared status
+channel.
 
-The walk ends when every read and every relocation has returned and the bitmap operations
-have drained. A victim whose count is then zero goes to the gate. A victim whose count is nonzero
-is quarantined and reported.
+For each slot read with status ``OK`` the engine hands the out-of-band LBA, the victim PPA and
+the read buffer's handle to the allocator, which assigns a GC-stream slot and issues a
+compare-and-swap with expected = victim PPA and new = GC slot. The GC slot takes the read buffer's
+handle as its data. On success the map record is made as for any change. On failure the LBA was
+overwritten or trimmed meanwhile, or the slot was an orphan, and the engine clears the victim
+slot's bit. A slot whose out-of-band LBA is N or more is treated as an orphan and cleared, and its
+read buffer is released at once. Every relocation holds a place in the clear queue until it is
+answered, because the answer has no backpressure and a failed one needs a clear.
+
+An uncorrectable or erased read of a victim slot is reported on the lost-slot port. The slot's
+LBA is then found in the summary slots of its die word line, by the record whose new entry names
+the slot, and the health manager poisons that LBA by compare-and-swap (expected = victim PPA,
+new = victim PPA with the poison flag). A failed poison clears the bit as above. If the summary
+is unreadable or holds no such record, the victim is quarantined and reported, and the walk goes
+on.
+
+The bitmap is read directly from DRAM (DRAM client GC, sub-ID 0), not through the valid
+tracker's coalescing buffer. A closed victim takes no set, so a clear still in the buffer only
+makes the engine read a slot whose compare-and-swap then fails and whose bit it clears again,
+which changes no count. A set still in the buffer when the victim closed would leave a valid slot
+unread, and the victim would end quarantined instead of erased.
+
+Walk end
+--------
+
+The walk ends when every bitmap word has been split, every read has returned all its statuses,
+every relocation has been answered and every clear has been taken by the tracker. The engine
+follows the victim's count through the tracker's results (its own reads and every change, which
+leave the tracker in one stream and so in order). A count of zero is final, because a closed
+victim takes no set, so a victim whose count has reached zero goes to the gate at once. Otherwise
+the engine waits until the tracker is idle, reads the count again, and sends the victim to the
+gate if it is zero and to ``QUARANTINE`` with a report if it is not. Both are state updates to
+the valid tracker, ``GATED`` and ``QUARANTINE``.
+
+A bitmap word with an error response is dropped, so its slots are not read and the victim ends
+quarantined if any of them was valid. A member-mask read with an error response counts no member
+plane, so the victim earns no grant. Both raise ``DRAM_ERROR``.
+
+Refresh requests
+----------------
+
+The engine holds up to four refresh requests in arrival order. A request for a superblock that is
+already queued replaces that entry's erase generation, and a request for the superblock being
+collected is dropped. The head is decided from the tracker's view of its superblock:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - superblock
+     - outcome
+   * - ``CLOSED``, generation equal to the request's
+     - walked as a victim
+   * - ``OPEN``, generation equal to the request's
+     - moved to the tail, and no refresh is tried for RETRY_CYCLES cycles
+   * - any other state or generation
+     - dropped
+
+A superblock becomes ``CLOSED`` only when its last die word line is confirmed, which is taken as
+the condition that every program in it is confirmed and every map update of its slots has
+returned.
 
 Pacing
 ------
@@ -1198,13 +1337,48 @@ padding slots of the GC destination, and M is the margin
 
    M = (GC_START - F) x (C_V >> 6) when F < GC_START, else 0
 
-with F taken at selection. A host stream that assigns a die word line takes S_d from the counter
-(every slot of that die word line on member planes, whatever it ends up holding), and may assign
-it only while the counter holds at least S_d. GC-stream die word lines take nothing. When the
-counter is short, host slot assignment waits.
+with F taken at selection. The member planes are those not marked bad in the bad-block table
+when the walk starts, so C_V = 12W x (member planes). A selection made while GC is not active
+adds nothing.
+
+A host stream that assigns a die word line takes S_d from the counter (every slot of that die
+word line on member planes, whatever it ends up holding), and may assign it only while the
+counter holds at least S_d. GC-stream die word lines take nothing. When the counter is short,
+host slot assignment waits. Both host streams may take in one cycle, so each must check the
+counter less what the other takes in that cycle. The counter saturates at 2^26 - 1 and is held at
+zero rather than wrapping below it, which an assertion reports.
 
 Together with the opening rules, this keeps F at or above RESERVE except while a re-drive takes a
 destination from the reserve.
+
+Engine sizes
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - parameter
+     - value
+     - use
+   * - ``STATUS_DEPTH``
+     - 32
+     - slot statuses of reads in flight or waiting, eight full-page reads or more
+   * - ``CLEAR_DEPTH``
+     - 16
+     - relocations awaiting their answer plus clears not yet taken by the tracker
+   * - ``WORD_DEPTH``
+     - 16
+     - bitmap words requested and not yet split
+   * - ``DIE_QUEUE_DEPTH``
+     - 2
+     - pages waiting per die
+   * - ``REFRESH_DEPTH``
+     - 4
+     - pending refresh requests
+   * - ``RETRY_CYCLES``
+     - 64
+     - wait after an empty or stale choice and after a refresh of an open superblock
 
 
 Media errors
