@@ -12,14 +12,10 @@ from gc_model import (
     GATED,
     LOST,
     OK,
-    OPEN,
     ORPHAN,
-    QUARANTINE,
     RELOCATE,
     SLOTS_PER_PAGE,
-    UNCORRECTABLE,
     Pacing,
-    RefreshQueue,
     bit_index,
     classify,
     end_state,
@@ -30,7 +26,6 @@ from gc_model import (
     read_plan,
 )
 
-PPA = [("die", 6), ("plane", 2), ("block", 10), ("page", 11), ("slot", 2)]
 HEADER = [("kind", 2), ("die", 6), ("unit", 3), ("index", 13), ("priority", 1), ("to_dram", 1),
           ("planes", 4), ("block", 10), ("page", 11), ("slots", 4), ("dram_addr", 34), ("reserved", 39)]
 BEAT = [("die", 6), ("first", 1), ("last", 1), ("data", 128)]
@@ -140,6 +135,7 @@ class Bench:
         self.errors = set()
         self.dram_errors = 0
         self.die_ready_rate = 0.7
+        self.tracker_busy = False
         self.dies_ready = 0
         self.die_taken = False
         self.take_now = 0
@@ -156,7 +152,6 @@ class Bench:
         self.finished = []
         self.checkpoints = 0
         self.refresh_out = []
-        self.refresh_model = RefreshQueue()
         self.pacing = Pacing()
         self.grants = []
         self.takes = 0
@@ -164,7 +159,7 @@ class Bench:
         self.walk = None
         self.walks = []
 
-    # ---------------------------------------------------------------- set-up helpers
+    # set-up helpers
 
     def new_tag(self):
         self.next_tag += 1
@@ -220,7 +215,7 @@ class Bench:
         self.gc_slot += 1
         return self.stream_ppa(GC_SB, self.gc_slot - 1)
 
-    # ---------------------------------------------------------------- reset and clock
+    # reset and clock
 
     async def reset(self, cycles=4):
         dut = self.dut
@@ -244,7 +239,6 @@ class Bench:
         self.expect = {}
         self.reads, self.bursts, self.choice_due = [], [], None
         self.read_wait = self.update_wait = None
-        self.refresh_model = RefreshQueue()
         self.pacing = Pacing()
         self.walk = None
 
@@ -300,7 +294,7 @@ class Bench:
             await self.cycle()
         raise AssertionError(f"{what} not reached in {limit} cycles")
 
-    # ---------------------------------------------------------------- inputs
+    # inputs
 
     def drive(self):
         dut = self.dut
@@ -370,7 +364,7 @@ class Bench:
             else:
                 dut.i_sb_event_valid.value = 1
                 dut.i_sb_event.value = word
-        dut.i_tracker_idle.value = int(not self.bit_ops)
+        dut.i_tracker_idle.value = int(not self.bit_ops and not self.tracker_busy)
         dut.i_sb_read_ready.value = int(self.chance())
         dut.i_sb_update_ready.value = int(self.chance())
         dut.i_victim_clear_ready.value = int(self.chance())
@@ -482,7 +476,7 @@ class Bench:
         self.dones.append((self.cycle_index + self.rng.randint(1, 4), victim, lba, int(success)))
         self.dones.sort(key=lambda done: done[0])
 
-    # ---------------------------------------------------------------- outputs
+    # outputs
 
     def observe(self):
         dut = self.dut
@@ -498,9 +492,7 @@ class Bench:
             self.choice_due = None
 
         if int(dut.i_refresh_valid.value) and int(dut.o_refresh_ready.value):
-            sb, generation = self.refresh_out.pop(0)
-            collecting = self.walk["sb"] if self.walk else None
-            self.refresh_model.request(sb, generation, collecting)
+            self.refresh_out.pop(0)
 
         if int(dut.o_sb_read_valid.value) and int(dut.i_sb_read_ready.value):
             sb = int(dut.o_sb_read_sb.value)
@@ -668,7 +660,7 @@ class Bench:
         statuses[-1] |= 1 << 92
         self.reads.append({"due": self.cycle_index + self.rng.randint(4, 40), "statuses": statuses})
 
-    # ---------------------------------------------------------------- checks
+    # checks
 
     def check_map(self):
         """Invariants of the specification over the models' state after the engine is idle."""

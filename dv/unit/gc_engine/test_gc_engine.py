@@ -11,6 +11,7 @@ from cocotb_tools.runner import get_results, get_runner
 from gc_env import BBT_PAGE, BITMAP_PAGE, POISON, Bench
 from gc_model import (
     CLOSED,
+    COLLECTING,
     ERASED,
     GATED,
     OK,
@@ -18,6 +19,8 @@ from gc_model import (
     QUARANTINE,
     UNCORRECTABLE,
     Geometry,
+    Pacing,
+    RefreshQueue,
     bit_index,
     grant,
     member_planes,
@@ -59,6 +62,28 @@ def bad_plane(die, plane):
     return 1 << (die * 4 + plane)
 
 
+def refresh_order(requests, states):
+    """Superblocks the model walks for `requests` while the tracker shows `states`."""
+    queue = RefreshQueue()
+    for sb, generation in requests:
+        queue.request(sb, generation)
+    walked = []
+    for _ in range(4 * len(requests)):
+        if not queue.entries:
+            break
+        sb = queue.entries[0][0]
+        state, generation = states[sb]
+        if queue.decide(state, generation) == "start":
+            walked.append(sb)
+            states[sb] = (COLLECTING, generation)
+    return walked, [entry[0] for entry in queue.entries]
+
+
+def check_pacing(bench, model):
+    model.step(bench.enable, bench.free, bench.gc_start, bench.gc_stop, walking=False)
+    assert int(bench.dut.o_pacing.value) == int(model.active), f"pacing at free pool {bench.free}"
+
+
 async def walks(bench, count, limit=60000):
     target = len(bench.walks) + count
     await bench.run_until(lambda: len(bench.walks) >= target, limit, f"{count} walks")
@@ -67,8 +92,10 @@ async def walks(bench, count, limit=60000):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def walk_quiet(dut):
     """Victims of several densities with nothing racing: the reads follow the model's walk
-    exactly, every slot moves, each victim reaches the gate and earns the model's grant."""
+    exactly, every slot moves, each victim reaches the gate and earns the model's grant. The
+    tracker never reports idle, as under steady host traffic, so each walk ends on its count."""
     bench = await start(dut, 11)
+    bench.tracker_busy = True
     lbas = lba_pool(bench)
     for sb, density in ((8, 0.3), (9, 0.05), (10, 0.8), (11, 1.0)):
         bench.fill(sb, density, lbas)
@@ -138,9 +165,9 @@ async def orphans_and_lost(dut):
     free = [(die, plane, page, slot) for die, plane, page, slot in slots
             if ppa(die, plane, 8, page, slot) not in bench.valid]
     out_of_range, stale, poisoned = free[0:3], free[3:6], free[6:8]
-    for die, plane, page, slot in out_of_range:
+    for (die, plane, page, slot), lba in zip(out_of_range, (bench.geo.lbas, 0xFFFFFFFF, 9999)):
         value = ppa(die, plane, 8, page, slot)
-        bench.nand[value] = (OK, bench.geo.lbas + bench.rng.randint(0, 1000), 5)
+        bench.nand[value] = (OK, lba, 5)
         bench.set_bit(value, True)
         bench.orphans.add(value)
     for die, plane, page, slot in stale:
@@ -186,12 +213,14 @@ async def pacing_thresholds(dut):
     for sb, density in ((8, 0.2), (9, 0.6), (10, 0.95)):
         bench.fill(sb, density, lbas)
     bench.bad[8] = bad_plane(0, 1) | bad_plane(11, 0) | bad_plane(5, 1)
+    model = Pacing()
     bench.free = 9
     await bench.run(50)
-    assert int(dut.o_pacing.value) == 0 and bench.selector_requests == 0
+    check_pacing(bench, model)
+    assert bench.selector_requests == 0
     bench.free = 8
     await bench.run(3)
-    assert int(dut.o_pacing.value) == 1
+    check_pacing(bench, model)
     bench.pacing.active = True
     await bench.run(300)
     assert bench.selector_requests == 1 and bench.checkpoints == 1, "one empty choice, one request"
@@ -216,20 +245,22 @@ async def pacing_thresholds(dut):
 
     bench.free = 11
     await bench.run(100)
-    assert int(dut.o_pacing.value) == 1, "GC stops only at GC_STOP"
+    check_pacing(bench, model)
     bench.free = 12
     await bench.run(20)
-    assert int(dut.o_pacing.value) == 0 and int(dut.o_host_grant.value) == 0
+    check_pacing(bench, model)
+    assert int(dut.o_host_grant.value) == 0, "grants are discarded at the stop"
     bench.pacing.active = False
     bench.pacing.counter = 0
 
     bench.free = 3
     bench.enable = 0
     await bench.run(50)
-    assert int(dut.o_pacing.value) == 0, "no GC while disabled"
+    check_pacing(bench, model)
     bench.enable = 1
     await bench.run(3)
-    assert int(dut.o_pacing.value) == 1
+    check_pacing(bench, model)
+    assert model.active
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
@@ -246,8 +277,11 @@ async def refresh_requests(dut):
     bench.sbs[10].state = OPEN
     bench.free = 20
     bench.refresh_out = [(8, 3), (9, 1), (10, 0), (11, 0), (11, 0)]
+    walked, waiting = refresh_order(bench.refresh_out, {
+        sb: (bench.sbs[sb].state, bench.sbs[sb].generation) for sb in range(8, 12)})
+    assert walked == [8, 11] and waiting == [10]
     await walks(bench, 2)
-    assert [walk["sb"] for walk in bench.walks] == [8, 11]
+    assert [walk["sb"] for walk in bench.walks] == walked
     assert int(dut.o_pacing.value) == 0 and int(dut.o_host_grant.value) == 0
     await bench.run(500)
     assert len(bench.walks) == 2, "the open superblock is not walked"
