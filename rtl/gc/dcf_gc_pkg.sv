@@ -1,7 +1,7 @@
 package dcf_gc_pkg;
   import dcf_pkg::*;
 
-  // bitmap words of one page: 8 dies x 4 planes x 4 slots each
+  // a bitmap word holds the slots of 8 dies
   localparam int WORD_DIES = 8;
   localparam int WORD_DIE_W = 3;
   localparam int PAGE_WORDS = MAX_DIES / WORD_DIES;
