@@ -1603,6 +1603,8 @@ reader polls ``SB_INFO`` until ``BUSY`` is 0. The read takes a few cycles, and `
 snapshot taken after the write, so ``SB_SELECT`` is written again for a fresh value. A write of a
 number at or above ``NUM_SBS`` reads ``SB_INFO`` as 0 at once and issues no read, and a newer
 write makes the answer of an older one stale, so ``SB_INFO`` always belongs to the last write.
+After a reset every superblock reads as free with a count of 0 until format or mount writes it,
+and the first answer can take up to ``NUM_SBS`` cycles after reset.
 Both registers read 0 after reset. Every access still completes with no wait state.
 
 .. list-table:: ``SB_INFO`` state

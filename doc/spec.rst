@@ -564,6 +564,12 @@ Valid tracker
    * - count and state read port
      - registers, victim selector, GC engine
      - 22-bit counts and per-superblock state
+   * - ``sb_event``
+     - to victim selector
+     - operation, record before and after, epoch-end flag, no backpressure
+   * - ``sb_event_room``
+     - from victim selector
+     - room for events, which no operation but a read is issued without
 
 Die port
 --------
@@ -1044,6 +1050,30 @@ Beside the state each superblock has its count, a protected flag, its close epoc
 generation that advances at every erase, list links, a refresh-pending flag, and the sequence
 number of the newest record that cleared one of its slots.
 
+Superblock events
+-----------------
+
+Every operation on a superblock record except a read is reported to the victim selector as an
+event that carries the record before and after the operation. These are count changes, closes,
+state changes, protects, unprotects, opens by a pool grant and format writes. Events leave in the
+order the operations were issued, at most one per cycle, two cycles after issue (three after the
+pool handshake for an open).
+
+The tracker counts the close epoch E. A close takes the E current at its issue, and the close
+that completes EPOCH_CLOSES closes since the last advance advances E and carries an epoch-end flag
+on its event. A register value of 0 acts as 1. Because E is counted at issue, closes on
+consecutive cycles on either side of an epoch end take E and E + 1.
+
+While the selector has no room for events (see `Event queue`_), the tracker holds every source
+whose operation makes an event at its handshake, the pool included, and only reads are issued. No
+event is ever held inside the tracker's pipeline, so none is lost or reordered. A held count change
+stalls the coalescing buffer and, behind it, the valid operations of the map cache. The selector
+drains its queue without waiting on any unit, so the stall always ends.
+
+After reset the tracker writes every record as a free superblock with count 0, not protected,
+erase generation 0 and close epoch 0, one record per cycle, and issues no operation until all
+NUM_SBS records are written. Format or mount then writes the real state.
+
 Protection
 ----------
 
@@ -1146,6 +1176,24 @@ with the highest score. Ties go to the older generation, then to the lower bucke
 weight falls strictly with b, only the lowest non-empty bucket of each generation can win, and a
 priority encoder per generation finds it. Selection takes a fixed number of cycles and searches
 no RAM.
+
+Event queue
+-----------
+
+The selector compares eligibility and bucket in the record before and after each event of the
+valid tracker. An event that changes either, or that ends an epoch, becomes an entry of a 64-entry
+queue in front of the list engine. The engine applies an entry in 4 cycles, and an epoch end takes
+64 more cycles for its splice. It takes no entry while a selection is under way, and a request is
+accepted only while the queue is empty and the engine is idle, so a choice sees every event that
+arrived at least 2 cycles before the request was accepted.
+
+The queue is kept from overflowing by backpressure into the tracker. The room signal
+(``sb_event_room``) is registered and is high while the queue holds at most 58 entries. The
+tracker sends an event at most 3 cycles after a cycle in which room was high, and the 6 places
+above the limit hold every event that can still arrive. Entries therefore keep the tracker's
+issue order and none is dropped. A pending bit per superblock was not used, because it keeps
+neither the order of enrolments, which fixes the order of a list, nor the place of an epoch end
+among them.
 
 
 Garbage collection

@@ -220,11 +220,12 @@ module dcf_top
   logic            [                     SB_READERS-1:0]           sb_report_valid;
   sb_report_t                                                      sb_report;
   logic                                                            tracker_idle;
-  logic            [                  CLOSE_EPOCH_W-1:0]           close_epoch;
   logic                                                            sb_event_valid;
   sb_op_t                                                          sb_event_op;
   sb_info_t                                                        sb_event_previous;
   sb_report_t                                                      sb_event;
+  logic                                                            sb_event_epoch_end;
+  logic                                                            sb_event_room;
   logic                                                            format_clear;
   logic                                                            format_valid;
   logic                                                            format_ready;
@@ -697,22 +698,21 @@ module dcf_top
       .NUM_SBS   (NUM_SBS),
       .NUM_WLS   (NUM_WLS)
   ) u_victim (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_epoch_closes     (config_bits.epoch_closes),
-      .o_close_epoch      (close_epoch),
-      .i_sb_event_valid   (sb_event_valid),
-      .i_sb_event_op      (sb_event_op),
-      .i_sb_event_previous(sb_event_previous),
-      .i_sb_event         (sb_event),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_sb_event_valid    (sb_event_valid),
+      .i_sb_event_op       (sb_event_op),
+      .i_sb_event_previous (sb_event_previous),
+      .i_sb_event          (sb_event),
+      .i_sb_event_epoch_end(sb_event_epoch_end),
+      .o_sb_event_room     (sb_event_room),
       // GC engine
-      .i_victim_req_valid (1'b0),
-      .o_victim_req_ready (),
-      .o_victim_valid     (),
-      .o_victim_found     (),
-      .o_victim_sb        (),
-      .o_no_victim        (),
-      .o_event_overflow   ()
+      .i_victim_req_valid  (1'b0),
+      .o_victim_req_ready  (),
+      .o_victim_valid      (),
+      .o_victim_found      (),
+      .o_victim_sb         (),
+      .o_no_victim         ()
   );
 
   dcf_valid_tracker #(
@@ -724,7 +724,7 @@ module dcf_top
       .i_rst_n             (i_rst_n),
       .i_bitmap_page       (config_bits.bitmap_base),
       .i_reserve           (config_bits.reserve),
-      .i_close_epoch       (close_epoch),
+      .i_epoch_closes      (config_bits.epoch_closes),
       .i_valid_op_valid    (valid_op_valid),
       .o_valid_op_ready    (valid_op_ready),
       .i_valid_op          (valid_op),
@@ -754,6 +754,8 @@ module dcf_top
       .o_sb_event_op       (sb_event_op),
       .o_sb_event_previous (sb_event_previous),
       .o_sb_event          (sb_event),
+      .o_sb_event_epoch_end(sb_event_epoch_end),
+      .i_sb_event_room     (sb_event_room),
       .i_format_clear      (format_clear),
       .i_format_valid      (format_valid),
       .o_format_ready      (format_ready),

@@ -7,26 +7,26 @@ module dcf_victim_select
     parameter int NUM_PLANES = MAX_PLANES,
     parameter int NUM_SBS = MAX_SBS,
     parameter int NUM_WLS = MAX_WLS,
-    parameter int EVENT_DEPTH = 64
+    parameter int EVENT_DEPTH = 64,
+    parameter int EVENT_LATENCY = 3
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic       [             15:0] i_epoch_closes,
-    output logic       [CLOSE_EPOCH_W-1:0] o_close_epoch,
-    input  logic                           i_sb_event_valid,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_sb_event_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only closes, state, protection and counts bear on the lists
-    input  sb_op_t                         i_sb_event_op,
-    input  sb_info_t                       i_sb_event_previous,
+    // only state, protection, counts and the close epoch bear on the lists
+    input  sb_op_t                i_sb_event_op,
+    input  sb_info_t              i_sb_event_previous,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sb_report_t                     i_sb_event,
-    input  logic                           i_victim_req_valid,
-    output logic                           o_victim_req_ready,
-    output logic                           o_victim_valid,
-    output logic                           o_victim_found,
-    output logic       [         SB_W-1:0] o_victim_sb,
-    output logic                           o_no_victim,
-    output logic                           o_event_overflow
+    input  sb_report_t            i_sb_event,
+    input  logic                  i_sb_event_epoch_end,
+    output logic                  o_sb_event_room,
+    input  logic                  i_victim_req_valid,
+    output logic                  o_victim_req_ready,
+    output logic                  o_victim_valid,
+    output logic                  o_victim_found,
+    output logic       [SB_W-1:0] o_victim_sb,
+    output logic                  o_no_victim
 );
 
   // nominal capacity with every plane good, also used for superblocks with bad blocks
@@ -39,6 +39,13 @@ module dcf_victim_select
   localparam int QUEUE_W = $bits(victim_entry_t);
   localparam logic [SB_W-1:0] FIRST_SB = SB_W'(unsigned'(ROOT_SBS));
   localparam logic [FIFO_COUNT_W-1:0] HALF_DEPTH = FIFO_COUNT_W'(unsigned'(EVENT_DEPTH / 2));
+  localparam logic [FIFO_COUNT_W-1:0] FULL_BUT_ONE = FIFO_COUNT_W'(unsigned'(EVENT_DEPTH - 1));
+
+  // Room is a registered compare of the queue count, one cycle behind the queue, and an event
+  // reaches this port up to EVENT_LATENCY cycles after the tracker decided to issue it. The limit
+  // keeps a place for every event that can be under way.
+  localparam logic [FIFO_COUNT_W-1:0] ROOM_LIMIT =
+      FIFO_COUNT_W'(unsigned'(EVENT_DEPTH - EVENT_LATENCY - 3));
 
   function automatic logic eligible(input sb_state_e state, input logic is_protected,
                                     input logic [COUNT_W-1:0] count, input logic [SB_W-1:0] sb);
@@ -55,7 +62,7 @@ module dcf_victim_select
 
   // event intake
   logic event_valid_r;
-  logic event_close_r;
+  logic event_epoch_end_r;
   logic [SB_W-1:0] event_sb_r;
   logic previous_eligible_r;
   logic eligible_r;
@@ -68,10 +75,6 @@ module dcf_victim_select
   logic [BUCKET_W-1:0] previous_bucket;
   logic [BUCKET_W-1:0] bucket;
   logic list_change;
-
-  // epochs
-  logic [15:0] closes_r;
-  logic [CLOSE_EPOCH_W-1:0] epoch_r;
   logic epoch_end;
 
   // queue to the list engine
@@ -82,7 +85,7 @@ module dcf_victim_select
   logic fifo_pop;
   logic [QUEUE_W-1:0] fifo_data;
   logic [FIFO_COUNT_W-1:0] fifo_count;
-  logic overflow_r;
+  logic room_r;
 
   // list engine
   logic engine_idle;
@@ -122,7 +125,7 @@ module dcf_victim_select
   end
 
   always_ff @(posedge i_clk) begin
-    event_close_r <= i_sb_event_op.kind == SB_OP_CLOSE;
+    event_epoch_end_r <= i_sb_event_epoch_end;
     event_sb_r <= i_sb_event.sb;
     previous_eligible_r <= eligible(
         i_sb_event_previous.state,
@@ -150,22 +153,7 @@ module dcf_victim_select
   assign bucket = ones(above);
   assign list_change = previous_eligible_r != eligible_r ||
       (eligible_r && previous_bucket != bucket);
-
-  // epoch counter
-  // a register value of zero is outside the firmware limits and acts as one
-  assign epoch_end = event_valid_r && event_close_r && ({1'b0, closes_r} + 17'd1 >= {1'b0, i_epoch_closes});
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      closes_r <= '0;
-      epoch_r  <= '0;
-    end else if (event_valid_r && event_close_r) begin
-      closes_r <= epoch_end ? '0 : closes_r + 1'b1;
-      epoch_r  <= epoch_r + CLOSE_EPOCH_W'(epoch_end);
-    end
-  end
-
-  assign o_close_epoch = epoch_r;
+  assign epoch_end = event_valid_r && event_epoch_end_r;
 
   // queue
   always_comb begin
@@ -194,17 +182,16 @@ module dcf_victim_select
       .o_count(fifo_count)
   );
 
-  // the event stream has no backpressure, so a full queue drops the entry and the error stays
-  // set until reset. The next event of that superblock repairs its list place.
+  // room for the tracker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      overflow_r <= 1'b0;
-    end else if (push && !fifo_ready) begin
-      overflow_r <= 1'b1;
+      room_r <= 1'b0;
+    end else begin
+      room_r <= fifo_count <= ROOM_LIMIT;
     end
   end
 
-  assign o_event_overflow = overflow_r;
+  assign o_sb_event_room = room_r && i_rst_n;
 
   dcf_victim_lists #(
       .NUM_SBS(NUM_SBS)
@@ -326,7 +313,8 @@ module dcf_victim_select
   default disable iff (!i_rst_n);
 
   initial begin
-    assert (CAPACITY >= 1 && CAPACITY < (longint'(1) << COUNT_W) && GENERATIONS == 8)
+    assert (CAPACITY >= 1 && CAPACITY < (longint'(1) << COUNT_W) && GENERATIONS == 8 &&
+            EVENT_DEPTH > EVENT_LATENCY + 3)
     else $fatal(1, "bad victim selector geometry");
   end
 
@@ -346,21 +334,20 @@ module dcf_victim_select
   assert property (selecting_r |-> !fifo_pop)
   else $error("list engine moved during a selection");
 
+  // the tracker holds back while room is low, so the queue never refuses an entry
   assert property (push |-> fifo_ready)
   else $error("victim event queue overflow");
 
-  assert property (disable iff (1'b0) !i_rst_n |-> !o_victim_req_ready && !o_victim_valid)
-  else $error("victim port open during reset");
+  assert property (i_sb_event_valid && i_sb_event_epoch_end |-> i_sb_event_op.kind == SB_OP_CLOSE)
+  else $error("epoch end on an event that is not a close");
 
-  assert property (event_valid_r && event_close_r |=> o_close_epoch == $past(
-      epoch_r
-  ) + CLOSE_EPOCH_W'($past(
-      epoch_end
-  )))
-  else $error("epoch counter skipped");
+  assert property (disable iff (1'b0) !i_rst_n |->
+      !o_victim_req_ready && !o_victim_valid && !o_sb_event_room)
+  else $error("victim port open during reset");
 
   cover property (o_victim_valid && !s4_found_r);
   cover property (push && fifo_count > HALF_DEPTH);
+  cover property (push && fifo_count == FULL_BUT_ONE);
   cover property (epoch_end && list_change);
 `endif
 

@@ -288,7 +288,7 @@ module dcf_bitmap_buffer
     end
   end
 
-  assign o_ar_valid = ar_valid_r;
+  assign o_ar_valid = ar_valid_r && i_rst_n;
   assign o_ar.tag   = '0;
   assign o_ar.addr  = word_address(i_bitmap_page, ar_word_r);
   assign o_ar.len   = '0;
@@ -371,11 +371,11 @@ module dcf_bitmap_buffer
     end
   end
 
-  assign o_aw_valid = write_valid_r && !aw_done_r;
+  assign o_aw_valid = write_valid_r && !aw_done_r && i_rst_n;
   assign o_aw.tag   = '0;
   assign o_aw.addr  = word_address(i_bitmap_page, write_word_r);
   assign o_aw.len   = '0;
-  assign o_w_valid  = write_valid_r && !w_done_r;
+  assign o_w_valid  = write_valid_r && !w_done_r && i_rst_n;
   assign o_w.data   = write_data_r;
   assign o_w.strb   = '1;
   assign o_w.last   = 1'b1;

@@ -5,6 +5,7 @@ module dcf_sb_state
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    output logic       o_ready,
     input  logic       i_op_valid,
     input  sb_op_t     i_op,
     output logic       o_result_valid,
@@ -15,6 +16,7 @@ module dcf_sb_state
 
   localparam int ADDR_W = (NUM_SBS > 1) ? $clog2(NUM_SBS) : 1;
   localparam int INFO_W = $bits(sb_info_t);
+  localparam logic [ADDR_W-1:0] LAST_SB = ADDR_W'(NUM_SBS - 1);
 
   logic                   lookup_valid_r;
   sb_op_t                 lookup_op_r;
@@ -29,6 +31,28 @@ module dcf_sb_state
   sb_info_t               current;
   sb_info_t               updated;
   logic     [COUNT_W-1:0] delta_wide;
+  logic                   clearing_r;
+  logic     [ ADDR_W-1:0] clear_sb_r;
+  logic                   ram_we;
+  logic     [ ADDR_W-1:0] ram_waddr;
+  sb_info_t               ram_wdata;
+
+  // Every record is written with zeros after reset, one a cycle, and no operation is taken until
+  // then, so no record read after a reset is left over from before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clearing_r <= 1'b1;
+      clear_sb_r <= '0;
+    end else if (clearing_r) begin
+      clearing_r <= clear_sb_r != LAST_SB;
+      clear_sb_r <= clear_sb_r + 1'b1;
+    end
+  end
+
+  assign o_ready = !clearing_r && i_rst_n;
+  assign ram_we = clearing_r || write_valid_r;
+  assign ram_waddr = clearing_r ? clear_sb_r : ADDR_W'(write_op_r.sb);
+  assign ram_wdata = clearing_r ? '0 : write_info_r;
 
   dcf_ram_1r1w #(
       .DEPTH(NUM_SBS),
@@ -39,9 +63,9 @@ module dcf_sb_state
       .i_re   (i_op_valid),
       .i_raddr(ADDR_W'(i_op.sb)),
       .o_rdata(ram_rdata),
-      .i_we   (write_valid_r),
-      .i_waddr(ADDR_W'(write_op_r.sb)),
-      .i_wdata(write_info_r)
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
   );
 
   // The RAM read misses the write of the op one stage ahead and the write of the cycle the
@@ -129,6 +153,12 @@ module dcf_sb_state
   assert property (i_op_valid |-> !$isunknown(i_op.kind) && int'(i_op.sb) < NUM_SBS)
   else $error("superblock operation with a bad superblock number");
 
+  assert property (i_op_valid |-> o_ready)
+  else $error("superblock operation during the clear");
+
+  assert property (clearing_r |-> !write_valid_r)
+  else $error("state write during the clear");
+
   assert property (lookup_valid_r && lookup_op_r.kind == SB_OP_COUNT && !$isunknown(
       current.count
   ) |-> (lookup_op_r.delta < 0) ? current.count >= unsigned'(COUNT_W'(-lookup_op_r.delta)) :
@@ -137,6 +167,7 @@ module dcf_sb_state
 
   cover property (lookup_valid_r && write_valid_r && write_op_r.sb == lookup_op_r.sb);
   cover property (lookup_valid_r && written_valid_r && written_sb_r == lookup_op_r.sb);
+  cover property (i_op_valid && $past(clearing_r));
 `endif
 
 endmodule

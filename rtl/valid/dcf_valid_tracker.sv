@@ -6,60 +6,62 @@ module dcf_valid_tracker
     parameter int NUM_SBS = MAX_SBS,
     parameter int WORDS = 8
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic        [  DRAM_PAGE_W-1:0]           i_bitmap_page,
-    input  logic        [           SB_W:0]           i_reserve,
-    input  logic        [CLOSE_EPOCH_W-1:0]           i_close_epoch,
-    input  logic                                      i_valid_op_valid,
-    output logic                                      o_valid_op_ready,
-    input  valid_op_t                                 i_valid_op,
-    input  logic                                      i_victim_clear_valid,
-    output logic                                      o_victim_clear_ready,
-    input  ppa_t                                      i_victim_clear,
-    input  logic                                      i_pool_req_valid,
-    output logic                                      o_pool_req_ready,
-    input  stream_e                                   i_pool_req_stream,
-    output logic                                      o_pool_grant_valid,
-    output logic        [         SB_W-1:0]           o_pool_grant_sb,
-    output logic        [           SB_W:0]           o_pool_count,
-    input  logic                                      i_sb_closed_valid,
-    output logic                                      o_sb_closed_ready,
-    input  logic        [         SB_W-1:0]           i_sb_closed_sb,
-    input  logic                                      i_sb_update_valid,
-    output logic                                      o_sb_update_ready,
-    input  sb_update_t                                i_sb_update,
-    input  logic        [   SB_READERS-1:0]           i_sb_read_valid,
-    output logic        [   SB_READERS-1:0]           o_sb_read_ready,
-    input  logic        [   SB_READERS-1:0][SB_W-1:0] i_sb_read_sb,
-    output logic        [   SB_READERS-1:0]           o_sb_report_valid,
-    output sb_report_t                                o_sb_report,
-    output logic                                      o_sb_event_valid,
-    output sb_op_t                                    o_sb_event_op,
-    output sb_info_t                                  o_sb_event_previous,
-    output sb_report_t                                o_sb_event,
-    input  logic                                      i_format_clear,
-    input  logic                                      i_format_valid,
-    output logic                                      o_format_ready,
-    input  logic        [         SB_W-1:0]           i_format_sb,
-    input  logic                                      i_format_usable,
-    output logic                                      o_dram_ar_valid,
-    input  logic                                      i_dram_ar_ready,
-    output dram_cmd_t                                 o_dram_ar,
-    input  logic                                      i_dram_r_valid,
-    output logic                                      o_dram_r_ready,
-    input  dram_rbeat_t                               i_dram_r,
-    output logic                                      o_dram_aw_valid,
-    input  logic                                      i_dram_aw_ready,
-    output dram_cmd_t                                 o_dram_aw,
-    output logic                                      o_dram_w_valid,
-    input  logic                                      i_dram_w_ready,
-    output dram_wbeat_t                               o_dram_w,
-    input  logic                                      i_dram_b_valid,
-    output logic                                      o_dram_b_ready,
-    input  dram_bresp_t                               i_dram_b,
-    output logic                                      o_idle,
-    output logic                                      o_dram_error
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic        [DRAM_PAGE_W-1:0]           i_bitmap_page,
+    input  logic        [         SB_W:0]           i_reserve,
+    input  logic        [           15:0]           i_epoch_closes,
+    input  logic                                    i_valid_op_valid,
+    output logic                                    o_valid_op_ready,
+    input  valid_op_t                               i_valid_op,
+    input  logic                                    i_victim_clear_valid,
+    output logic                                    o_victim_clear_ready,
+    input  ppa_t                                    i_victim_clear,
+    input  logic                                    i_pool_req_valid,
+    output logic                                    o_pool_req_ready,
+    input  stream_e                                 i_pool_req_stream,
+    output logic                                    o_pool_grant_valid,
+    output logic        [       SB_W-1:0]           o_pool_grant_sb,
+    output logic        [         SB_W:0]           o_pool_count,
+    input  logic                                    i_sb_closed_valid,
+    output logic                                    o_sb_closed_ready,
+    input  logic        [       SB_W-1:0]           i_sb_closed_sb,
+    input  logic                                    i_sb_update_valid,
+    output logic                                    o_sb_update_ready,
+    input  sb_update_t                              i_sb_update,
+    input  logic        [ SB_READERS-1:0]           i_sb_read_valid,
+    output logic        [ SB_READERS-1:0]           o_sb_read_ready,
+    input  logic        [ SB_READERS-1:0][SB_W-1:0] i_sb_read_sb,
+    output logic        [ SB_READERS-1:0]           o_sb_report_valid,
+    output sb_report_t                              o_sb_report,
+    output logic                                    o_sb_event_valid,
+    output sb_op_t                                  o_sb_event_op,
+    output sb_info_t                                o_sb_event_previous,
+    output sb_report_t                              o_sb_event,
+    output logic                                    o_sb_event_epoch_end,
+    input  logic                                    i_sb_event_room,
+    input  logic                                    i_format_clear,
+    input  logic                                    i_format_valid,
+    output logic                                    o_format_ready,
+    input  logic        [       SB_W-1:0]           i_format_sb,
+    input  logic                                    i_format_usable,
+    output logic                                    o_dram_ar_valid,
+    input  logic                                    i_dram_ar_ready,
+    output dram_cmd_t                               o_dram_ar,
+    input  logic                                    i_dram_r_valid,
+    output logic                                    o_dram_r_ready,
+    input  dram_rbeat_t                             i_dram_r,
+    output logic                                    o_dram_aw_valid,
+    input  logic                                    i_dram_aw_ready,
+    output dram_cmd_t                               o_dram_aw,
+    output logic                                    o_dram_w_valid,
+    input  logic                                    i_dram_w_ready,
+    output dram_wbeat_t                             o_dram_w,
+    input  logic                                    i_dram_b_valid,
+    output logic                                    o_dram_b_ready,
+    input  dram_bresp_t                             i_dram_b,
+    output logic                                    o_idle,
+    output logic                                    o_dram_error
 );
 
   localparam logic [SB_W-1:0] FIRST_DATA_SB = SB_W'(ROOT_SBS);
@@ -106,6 +108,15 @@ module dcf_valid_tracker
   logic        [           SB_W-1:0] pool_push_sb;
   logic                              pool_grant_valid;
   logic        [           SB_W-1:0] pool_grant_sb;
+  logic                              pool_hold;
+
+  // close epochs
+  logic        [               15:0] closes_r;
+  logic        [  CLOSE_EPOCH_W-1:0] epoch_r;
+  logic                              close_issue;
+  logic                              epoch_end;
+  logic                              epoch_end_lookup_r;
+  logic                              epoch_end_write_r;
 
   // superblock operations
   logic        [        SOURCES-1:0] source_request;
@@ -116,6 +127,8 @@ module dcf_valid_tracker
   logic        [    SB_READER_W-1:0] read_index;
   logic                              sb_op_valid;
   sb_op_t                            sb_op;
+  logic                              state_ready;
+  logic                              event_room;
   logic                              result_valid;
   sb_op_t                            result_op;
   sb_info_t                          result_previous;
@@ -254,7 +267,7 @@ module dcf_valid_tracker
       .i_push_valid (pool_push),
       .i_push_sb    (pool_push_sb),
       .i_reserve    (i_reserve),
-      .i_hold       (1'b0),
+      .i_hold       (pool_hold),
       .i_req_valid  (i_pool_req_valid),
       .o_req_ready  (o_pool_req_ready),
       .i_req_stream (i_pool_req_stream),
@@ -263,12 +276,22 @@ module dcf_valid_tracker
       .o_count      (o_pool_count)
   );
 
-  assign o_pool_grant_valid = pool_grant_valid;
+  assign o_pool_grant_valid = pool_grant_valid && i_rst_n;
   assign o_pool_grant_sb = pool_grant_sb;
 
+  // Every operation but a read makes an event for the victim selector, which has no room for
+  // it while i_sb_event_room is low. Those sources and the pool wait at issue, so an event is
+  // never held inside the state pipeline. Nothing issues until the state table is cleared.
+  assign event_room = i_sb_event_room && state_ready;
+  assign pool_hold = !event_room;
+
   // a grant opens its superblock in the same cycle, so the other sources wait
-  assign source_request = pool_grant_valid ? '0 : {
-    i_format_valid, |i_sb_read_valid, i_sb_update_valid, i_sb_closed_valid, count_valid
+  assign source_request = (pool_grant_valid || !i_rst_n || !state_ready) ? '0 : {
+    i_format_valid && event_room,
+    |i_sb_read_valid,
+    i_sb_update_valid && event_room,
+    i_sb_closed_valid && event_room,
+    count_valid && event_room
   };
   assign source_issue = source_request != '0;
 
@@ -300,13 +323,34 @@ module dcf_valid_tracker
   assign o_sb_read_ready = (source_issue && source_grant[SOURCE_READ]) ? read_grant : '0;
   assign o_format_ready = source_issue && source_grant[SOURCE_FORMAT];
 
+  // epoch counter
+  // a register value of zero is outside the firmware limits and acts as one
+  assign close_issue = source_issue && source_grant[SOURCE_CLOSED];
+  assign epoch_end = close_issue && ({1'b0, closes_r} + 17'd1 >= {1'b0, i_epoch_closes});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closes_r <= '0;
+      epoch_r  <= '0;
+    end else if (close_issue) begin
+      closes_r <= epoch_end ? '0 : closes_r + 1'b1;
+      epoch_r  <= epoch_r + CLOSE_EPOCH_W'(epoch_end);
+    end
+  end
+
+  // epoch end beside the state pipeline's two stages
+  always_ff @(posedge i_clk) begin
+    epoch_end_lookup_r <= epoch_end;
+    epoch_end_write_r  <= epoch_end_lookup_r;
+  end
+
   // superblock operation
   always_comb begin
     sb_op = '0;
     sb_op.kind = SB_OP_READ;
     sb_op.reader = read_index;
     sb_op.delta = count_delta;
-    sb_op.epoch = i_close_epoch;
+    sb_op.epoch = epoch_r;
     sb_op.state = i_sb_update.state;
     sb_op.sb = i_sb_read_sb[read_index];
     if (pool_grant_valid) begin
@@ -335,13 +379,14 @@ module dcf_valid_tracker
     end
   end
 
-  assign sb_op_valid = pool_grant_valid || source_issue;
+  assign sb_op_valid = i_rst_n && (pool_grant_valid || source_issue);
 
   dcf_sb_state #(
       .NUM_SBS(NUM_SBS)
   ) u_sb_state (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .o_ready          (state_ready),
       .i_op_valid       (sb_op_valid),
       .i_op             (sb_op),
       .o_result_valid   (result_valid),
@@ -353,16 +398,17 @@ module dcf_valid_tracker
   // results
   always_comb begin
     o_sb_report_valid = '0;
-    if (result_valid && result_op.kind == SB_OP_READ) begin
+    if (i_rst_n && result_valid && result_op.kind == SB_OP_READ) begin
       o_sb_report_valid[result_op.reader] = 1'b1;
     end
   end
 
   assign o_sb_report = result;
-  assign o_sb_event_valid = result_valid && result_op.kind != SB_OP_READ;
+  assign o_sb_event_valid = i_rst_n && result_valid && result_op.kind != SB_OP_READ;
   assign o_sb_event_op = result_op;
   assign o_sb_event_previous = result_previous;
   assign o_sb_event = result;
+  assign o_sb_event_epoch_end = epoch_end_write_r;
 
   assign o_idle = buffer_idle && !map_bit_valid && !victim_pending_r;
 
@@ -440,8 +486,28 @@ module dcf_valid_tracker
     else $error("read of an unknown superblock");
   end
 
+  assert property (source_issue && !source_grant[SOURCE_READ] |-> event_room)
+  else $error("event issued without room at the victim selector");
+
+  assert property (pool_grant_valid |-> $past(event_room))
+  else $error("pool grant without room at the victim selector");
+
+  assert property (o_sb_event_valid && o_sb_event_epoch_end |-> result_op.kind == SB_OP_CLOSE)
+  else $error("epoch end on an event that is not a close");
+
+  assert property (close_issue |=> epoch_r == $past(epoch_r) + CLOSE_EPOCH_W'($past(epoch_end)))
+  else $error("epoch counter skipped");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_valid_op_ready && !o_victim_clear_ready &&
+                   !o_pool_req_ready && !o_sb_closed_ready && !o_sb_update_ready &&
+                   o_sb_read_ready == '0 && !o_format_ready && !o_sb_event_valid &&
+                   o_sb_report_valid == '0 && !o_pool_grant_valid)
+  else $error("tracker port open during reset");
+
   cover property (map_bit_issue && victim_pending_r);
   cover property (pool_grant_valid && source_request == '0 && count_valid);
+  cover property (i_sb_closed_valid && !event_room && state_ready);
+  cover property (close_issue && epoch_end && $past(close_issue));
 `endif
 
 endmodule

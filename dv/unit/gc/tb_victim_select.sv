@@ -8,8 +8,6 @@ module tb_victim_select
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    input  logic [             15:0] epoch_closes,
-    output logic [CLOSE_EPOCH_W-1:0] close_epoch,
     input  logic                     event_valid,
     input  logic [              2:0] event_kind,
     input  logic [         SB_W-1:0] event_sb,
@@ -21,13 +19,14 @@ module tb_victim_select
     input  logic [              2:0] event_state,
     input  logic                     event_protected,
     input  logic [CLOSE_EPOCH_W-1:0] event_epoch,
+    input  logic                     event_epoch_end,
+    output logic                     event_room,
     input  logic                     req_valid,
     output logic                     req_ready,
     output logic                     victim_valid,
     output logic                     victim_found,
     output logic [         SB_W-1:0] victim_sb,
-    output logic                     no_victim,
-    output logic                     overflow
+    output logic                     no_victim
 );
 
   sb_op_t op;
@@ -69,21 +68,20 @@ module tb_victim_select
       .NUM_SBS   (NUM_SBS),
       .NUM_WLS   (NUM_WLS)
   ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (dut_rst_n),
-      .i_epoch_closes     (epoch_closes),
-      .o_close_epoch      (close_epoch),
-      .i_sb_event_valid   (event_valid),
-      .i_sb_event_op      (op),
-      .i_sb_event_previous(previous),
-      .i_sb_event         (report),
-      .i_victim_req_valid (req_valid),
-      .o_victim_req_ready (req_ready),
-      .o_victim_valid     (victim_valid),
-      .o_victim_found     (victim_found),
-      .o_victim_sb        (victim_sb),
-      .o_no_victim        (no_victim),
-      .o_event_overflow   (overflow)
+      .i_clk               (clk),
+      .i_rst_n             (dut_rst_n),
+      .i_sb_event_valid    (event_valid),
+      .i_sb_event_op       (op),
+      .i_sb_event_previous (previous),
+      .i_sb_event          (report),
+      .i_sb_event_epoch_end(event_epoch_end),
+      .o_sb_event_room     (event_room),
+      .i_victim_req_valid  (req_valid),
+      .o_victim_req_ready  (req_ready),
+      .o_victim_valid      (victim_valid),
+      .o_victim_found      (victim_found),
+      .o_victim_sb         (victim_sb),
+      .o_no_victim         (no_victim)
   );
 
 endmodule

@@ -1,6 +1,7 @@
 import json
 import os
 import random
+from collections import deque
 from pathlib import Path
 
 import cocotb
@@ -9,10 +10,12 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb_tools.runner import get_results, get_runner
 
 from victim_model import (
+    BUCKETS,
     CLOSED,
     COLLECTING,
     FREE,
     GATED,
+    GENERATIONS,
     OPEN,
     QUARANTINE,
     ROOT,
@@ -31,9 +34,8 @@ LATENCY = 4
 # an event is ordered before a choice when it is presented at least this many cycles before the
 # cycle in which the request is accepted
 EVENT_LEAD = 2
-# queue slots the pacing leaves free, below the selector's queue depth of 64
-QUEUE_BUDGET = 48
-SPLICE_CYCLES = 66
+# cycles from a cycle with room to the event it allows, for a state operation and for a pool grant
+EVENT_DELAYS = (1, 2, 3)
 
 REDUCED = {"NUM_DIES": 2, "NUM_PLANES": 2, "NUM_SBS": 64, "NUM_WLS": 10}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4, "NUM_SBS": 1024, "NUM_WLS": 682}
@@ -59,7 +61,6 @@ class Bench:
             self.tracker[sb].state = ROOT
         self.tracker_epoch = 0
         self.tracker_closes = 0
-        self.last_close_step = -100
         self.model = VictimModel(self.cap)
         self.pending = []
         self.expected = []
@@ -67,55 +68,64 @@ class Bench:
         self.listed_at_choice = []
         self.request_on = False
         self.requested = 0
-        # list work the selector may still have queued, in cycles
-        self.work = 0
+        # events the tracker holds for room, and those it has let go, by the cycle they arrive
+        self.waiting = deque()
+        self.scheduled = {}
+        self.last_scheduled = -1
+        self.room_low_cycles = 0
 
     async def reset(self, cycles=4):
         dut = self.dut
         dut.rst_n.value = 0
         dut.event_valid.value = 0
         dut.req_valid.value = 0
-        dut.epoch_closes.value = self.epoch_closes
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             await ReadOnly()
             assert int(dut.req_ready.value) == 0, "request ready in reset"
             assert int(dut.victim_valid.value) == 0, "answer in reset"
+            assert int(dut.event_room.value) == 0, "event room in reset"
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    async def step(self, event=None):
-        """One cycle: present an event (sb, kind, new info) and the request, then observe."""
+    def present(self):
         dut = self.dut
-        if event is not None:
-            sb, kind, info = event
-            previous = self.tracker[sb]
-            self.work += 4
-            if kind == OP_CLOSE:
-                info.epoch = self.tracker_epoch % 256
-                self.last_close_step = self.step_index
-                self.tracker_closes += 1
-                if self.tracker_closes >= max(self.epoch_closes, 1):
-                    self.tracker_closes = 0
-                    self.tracker_epoch += 1
-                    self.work += SPLICE_CYCLES
-            dut.event_valid.value = 1
-            dut.event_kind.value = kind
-            dut.event_sb.value = sb
-            dut.previous_count.value = previous.count
-            dut.previous_state.value = previous.state
-            dut.previous_protected.value = int(previous.protected)
-            dut.previous_epoch.value = previous.epoch
-            dut.event_count.value = info.count
-            dut.event_state.value = info.state
-            dut.event_protected.value = int(info.protected)
-            dut.event_epoch.value = info.epoch
-            self.tracker[sb] = info
-            self.pending.append((self.step_index, sb, kind == OP_CLOSE, info.copy(), self.epoch_closes))
-        else:
+        event = self.scheduled.pop(self.step_index, None)
+        if event is None:
             dut.event_valid.value = 0
+            return
+        sb, kind, previous, info, epoch_end, epoch_closes = event
+        dut.event_valid.value = 1
+        dut.event_kind.value = kind
+        dut.event_sb.value = sb
+        dut.previous_count.value = previous.count
+        dut.previous_state.value = previous.state
+        dut.previous_protected.value = int(previous.protected)
+        dut.previous_epoch.value = previous.epoch
+        dut.event_count.value = info.count
+        dut.event_state.value = info.state
+        dut.event_protected.value = int(info.protected)
+        dut.event_epoch.value = info.epoch
+        dut.event_epoch_end.value = int(epoch_end)
+        self.pending.append((self.step_index, sb, kind == OP_CLOSE, info.copy(), epoch_closes))
+
+    async def step(self):
+        """One cycle: present the event due now and the request, then observe."""
+        dut = self.dut
+        self.present()
         dut.req_valid.value = int(self.request_on)
         await ReadOnly()
+
+        # the tracker lets its oldest held event go in a cycle with room, in order
+        if int(dut.event_room.value):
+            if self.waiting:
+                delay = random.choice(EVENT_DELAYS)
+                due = max(self.step_index + delay, self.last_scheduled + 1)
+                assert due <= self.step_index + max(EVENT_DELAYS)
+                self.scheduled[due] = self.waiting.popleft()
+                self.last_scheduled = due
+        else:
+            self.room_low_cycles += 1
 
         if self.request_on and int(dut.req_ready.value):
             self.request_on = False
@@ -132,13 +142,9 @@ class Bench:
             self.answers.append(got)
         if self.expected:
             assert self.expected[0][0] > self.step_index, "answer missing"
-        if self.step_index - self.last_close_step > EVENT_LEAD:
-            assert int(dut.close_epoch.value) == self.tracker_epoch % 256, "close epoch out of step"
-        assert int(dut.overflow.value) == 0, "event queue overflow"
 
         await FallingEdge(dut.clk)
         self.step_index += 1
-        self.work = max(0, self.work - 1)
 
     def apply_before(self, last_step):
         while self.pending and self.pending[0][0] <= last_step:
@@ -150,19 +156,96 @@ class Bench:
             await self.step()
 
     async def send(self, sb, kind, info):
-        """Send one event, pacing so that the selector's queue never fills."""
-        while self.work > QUEUE_BUDGET * 4:
+        """Issue one tracker operation, waiting as the tracker does while the selector has no room.
+
+        The close epoch and the epoch end are taken at issue, in issue order.
+        """
+        epoch_end = False
+        if kind == OP_CLOSE:
+            info.epoch = self.tracker_epoch % 256
+            self.tracker_closes += 1
+            if self.tracker_closes >= max(self.epoch_closes, 1):
+                self.tracker_closes = 0
+                self.tracker_epoch += 1
+                epoch_end = True
+        previous = self.tracker[sb]
+        self.tracker[sb] = info
+        self.waiting.append((sb, kind, previous, info.copy(), epoch_end, self.epoch_closes))
+        while self.waiting:
             await self.step()
-        await self.step((sb, kind, info))
 
     async def set_epoch_closes(self, value):
-        """Change the epoch length register between events."""
-        await self.idle(EVENT_LEAD + 1)
+        """Change the epoch length register between closes."""
         self.epoch_closes = value
-        self.dut.epoch_closes.value = value
 
-    async def request(self):
-        """Ask for a victim and wait for the answer; returns the superblock or None."""
+    async def settle(self):
+        """Wait until every event has arrived and the selector has applied it."""
+        while self.waiting or self.scheduled:
+            await self.step()
+        await self.idle(EVENT_LEAD)
+        while not (int(self.dut.req_ready.value) and not self.request_on and not self.expected):
+            await self.step()
+        self.apply_before(self.step_index)
+
+    def dut_lists(self):
+        """Every non-empty list of the selector by (age, bucket), walked from its head."""
+        lists = self.dut.u_dut.u_lists
+        nonempty = int(lists.nonempty_r.value)
+        newest = int(lists.epoch_r.value) % GENERATIONS
+        found = {}
+        for generation in range(GENERATIONS):
+            age = (newest - generation) % GENERATIONS + 1
+            for bucket in range(BUCKETS):
+                if not (nonempty >> (generation * BUCKETS + bucket)) & 1:
+                    continue
+                members = []
+                sb = int(lists.head_r[generation][bucket].value)
+                while sb != 0:
+                    members.append(sb)
+                    assert len(members) <= self.num_sbs, f"list ({age}, {bucket}) does not end"
+                    sb = int(lists.u_next.g_flops.mem[sb].value)
+                backward = []
+                sb = int(lists.tail_r[generation][bucket].value)
+                while sb != 0 and len(backward) <= self.num_sbs:
+                    backward.append(sb)
+                    sb = int(lists.u_prev.g_flops.mem[sb].value)
+                assert backward[::-1] == members, f"list ({age}, {bucket}) links disagree"
+                found[(age, bucket)] = members
+        return found
+
+    def model_lists(self):
+        model = self.model
+        return {
+            (model.epoch - epoch + 1, bucket): list(members)
+            for epoch, buckets in model.lists.items()
+            for bucket, members in buckets.items()
+            if members
+        }
+
+    async def check_lists(self):
+        """Compare every list, its generation, bucket and order, with the model."""
+        await self.settle()
+        lists = self.dut.u_dut.u_lists
+        assert int(lists.epoch_r.value) == self.model.epoch % 65536, "epoch count differs"
+        found = self.dut_lists()
+        expected = self.model_lists()
+        for key in sorted(set(found) | set(expected)):
+            assert found.get(key) == expected.get(key), (
+                f"list (age, bucket) {key} holds {found.get(key)}, model {expected.get(key)}"
+            )
+        members = int(lists.member_r.value)
+        listed = {sb for sb in range(self.num_sbs) if (members >> sb) & 1}
+        assert listed == set(self.model.place), "membership differs"
+
+    async def request(self, settle=True):
+        """Ask for a victim and wait for the answer; returns the superblock or None.
+
+        With settle, every event issued before is let through first, as it would be for a GC
+        engine that asks after its own state changes.
+        """
+        if settle:
+            while self.waiting or self.scheduled:
+                await self.step()
         self.request_on = True
         self.requested += 1
         while len(self.answers) < self.requested:
@@ -170,7 +253,8 @@ class Bench:
         return self.answers[-1]
 
     async def drain(self):
-        """Take victims until none is left; each must match the model."""
+        """Check the lists, then take victims until none is left; each must match the model."""
+        await self.check_lists()
         taken = []
         while True:
             sb = await self.request()
@@ -286,7 +370,7 @@ class Bench:
             sb = random.randrange(ROOT_SBS)
             await self.send(sb, OP_COUNT, Info(random.randint(1, cap), ROOT, False, 0))
         else:
-            sb = await self.request()
+            sb = await self.request(settle=random.random() < 0.5)
             if sb is not None and random.random() < 0.8:
                 await self.state(sb, COLLECTING)
         await self.idle(random.choice([0, 0, 1, 2, 5]))
@@ -436,10 +520,73 @@ async def enrol_burst(dut):
     await bench.idle(400)
     random.shuffle(sbs)
     for sb in sbs:
-        info = bench.info(sb)
-        info.protected = False
-        await bench.step((sb, OP_UNPROTECT, info))
+        await bench.protect(sb, False)
     await bench.drain()
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def event_burst(dut):
+    """A checkpoint ends protection on half the superblocks, with count changes, closes and opens
+    in the same cycles, faster than the lists take them. Every list and every choice is checked."""
+    bench = await start(dut, 17, 2)
+    cap = bench.cap
+    sbs = list(range(ROOT_SBS, bench.num_sbs))
+    random.shuffle(sbs)
+    quarter = len(sbs) // 4
+    listed = sbs[:quarter]
+    held = sbs[quarter : 3 * quarter]
+    filling = sbs[3 * quarter : 3 * quarter + quarter // 2]
+    free = sbs[3 * quarter + quarter // 2 :]
+
+    # lists across several generations, then closed superblocks waiting for the checkpoint
+    for sb in listed:
+        await bench.enrol(sb, random.randint(1, cap))
+    for sb in held:
+        await bench.open(sb)
+        await bench.count(sb, random.randint(1, cap))
+        await bench.close(sb)
+    for sb in filling:
+        await bench.open(sb)
+        await bench.count(sb, random.randint(1, cap))
+    await bench.check_lists()
+    bench.room_low_cycles = 0
+
+    def other_bucket(sb):
+        count = bench.tracker[sb].count
+        while True:
+            value = random.randint(0, cap)
+            if bench.model.bucket(value) != bench.model.bucket(count) or value == 0:
+                return value
+
+    # the burst, one operation per cycle whenever there is room
+    actions = [("unprotect", sb) for sb in held]
+    actions += [("close", sb) for sb in filling]
+    actions += [("open", sb) for sb in free]
+    actions += [("count", None)] * (4 * len(sbs))
+    random.shuffle(actions)
+    # unprotects keep their relative order, as the checkpoint enrols by confirmation order
+    order = iter(held)
+    actions = [("unprotect", next(order)) if kind == "unprotect" else (kind, sb) for kind, sb in actions]
+    issued = 0
+    for kind, sb in actions:
+        if kind == "unprotect":
+            await bench.protect(sb, False)
+        elif kind == "close":
+            await bench.close(sb)
+        elif kind == "open":
+            await bench.open(sb)
+        else:
+            sb = bench.pick(lambda info: info.state == CLOSED and info.count > 0)
+            if sb is None:
+                continue
+            await bench.count(sb, other_bucket(sb))
+        issued += 1
+    dut._log.info("burst of %d events, %d cycles without room", issued, bench.room_low_cycles)
+    assert bench.room_low_cycles > 0, "the burst never filled the event queue"
+
+    await bench.check_lists()
+    taken = await bench.drain()
+    assert len(taken) > 0
 
 
 @cocotb.test(timeout_time=4700, timeout_unit="us")
@@ -515,7 +662,7 @@ def run(name, parameters):
         seed=5,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"{num_tests} cocotb tests ran"
+    assert num_tests == 9, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
 
 

@@ -10,7 +10,7 @@ module tb_valid_tracker
     input  logic                       rst_n,
     input  logic [    DRAM_PAGE_W-1:0] bitmap_page,
     input  logic [             SB_W:0] reserve,
-    input  logic [  CLOSE_EPOCH_W-1:0] close_epoch,
+    input  logic [               15:0] epoch_closes,
     input  logic                       op_valid,
     output logic                       op_ready,
     input  logic                       op_clear,
@@ -49,6 +49,14 @@ module tb_valid_tracker
     output logic [           SB_W-1:0] event_sb,
     output logic [        COUNT_W-1:0] event_count,
     output logic [        COUNT_W-1:0] event_previous_count,
+    output logic [                2:0] event_state,
+    output logic                       event_protected,
+    output logic [  CLOSE_EPOCH_W-1:0] event_epoch,
+    output logic [                2:0] event_previous_state,
+    output logic                       event_previous_protected,
+    output logic [  CLOSE_EPOCH_W-1:0] event_previous_epoch,
+    output logic                       event_epoch_end,
+    input  logic                       event_room,
     input  logic                       format_clear,
     input  logic                       format_valid,
     output logic                       format_ready,
@@ -119,7 +127,7 @@ module tb_valid_tracker
       .i_rst_n             (rst_n),
       .i_bitmap_page       (bitmap_page),
       .i_reserve           (reserve),
-      .i_close_epoch       (close_epoch),
+      .i_epoch_closes      (epoch_closes),
       .i_valid_op_valid    (op_valid),
       .o_valid_op_ready    (op_ready),
       .i_valid_op          (valid_op),
@@ -147,6 +155,8 @@ module tb_valid_tracker
       .o_sb_event_op       (event_op),
       .o_sb_event_previous (event_previous),
       .o_sb_event          (sb_event),
+      .o_sb_event_epoch_end(event_epoch_end),
+      .i_sb_event_room     (event_room),
       .i_format_clear      (format_clear),
       .i_format_valid      (format_valid),
       .o_format_ready      (format_ready),
@@ -181,6 +191,12 @@ module tb_valid_tracker
   assign event_sb = sb_event.sb;
   assign event_count = sb_event.info.count;
   assign event_previous_count = event_previous.count;
+  assign event_state = sb_event.info.state;
+  assign event_protected = sb_event.info.is_protected;
+  assign event_epoch = sb_event.info.close_epoch;
+  assign event_previous_state = event_previous.state;
+  assign event_previous_protected = event_previous.is_protected;
+  assign event_previous_epoch = event_previous.close_epoch;
 
   // AXI fields the DRAM port would add
   assign axi_arid = {1'b1, VALID_CLIENT, ar.tag[DRAM_SUB_W-1:0]};

@@ -4,6 +4,7 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 from cocotb_tools.runner import get_results, get_runner
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
@@ -24,6 +25,10 @@ SB_ROOT = 6
 SB_QUARANTINE = 7
 STREAM_HOT, STREAM_COLD, STREAM_GC = 0, 1, 2
 UPDATE_STATE, UPDATE_PROTECT, UPDATE_UNPROTECT = 0, 1, 2
+OP_COUNT, OP_STATE, OP_CLOSE, OP_PROTECT, OP_UNPROTECT, OP_OPEN, OP_FORMAT = 1, 2, 3, 4, 5, 6, 7
+EPOCH_CLOSES = 16
+# an event reaches the victim selector at most this many cycles after a cycle with room
+EVENT_LATENCY = 3
 
 
 def ppa(die, plane, block, page, slot):
@@ -76,6 +81,8 @@ class Harness:
         self.pool_low = None
         self.reserve = 2
         self.errors = 0
+        self.events = []
+        self.room_history = []
 
     def latency(self, busy):
         for channel in (
@@ -108,14 +115,28 @@ class Harness:
             getattr(dut, name).value = 0
         dut.bitmap_page.value = BITMAP_PAGE
         dut.reserve.value = self.reserve
-        dut.close_epoch.value = 0
+        dut.epoch_closes.value = EPOCH_CLOSES
+        dut.event_room.value = 1
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            # nothing is taken while the unit is in reset
-            for name in ("op_ready", "victim_ready", "pool_req_ready", "closed_ready", "update_ready"):
+            # nothing is taken or sent while the unit is in reset
+            for name in (
+                "op_ready",
+                "victim_ready",
+                "pool_req_ready",
+                "closed_ready",
+                "update_ready",
+                "format_ready",
+                "pool_grant_valid",
+                "event_valid",
+                "axi_arvalid",
+                "axi_awvalid",
+                "axi_wvalid",
+            ):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
             assert int(dut.read_ready.value) == 0, "read_ready high in reset"
+            assert int(dut.report_valid.value) == 0, "report_valid high in reset"
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
@@ -142,15 +163,46 @@ class Harness:
                             "epoch": int(dut.report_epoch.value),
                         }
                     )
-            if int(dut.event_valid.value) and int(dut.event_kind.value) == 1:
-                assert int(dut.event_count.value) != int(dut.event_previous_count.value), (
-                    "count update with no net flip"
+            if int(dut.event_valid.value):
+                # the selector keeps room for events up to EVENT_LATENCY cycles after a cycle with room
+                assert any(self.room_history[-EVENT_LATENCY:]), "event sent without room"
+                if int(dut.event_kind.value) == OP_COUNT:
+                    assert int(dut.event_count.value) != int(dut.event_previous_count.value), (
+                        "count update with no net flip"
+                    )
+                self.events.append(
+                    {
+                        "kind": int(dut.event_kind.value),
+                        "sb": int(dut.event_sb.value),
+                        "previous": (
+                            int(dut.event_previous_count.value),
+                            int(dut.event_previous_state.value),
+                            int(dut.event_previous_protected.value),
+                            int(dut.event_previous_epoch.value),
+                        ),
+                        "info": (
+                            int(dut.event_count.value),
+                            int(dut.event_state.value),
+                            int(dut.event_protected.value),
+                            int(dut.event_epoch.value),
+                        ),
+                        "epoch_end": int(dut.event_epoch_end.value),
+                    }
                 )
             if int(dut.dram_error.value):
                 self.errors += 1
             if self.pool_low is not None or int(dut.pool_count.value):
                 count = int(dut.pool_count.value)
                 self.pool_low = count if self.pool_low is None else min(self.pool_low, count)
+
+    async def room_monitor(self):
+        """Room as the unit sees it in each cycle, sampled where inputs are taken."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst_n.value):
+                self.room_history.append(int(dut.event_room.value))
 
     async def handshake(self, valid, ready, drive, mask=None):
         """Hold one transfer until it is taken."""
@@ -257,6 +309,7 @@ async def start(dut, seed, dead=()):
     harness = Harness(dut)
     await harness.reset()
     cocotb.start_soon(harness.monitor())
+    cocotb.start_soon(harness.room_monitor())
     await harness.format(dead)
     return harness
 
@@ -406,7 +459,6 @@ async def double_clear_race(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def pool_grants_and_reserve(dut):
     harness = await start(dut, 41)
-    dut.close_epoch.value = 0x5A
     reserve = 2
     pool = list(harness.format_order)
 
@@ -462,7 +514,8 @@ async def pool_grants_and_reserve(dut):
     dut.closed_sb.value = sb
     await harness.handshake(dut.closed_valid, dut.closed_ready, lambda: None)
     report = await harness.read_sb(sb, reader=2)
-    assert report["state"] == SB_CLOSED and report["epoch"] == 0x5A, report
+    # the first close after reset is in epoch 0
+    assert report["state"] == SB_CLOSED and report["epoch"] == 0, report
     await update(UPDATE_UNPROTECT, sb)
     assert (await harness.read_sb(sb))["protected"] == 0
     await update(UPDATE_PROTECT, sb)
@@ -531,6 +584,13 @@ async def reset_in_traffic(dut):
     assert int(dut.pool_req_ready.value) == 0, "grant from an empty pool after reset"
     assert int(dut.pool_count.value) == 0
     await FallingEdge(dut.clk)
+
+    # every record reads as a free superblock with no count until format writes it
+    for sb in (4, 7, 0, NUM_SBS - 1):
+        report = await harness.read_sb(sb)
+        assert report == {"sb": sb, "count": 0, "state": SB_FREE, "protected": 0, "generation": 0, "epoch": 0}, (
+            f"superblock {sb} after reset: {report}"
+        )
     model = BitmapModel()
     await harness.format()
     for _ in range(400):
@@ -540,6 +600,247 @@ async def reset_in_traffic(dut):
         await harness.send_op(clear_ppa, set_ppa)
     await harness.wait_idle()
     await harness.check_bitmap(model, [4, 7])
+
+
+class RecordModel:
+    """Each superblock's record as the events should show it, from the operations accepted."""
+
+    def __init__(self, harness, epoch_closes):
+        self.harness = harness
+        self.epoch_closes = epoch_closes
+        self.records = {}
+        self.closes = 0
+        self.checked = 0
+        self.accepted = []
+
+    def after_format(self, dead=()):
+        for sb in range(NUM_SBS):
+            state = SB_ROOT if sb < ROOT_SBS else SB_QUARANTINE if sb in dead else SB_FREE
+            self.records[sb] = (0, state, 0, 0)
+        self.checked = len(self.harness.events)
+
+    def check(self):
+        """Walk the new events in order: each must start from the record the last one left."""
+        events = self.harness.events
+        seen = []
+        for event in events[self.checked :]:
+            sb = event["sb"]
+            assert event["previous"] == self.records[sb], (
+                f"event {event} does not follow the record {self.records[sb]} of superblock {sb}"
+            )
+            count, state, protected, epoch = event["previous"]
+            kind = event["kind"]
+            epoch_end = 0
+            if kind == OP_CLOSE:
+                state, epoch = SB_CLOSED, (self.closes // self.epoch_closes) % 256
+                self.closes += 1
+                epoch_end = int(self.closes % self.epoch_closes == 0)
+            elif kind == OP_UNPROTECT:
+                protected = 0
+            elif kind == OP_PROTECT:
+                protected = 1
+            elif kind == OP_OPEN:
+                state, protected = SB_OPEN, 1
+            elif kind == OP_STATE:
+                state = event["info"][1]
+            elif kind == OP_COUNT:
+                count = event["info"][0]
+            else:
+                raise AssertionError(f"unexpected event {event}")
+            assert event["info"] == (count, state, protected, epoch), f"event {event}, expected {(count, state, protected, epoch)}"
+            assert event["epoch_end"] == epoch_end, f"epoch end {event['epoch_end']} on {event}"
+            self.records[sb] = event["info"]
+            if kind != OP_COUNT:
+                seen.append((kind, sb))
+        self.checked = len(events)
+        assert seen == self.accepted, f"events {seen} differ from the operations accepted {self.accepted}"
+        self.accepted.clear()
+
+
+async def accept_monitor(harness, model):
+    """Record closes, state updates and pool grants in the order the tracker takes them."""
+    dut = harness.dut
+    kinds = {UPDATE_STATE: OP_STATE, UPDATE_PROTECT: OP_PROTECT, UPDATE_UNPROTECT: OP_UNPROTECT}
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.rst_n.value) == 0:
+            continue
+        if int(dut.closed_valid.value) and int(dut.closed_ready.value):
+            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value)))
+        if int(dut.update_valid.value) and int(dut.update_ready.value):
+            model.accepted.append((kinds[int(dut.update_kind.value)], int(dut.update_sb.value)))
+        if int(dut.pool_grant_valid.value):
+            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value)))
+
+
+async def stream(harness, valid, ready, items, drive, gap=0.0):
+    """Back-to-back transfers, each held until taken, with an optional random gap."""
+    dut = harness.dut
+    await FallingEdge(dut.clk)
+    for item in items:
+        drive(item)
+        valid.value = 1
+        while True:
+            await ReadOnly()
+            taken = int(ready.value)
+            await FallingEdge(dut.clk)
+            if taken:
+                break
+        valid.value = 0
+        while random.random() < gap:
+            await FallingEdge(dut.clk)
+
+
+async def room_pattern(harness, cycles, low_share):
+    """Hold room low in long stretches, as a selector whose queue has backed up."""
+    dut = harness.dut
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        if random.random() < 0.1:
+            dut.event_room.value = int(random.random() > low_share)
+    await FallingEdge(dut.clk)
+    dut.event_room.value = 1
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def close_epochs(dut):
+    """Closes back to back across epoch ends take the epoch of their own issue."""
+    harness = await start(dut, 61)
+    model = RecordModel(harness, 2)
+    model.after_format()
+    cocotb.start_soon(accept_monitor(harness, model))
+    dut.epoch_closes.value = 2
+    await FallingEdge(dut.clk)
+    harness.reserve = 0
+    dut.reserve.value = 0
+    for _ in range(NUM_SBS - ROOT_SBS):
+
+        def drive_stream():
+            dut.pool_req_stream.value = STREAM_GC
+
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive_stream)
+    await ClockCycles(dut.clk, 4)
+    opened = list(harness.grants)
+    assert len(opened) == NUM_SBS - ROOT_SBS
+
+    def drive_close(sb):
+        dut.closed_sb.value = sb
+
+    # every cycle a close, so each epoch end has another close one and two cycles after it
+    await FallingEdge(dut.clk)
+    begin = get_sim_time("ns")
+    await stream(harness, dut.closed_valid, dut.closed_ready, opened, drive_close)
+    assert get_sim_time("ns") - begin == 10 * (len(opened) + 1), "closes were not back to back"
+    await ClockCycles(dut.clk, 8)
+    model.check()
+    assert model.closes == len(opened)
+    # the record, as a later enrolment reads it, holds the epoch of the close's own issue
+    for index, sb in enumerate(opened):
+        report = await harness.read_sb(sb, reader=index % 3)
+        assert report["state"] == SB_CLOSED and report["epoch"] == index // 2, (
+            f"close {index} of superblock {sb}: {report}"
+        )
+
+
+@cocotb.test(timeout_time=8000, timeout_unit="us")
+async def event_room_burst(dut):
+    """A checkpoint's unprotects, closes, pool grants and count changes meet a selector that has
+    no room for long stretches. No event is lost, reordered or sent without room, and nothing
+    stalls for good."""
+    harness = await start(dut, 71)
+    harness.latency(0.2)
+    model = RecordModel(harness, 3)
+    model.after_format()
+    cocotb.start_soon(accept_monitor(harness, model))
+    dut.epoch_closes.value = 3
+    bitmap = BitmapModel()
+    harness.reserve = 0
+    dut.reserve.value = 0
+    pool = NUM_SBS - ROOT_SBS
+    opened = harness.grants
+
+    def drive_stream():
+        dut.pool_req_stream.value = STREAM_GC
+
+    # open and close half the superblocks, so the checkpoint has work
+    for _ in range(pool // 2):
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive_stream)
+    await ClockCycles(dut.clk, 4)
+    first = list(opened)
+    await stream(harness, dut.closed_valid, dut.closed_ready, first, lambda sb: setattr(dut.closed_sb, "value", sb))
+    await ClockCycles(dut.clk, 8)
+    model.check()
+
+    room_task = cocotb.start_soon(room_pattern(harness, 6000, 0.7))
+
+    def drive_update(item):
+        kind, sb, state = item
+        dut.update_kind.value = kind
+        dut.update_sb.value = sb
+        dut.update_state.value = state
+
+    # the checkpoint ends protection on every closed superblock, one a cycle
+    unprotects = [(UPDATE_UNPROTECT, sb, 0) for sb in first]
+    updates = cocotb.start_soon(stream(harness, dut.update_valid, dut.update_ready, unprotects, drive_update))
+
+    # the streams keep taking and closing superblocks meanwhile
+    async def streams():
+        for _ in range(pool - pool // 2):
+            await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive_stream)
+        await ClockCycles(dut.clk, 4)
+        later = opened[len(first) :]
+        await stream(harness, dut.closed_valid, dut.closed_ready, later, lambda sb: setattr(dut.closed_sb, "value", sb), gap=0.3)
+
+    stream_task = cocotb.start_soon(streams())
+
+    # and host writes change counts
+    pick = hot_targets(first, 3)
+
+    async def writes():
+        for _ in range(600):
+            clear_ppa, set_ppa = pick(), pick()
+            bitmap.apply(clear_ppa, False)
+            bitmap.apply(set_ppa, True)
+            await harness.send_op(clear_ppa, set_ppa)
+
+    write_task = cocotb.start_soon(writes())
+
+    # with no room at all, a read is still served and no event is sent
+    await ClockCycles(dut.clk, 300)
+    room_task.cancel()
+    await FallingEdge(dut.clk)
+    dut.event_room.value = 0
+    await ClockCycles(dut.clk, EVENT_LATENCY + 1)
+    sent = len(harness.events)
+    report = await harness.read_sb(first[0], reader=2)
+    assert report["sb"] == first[0]
+    await ClockCycles(dut.clk, 200)
+    assert len(harness.events) == sent, "event sent while there was no room"
+    room_task = cocotb.start_soon(room_pattern(harness, 6000, 0.7))
+
+    await updates
+    await stream_task
+    await write_task
+    room_task.cancel()
+    await FallingEdge(dut.clk)
+    dut.event_room.value = 1
+    await harness.wait_idle()
+    low = harness.room_history.count(0)
+    dut._log.info("%d events, %d cycles without room", len(harness.events), low)
+    assert low > 200, "room was hardly ever low"
+    model.check()
+    assert model.closes == NUM_SBS - ROOT_SBS
+    for sb in range(ROOT_SBS, NUM_SBS):
+        report = await harness.read_sb(sb)
+        count, state, protected, epoch = model.records[sb]
+        assert (report["count"], report["state"], report["protected"], report["epoch"]) == (
+            count,
+            state,
+            protected,
+            epoch,
+        ), f"superblock {sb}: {report}, events left {model.records[sb]}"
+        assert report["count"] == bitmap.counts[sb], f"superblock {sb} count {report['count']}"
 
 
 def test_valid_tracker():
@@ -566,5 +867,5 @@ def test_valid_tracker():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 5, f"{num_tests} cocotb tests ran"
+    assert num_tests == 7, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
