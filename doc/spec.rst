@@ -569,7 +569,7 @@ Valid tracker
      - operation, record before and after, epoch-end flag, no backpressure
    * - ``sb_event_room``
      - from victim selector
-     - room for events, which no operation but a read is issued without
+     - high while the selector can take events, and only reads are issued while it is low
 
 Die port
 --------
