@@ -91,18 +91,16 @@ module dcf_cmd_conflict
     retire2_modifies_r <= i_modifies[retire1_tag_r];
   end
 
-  for (genvar entry = 0; entry < CMDS; entry++) begin : g_compare
-    assign conflict[entry] = i_blocking[entry] && !retiring[entry] &&
-        (i_check_modifies || i_modifies[entry]) &&
-        overlaps(
-        i_check_lba, i_check_end, i_lba[entry], i_end[entry]
-    );
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      conflict[entry] = i_blocking[entry] && !retiring[entry] &&
+          (i_check_modifies || i_modifies[entry]) &&
+          overlaps(i_check_lba, i_check_end, i_lba[entry], i_end[entry]);
 
-    assign o_release[entry] = retire2_valid_r && i_waiting[entry] &&
-        (retire2_modifies_r || i_modifies[entry]) &&
-        overlaps(
-        retire2_lba_r, retire2_end_r, i_lba[entry], i_end[entry]
-    );
+      o_release[entry] = retire2_valid_r && i_waiting[entry] &&
+          (retire2_modifies_r || i_modifies[entry]) &&
+          overlaps(retire2_lba_r, retire2_end_r, i_lba[entry], i_end[entry]);
+    end
   end
 
   assign o_unblock_valid = retire2_valid_r;

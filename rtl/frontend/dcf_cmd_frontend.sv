@@ -292,15 +292,17 @@ module dcf_cmd_frontend
       .o_modifies          (modifies)
   );
 
-  for (genvar entry = 0; entry < CMDS; entry++) begin : g_view
-    assign range_lba[entry] = lba[entry][RANGE_W-1:0];
-    assign waiting[entry] = state[entry] == CMD_WAIT;
-    assign finished[entry] = state[entry] == CMD_DONE;
-    assign want_lookup[entry] = state[entry] == CMD_RUN && op[entry] == HOST_READ &&
-        issued[entry] != nlb[entry];
-    assign want_trim[entry] = state[entry] == CMD_RUN && op[entry] == HOST_TRIM &&
-        issued[entry] != nlb[entry] && !(trim_op && map_tag_r == TAG_W'(unsigned'(entry))) &&
-        trim_spare;
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      range_lba[entry] = lba[entry][RANGE_W-1:0];
+      waiting[entry] = state[entry] == CMD_WAIT;
+      finished[entry] = state[entry] == CMD_DONE;
+      want_lookup[entry] = state[entry] == CMD_RUN && op[entry] == HOST_READ &&
+          issued[entry] != nlb[entry];
+      want_trim[entry] = state[entry] == CMD_RUN && op[entry] == HOST_TRIM &&
+          issued[entry] != nlb[entry] && !(trim_op && map_tag_r == TAG_W'(unsigned'(entry))) &&
+          trim_spare;
+    end
   end
 
   // command intake

@@ -64,157 +64,202 @@ module dcf_cmd_table
 );
 
   cmd_state_e state_r[CMDS];
+  cmd_state_e state_nxt[CMDS];
   host_op_e op_r[CMDS];
   logic [LBA_W-1:0] lba_r[CMDS];
   logic [RANGE_W-1:0] end_r[CMDS];
   logic [NLB_W-1:0] nlb_r[CMDS];
   logic [CMDS-1:0] cold_r;
   logic [NLB_W-1:0] issued_r[CMDS];
+  logic [NLB_W-1:0] issued_nxt[CMDS];
   logic [NLB_W-1:0] done_r[CMDS];
+  logic [NLB_W-1:0] done_nxt[CMDS];
   logic [WAIT_COUNT_W-1:0] count_r[CMDS];
+  logic [WAIT_COUNT_W-1:0] count_nxt[CMDS];
   host_status_e status_r[CMDS];
+  host_status_e status_nxt[CMDS];
   logic [CMDS-1:0] blocking_r;
 
-  for (genvar entry = 0; entry < CMDS; entry++) begin : g_entry
-    localparam logic [TAG_W-1:0] TAG = TAG_W'(entry);
+  logic [CMDS-1:0] insert;
+  logic [CMDS-1:0] end_load;
+  logic [CMDS-1:0] drop;
+  logic [CMDS-1:0] block;
+  logic [CMDS-1:0] admit;
+  logic [CMDS-1:0] unblock;
+  logic [CMDS-1:0] handle_take;
+  logic [CMDS-1:0] trim_issue;
+  logic [CMDS-1:0] block_done;
+  logic [CMDS-1:0] result_sent;
+  logic [CMDS-1:0] trim_resp;
+  logic [CMDS-1:0] flush_done;
+  logic [CMDS-1:0] retire;
+  logic [CMDS-1:0] finished;
 
-    cmd_state_e state_nxt;
-    logic [WAIT_COUNT_W-1:0] count_nxt;
-    logic [NLB_W-1:0] issued_nxt;
-    logic [NLB_W-1:0] done_nxt;
-    host_status_e status_nxt;
-    logic result_sent;
-    logic insert;
-    logic admit;
-    logic finished;
+  // event decode
+  always_comb begin
+    insert = '0;
+    end_load = '0;
+    drop = '0;
+    block = '0;
+    admit = '0;
+    unblock = '0;
+    handle_take = '0;
+    trim_issue = '0;
+    block_done = '0;
+    result_sent = '0;
+    trim_resp = '0;
+    flush_done = '0;
+    retire = '0;
+    insert[i_insert_tag] = i_insert_valid;
+    end_load[i_end_tag] = i_end_valid;
+    drop[i_drop_tag] = i_drop_valid;
+    block[i_block_tag] = i_block_valid;
+    admit[i_admit_tag] = i_admit_valid;
+    unblock[i_unblock_tag] = i_unblock_valid;
+    handle_take[i_handle_take_tag] = i_handle_take_valid;
+    trim_issue[i_trim_issue_tag] = i_trim_issue_valid;
+    block_done[i_block_done_tag] = i_block_done_valid;
+    result_sent[i_result_sent_tag] = i_result_sent_valid;
+    trim_resp[i_trim_resp_tag] = i_trim_resp_valid;
+    flush_done[i_flush_done_tag] = i_flush_done_valid;
+    retire[i_retire_tag] = i_retire_valid;
+  end
 
-    assign insert = i_insert_valid && i_insert_tag == TAG;
-    assign admit = i_admit_valid && i_admit_tag == TAG;
-    assign finished = op_r[entry] != HOST_FLUSH && done_r[entry] == nlb_r[entry];
-    assign result_sent = i_result_sent_valid && i_result_sent_tag == TAG;
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      finished[entry] = op_r[entry] != HOST_FLUSH && done_r[entry] == nlb_r[entry];
+    end
+  end
 
-    // read completion takes the worst result
-    always_comb begin
-      status_nxt = status_r[entry];
-      if (insert) begin
-        status_nxt = STATUS_OK;
-      end else if (result_sent && i_result_sent_status == STATUS_UNCORRECTABLE) begin
-        status_nxt = STATUS_UNCORRECTABLE;
-      end else if (result_sent && i_result_sent_status == STATUS_POISONED &&
+  // read completion takes the worst result
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      status_nxt[entry] = status_r[entry];
+      if (insert[entry]) begin
+        status_nxt[entry] = STATUS_OK;
+      end else if (result_sent[entry] && i_result_sent_status == STATUS_UNCORRECTABLE) begin
+        status_nxt[entry] = STATUS_UNCORRECTABLE;
+      end else if (result_sent[entry] && i_result_sent_status == STATUS_POISONED &&
                    status_r[entry] != STATUS_UNCORRECTABLE) begin
-        status_nxt = STATUS_POISONED;
+        status_nxt[entry] = STATUS_POISONED;
       end
     end
+  end
 
-    // lifecycle
-    always_comb begin
-      state_nxt = state_r[entry];
-      count_nxt = count_r[entry];
+  // lifecycle
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      state_nxt[entry] = state_r[entry];
+      count_nxt[entry] = count_r[entry];
       case (state_r[entry])
         CMD_FREE: begin
-          if (insert) begin
-            state_nxt = CMD_CHECK;
+          if (insert[entry]) begin
+            state_nxt[entry] = CMD_CHECK;
           end
         end
         CMD_CHECK: begin
-          if (i_drop_valid && i_drop_tag == TAG) begin
-            state_nxt = CMD_FREE;
-          end else if (admit) begin
-            count_nxt = i_admit_count;
-            state_nxt = (i_admit_count == '0) ? CMD_RUN : CMD_WAIT;
+          if (drop[entry]) begin
+            state_nxt[entry] = CMD_FREE;
+          end else if (admit[entry]) begin
+            count_nxt[entry] = i_admit_count;
+            state_nxt[entry] = (i_admit_count == '0) ? CMD_RUN : CMD_WAIT;
           end
         end
         CMD_WAIT: begin
           if (i_release[entry]) begin
-            count_nxt = count_r[entry] - 1'b1;
+            count_nxt[entry] = count_r[entry] - 1'b1;
             if (count_r[entry] == WAIT_COUNT_W'(1'b1)) begin
-              state_nxt = CMD_RUN;
+              state_nxt[entry] = CMD_RUN;
             end
           end
         end
         CMD_RUN: begin
-          if (finished || (i_flush_done_valid && i_flush_done_tag == TAG)) begin
-            state_nxt = CMD_DONE;
+          if (finished[entry] || flush_done[entry]) begin
+            state_nxt[entry] = CMD_DONE;
           end
         end
         CMD_DONE: begin
           if (i_cpl_pick[entry]) begin
-            state_nxt = CMD_CPL;
+            state_nxt[entry] = CMD_CPL;
           end
         end
         CMD_CPL: begin
-          if (i_retire_valid && i_retire_tag == TAG) begin
-            state_nxt = CMD_FREE;
+          if (retire[entry]) begin
+            state_nxt[entry] = CMD_FREE;
           end
         end
-        default: state_nxt = CMD_FREE;
+        default: state_nxt[entry] = CMD_FREE;
       endcase
     end
+  end
 
-    // progress counters
-    always_comb begin
-      issued_nxt = issued_r[entry];
-      done_nxt   = done_r[entry];
-      if (insert) begin
-        issued_nxt = '0;
-        done_nxt   = '0;
+  // progress counters
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      issued_nxt[entry] = issued_r[entry];
+      done_nxt[entry]   = done_r[entry];
+      if (insert[entry]) begin
+        issued_nxt[entry] = '0;
+        done_nxt[entry]   = '0;
       end else begin
-        if ((i_handle_take_valid && i_handle_take_tag == TAG) || i_lookup_issue[entry]) begin
-          issued_nxt = issued_r[entry] + 1'b1;
-        end else if (i_trim_issue_valid && i_trim_issue_tag == TAG) begin
-          issued_nxt = i_trim_issued;
+        if (handle_take[entry] || i_lookup_issue[entry]) begin
+          issued_nxt[entry] = issued_r[entry] + 1'b1;
+        end else if (trim_issue[entry]) begin
+          issued_nxt[entry] = i_trim_issued;
         end
-        if ((i_block_done_valid && i_block_done_tag == TAG) ||
-            result_sent ||
-            (i_trim_resp_valid && i_trim_resp_tag == TAG)) begin
-          done_nxt = done_r[entry] + 1'b1;
+        if (block_done[entry] || result_sent[entry] || trim_resp[entry]) begin
+          done_nxt[entry] = done_r[entry] + 1'b1;
         end
       end
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int entry = 0; entry < CMDS; entry++) begin
         state_r[entry] <= CMD_FREE;
-        blocking_r[entry] <= 1'b0;
-      end else begin
-        state_r[entry] <= state_nxt;
-        if (i_block_valid && i_block_tag == TAG) begin
-          blocking_r[entry] <= 1'b1;
-        end else if (i_unblock_valid && i_unblock_tag == TAG) begin
-          blocking_r[entry] <= 1'b0;
-        end
       end
+      blocking_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      blocking_r <= (blocking_r | block) & ~(unblock & ~block);
     end
+  end
 
-    // command fields, written once per command
-    always_ff @(posedge i_clk) begin
-      if (insert) begin
+  // command fields, written once per command
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      if (insert[entry]) begin
         op_r[entry]   <= i_insert_op;
         lba_r[entry]  <= i_insert_lba;
         nlb_r[entry]  <= i_insert_nlb;
         cold_r[entry] <= i_insert_cold;
       end
-      if (i_end_valid && i_end_tag == TAG) begin
+      if (end_load[entry]) begin
         end_r[entry] <= i_end;
       end
-      count_r[entry]  <= count_nxt;
-      status_r[entry] <= status_nxt;
-      issued_r[entry] <= issued_nxt;
-      done_r[entry]   <= done_nxt;
     end
-
-    assign o_state[entry] = state_r[entry];
-    assign o_op[entry] = op_r[entry];
-    assign o_lba[entry] = lba_r[entry];
-    assign o_end[entry] = end_r[entry];
-    assign o_nlb[entry] = nlb_r[entry];
-    assign o_issued[entry] = issued_r[entry];
-    assign o_status[entry] = status_r[entry];
-    assign o_modifies[entry] = op_r[entry] == HOST_WRITE || op_r[entry] == HOST_TRIM;
+    count_r  <= count_nxt;
+    status_r <= status_nxt;
+    issued_r <= issued_nxt;
+    done_r   <= done_nxt;
   end
 
+  assign o_state = state_r;
+  assign o_op = op_r;
+  assign o_lba = lba_r;
+  assign o_end = end_r;
+  assign o_nlb = nlb_r;
+  assign o_issued = issued_r;
+  assign o_status = status_r;
   assign o_cold = cold_r;
   assign o_blocking = blocking_r;
+
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      o_modifies[entry] = op_r[entry] == HOST_WRITE || op_r[entry] == HOST_TRIM;
+    end
+  end
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -284,26 +329,50 @@ module dcf_cmd_table
   assert property ($onehot0(i_lookup_issue) && $onehot0(i_cpl_pick))
   else $error("more than one lookup or completion picked");
 
-  for (genvar entry = 0; entry < CMDS; entry++) begin : g_check
-    assert property (i_lookup_issue[entry] |-> state_r[entry] == CMD_RUN &&
-                     op_r[entry] == HOST_READ && issued_r[entry] != nlb_r[entry])
-    else $error("lookup issued beyond read %0d", entry);
+  // per-entry checks, gathered into one vector each
+  logic [CMDS-1:0] lookup_error;
+  logic [CMDS-1:0] pick_error;
+  logic [CMDS-1:0] wait_error;
+  logic [CMDS-1:0] progress_error;
+  logic [CMDS-1:0] blocking_error;
 
-    assert property (i_cpl_pick[entry] |-> state_r[entry] == CMD_DONE)
-    else $error("completion picked for unfinished command %0d", entry);
-
-    assert property (state_r[entry] == CMD_WAIT |-> count_r[entry] != '0)
-    else $error("entry %0d waits on nothing", entry);
-
-    assert property (state_r[entry] inside {CMD_WAIT, CMD_RUN, CMD_DONE, CMD_CPL} &&
-                     op_r[entry] != HOST_FLUSH |->
-                     done_r[entry] <= issued_r[entry] && issued_r[entry] <= nlb_r[entry])
-    else $error("entry %0d progress out of order", entry);
-
-    assert property (state_r[entry] inside {CMD_WAIT, CMD_RUN, CMD_DONE} |->
-                     blocking_r[entry] == (op_r[entry] != HOST_FLUSH))
-    else $error("entry %0d blocking flag wrong for its opcode", entry);
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      lookup_error[entry] = i_lookup_issue[entry] && !(state_r[entry] == CMD_RUN &&
+          op_r[entry] == HOST_READ && issued_r[entry] != nlb_r[entry]);
+      pick_error[entry] = i_cpl_pick[entry] && state_r[entry] != CMD_DONE;
+      wait_error[entry] = state_r[entry] == CMD_WAIT && count_r[entry] == '0;
+      progress_error[entry] = state_r[entry] inside {CMD_WAIT, CMD_RUN, CMD_DONE, CMD_CPL} &&
+          op_r[entry] != HOST_FLUSH &&
+          !(done_r[entry] <= issued_r[entry] && issued_r[entry] <= nlb_r[entry]);
+      blocking_error[entry] = state_r[entry] inside {CMD_WAIT, CMD_RUN, CMD_DONE} &&
+          blocking_r[entry] != (op_r[entry] != HOST_FLUSH);
+    end
   end
+
+  function automatic int lowest(input logic [CMDS-1:0] vector);
+    for (int entry = 0; entry < CMDS; entry++) begin
+      if (vector[entry]) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  assert property (lookup_error == '0)
+  else $error("lookup issued beyond read %0d", lowest(lookup_error));
+
+  assert property (pick_error == '0)
+  else $error("completion picked for unfinished command %0d", lowest(pick_error));
+
+  assert property (wait_error == '0)
+  else $error("entry %0d waits on nothing", lowest(wait_error));
+
+  assert property (progress_error == '0)
+  else $error("entry %0d progress out of order", lowest(progress_error));
+
+  assert property (blocking_error == '0)
+  else $error("entry %0d blocking flag wrong for its opcode", lowest(blocking_error));
 `endif
 
 endmodule

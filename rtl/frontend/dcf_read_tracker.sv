@@ -49,6 +49,7 @@ module dcf_read_tracker
 );
 
   track_state_e state_r[TRACKS];
+  track_state_e state_nxt[TRACKS];
   logic [TAG_W-1:0] tag_r[TRACKS];
   logic [NLB_W-1:0] offset_r[TRACKS];
   ppa_t ppa_r[TRACKS];
@@ -62,6 +63,11 @@ module dcf_read_tracker
   logic [TRACKS-1:0] want_die;
   logic [TRACKS-1:0] want_poison;
   logic [TRACKS-1:0] want_result;
+  logic [TRACKS-1:0] alloc;
+  logic [TRACKS-1:0] lookup;
+  logic [TRACKS-1:0] answer;
+  logic [TRACKS-1:0] status;
+  logic [TRACKS-1:0] begin_epoch;
 
   logic query_load;
   logic [TRACKS-1:0] query_grant;
@@ -299,100 +305,106 @@ module dcf_read_tracker
   assign o_read_end_valid[1] = result_fire && !from_die_r[result_index_r];
   assign o_read_end_epoch[1] = epoch_r[result_index_r];
 
-  // entries
-  for (genvar track = 0; track < TRACKS; track++) begin : g_track
-    localparam logic [TRACK_W-1:0] INDEX = TRACK_W'(track);
+  // entry events
+  always_comb begin
+    alloc = '0;
+    lookup = '0;
+    answer = '0;
+    status = '0;
+    begin_epoch = '0;
+    alloc[o_alloc_index] = i_alloc_valid;
+    lookup[i_lookup_index] = i_lookup_valid;
+    answer[answer_index] = answer_valid;
+    status[status_index] = i_die_status_valid;
+    begin_epoch[i_begin_index] = i_begin_valid;
+  end
 
-    track_state_e state_nxt;
-    logic lookup;
-    logic answer;
-    logic status;
-    logic alloc;
-
-    assign alloc  = i_alloc_valid && o_alloc_index == INDEX;
-    assign lookup = i_lookup_valid && i_lookup_index == INDEX;
-    assign answer = answer_valid && answer_index == INDEX;
-    assign status = i_die_status_valid && status_index == INDEX;
-
-    always_comb begin
-      state_nxt = state_r[track];
+  // entry states
+  always_comb begin
+    for (int track = 0; track < TRACKS; track++) begin
+      state_nxt[track] = state_r[track];
       case (state_r[track])
         TRACK_FREE: begin
-          if (alloc) begin
-            state_nxt = TRACK_LOOKUP;
+          if (alloc[track]) begin
+            state_nxt[track] = TRACK_LOOKUP;
           end
         end
         TRACK_LOOKUP: begin
-          if (lookup) begin
-            state_nxt = (i_lookup_entry.poison || i_lookup_entry == ENTRY_UNMAPPED) ?
+          if (lookup[track]) begin
+            state_nxt[track] = (i_lookup_entry.poison || i_lookup_entry == ENTRY_UNMAPPED) ?
                 TRACK_RESULT : TRACK_QUERY;
           end
         end
         TRACK_QUERY: begin
           if (query_load && query_grant[track]) begin
-            state_nxt = TRACK_ANSWER;
+            state_nxt[track] = TRACK_ANSWER;
           end
         end
         TRACK_ANSWER: begin
-          if (answer) begin
-            state_nxt = i_query_answer.hit ? TRACK_RESULT : TRACK_DIE;
+          if (answer[track]) begin
+            state_nxt[track] = i_query_answer.hit ? TRACK_RESULT : TRACK_DIE;
           end
         end
         TRACK_DIE: begin
           if (die_load && die_grant[track]) begin
-            state_nxt = TRACK_DIE_WAIT;
+            state_nxt[track] = TRACK_DIE_WAIT;
           end
         end
         TRACK_DIE_WAIT: begin
-          if (status) begin
-            state_nxt = (i_die_status.result == DIE_OK) ? TRACK_RESULT : TRACK_POISON;
+          if (status[track]) begin
+            state_nxt[track] = (i_die_status.result == DIE_OK) ? TRACK_RESULT : TRACK_POISON;
           end
         end
         TRACK_POISON: begin
           if (poison_load && poison_grant[track]) begin
-            state_nxt = TRACK_POISONING;
+            state_nxt[track] = TRACK_POISONING;
           end
         end
         TRACK_POISONING: begin
           if (poison_fire) begin
-            state_nxt = TRACK_RESULT;
+            state_nxt[track] = TRACK_RESULT;
           end
         end
         TRACK_RESULT: begin
           if (result_load && result_grant[track]) begin
-            state_nxt = TRACK_SENDING;
+            state_nxt[track] = TRACK_SENDING;
           end
         end
         TRACK_SENDING: begin
-          if (result_fire && result_index_r == INDEX) begin
-            state_nxt = TRACK_FREE;
+          if (result_fire && result_index_r == TRACK_W'(unsigned'(track))) begin
+            state_nxt[track] = TRACK_FREE;
           end
         end
-        default: state_nxt = TRACK_FREE;
+        default: state_nxt[track] = TRACK_FREE;
       endcase
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int track = 0; track < TRACKS; track++) begin
         state_r[track] <= TRACK_FREE;
-      end else begin
-        state_r[track] <= state_nxt;
       end
+    end else begin
+      state_r <= state_nxt;
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      if (alloc) begin
+  // entry fields
+  always_ff @(posedge i_clk) begin
+    for (int track = 0; track < TRACKS; track++) begin
+      if (alloc[track]) begin
         tag_r[track]      <= i_alloc_tag;
         offset_r[track]   <= i_alloc_offset;
         from_die_r[track] <= 1'b0;
       end
-      if (i_begin_valid && i_begin_index == INDEX) begin
+      if (begin_epoch[track]) begin
         epoch_r[track] <= i_epoch;
       end
       if (die_load && die_grant[track]) begin
         from_die_r[track] <= 1'b1;
       end
-      if (lookup) begin
+      if (lookup[track]) begin
         ppa_r[track] <= i_lookup_entry.ppa;
         handle_r[track] <= '0;
         if (i_lookup_entry.poison) begin
@@ -403,20 +415,24 @@ module dcf_read_tracker
           status_r[track] <= STATUS_OK;
         end
       end
-      if (answer) begin
+      if (answer[track]) begin
         handle_r[track] <= i_query_answer.handle;
       end
-      if (status) begin
+      if (status[track]) begin
         handle_r[track] <= i_die_status.handle;
         status_r[track] <= (i_die_status.result == DIE_OK) ? STATUS_OK : STATUS_UNCORRECTABLE;
       end
     end
+  end
 
-    assign free[track] = state_r[track] == TRACK_FREE;
-    assign want_query[track] = state_r[track] == TRACK_QUERY;
-    assign want_die[track] = state_r[track] == TRACK_DIE;
-    assign want_poison[track] = state_r[track] == TRACK_POISON;
-    assign want_result[track] = state_r[track] == TRACK_RESULT;
+  always_comb begin
+    for (int track = 0; track < TRACKS; track++) begin
+      free[track] = state_r[track] == TRACK_FREE;
+      want_query[track] = state_r[track] == TRACK_QUERY;
+      want_die[track] = state_r[track] == TRACK_DIE;
+      want_poison[track] = state_r[track] == TRACK_POISON;
+      want_result[track] = state_r[track] == TRACK_RESULT;
+    end
   end
 
 `ifndef SYNTHESIS
