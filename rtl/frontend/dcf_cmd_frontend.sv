@@ -360,7 +360,9 @@ module dcf_cmd_frontend
 
   assign stage2_error = stage2_status != STATUS_OK;
 
-  assign error_push   = '{tag: stage2_tag_r, status: stage2_status, retire: 1'b0};
+  // A rejected command keeps its entry until its completion transfers, so that the tag stays in
+  // flight until then. A duplicate owns no entry and frees nothing.
+  assign error_push   = '{tag: stage2_tag_r, status: stage2_status, retire: !stage2_duplicate_r};
 
   dcf_fifo #(
       .WIDTH($bits(cpl_entry_t)),
@@ -478,7 +480,8 @@ module dcf_cmd_frontend
       (block_count + STAGE_COUNT_W'(block_valid_r)) <= STAGE_LIMIT;
 
   // A handle that no write expects (error completion, duplicate, surplus) is released at once.
-  assign handle_unwanted = state[handle_head.tag] == CMD_FREE || op[handle_head.tag] != HOST_WRITE ||
+  assign handle_unwanted = state[handle_head.tag] inside {CMD_FREE, CMD_ERROR} ||
+      op[handle_head.tag] != HOST_WRITE ||
       (state[handle_head.tag] inside {CMD_RUN, CMD_DONE, CMD_CPL} &&
        issued[handle_head.tag] == nlb[handle_head.tag]);
   assign handle_drop = handle_valid && handle_unwanted && release_push_ready;
@@ -818,7 +821,7 @@ module dcf_cmd_frontend
   assert property (resp_mine |-> i_map_resp.id[MAP_REQ_ID_W-1:MAP_ID_TRIM_BIT+1] == '0)
   else $error("map response id outside the front end's range");
 
-  assert property (retire_valid |-> state[cpl_head.tag] == CMD_CPL)
+  assert property (retire_valid |-> state[cpl_head.tag] inside {CMD_CPL, CMD_ERROR})
   else $error("completion of a command that is not finished");
 
   assert property (result_fire |-> state[o_result.tag] == CMD_RUN && op[o_result.tag] == HOST_READ)
@@ -830,10 +833,10 @@ module dcf_cmd_frontend
   assert property (i_handle_valid && !o_handle_ready |=> i_handle_valid && $stable(i_handle))
   else $error("host withdrew a write handle");
 
-  // command accounting: every accepted command is in the table, in the error path or completed
+  // command accounting: every accepted command is in the table, a duplicate on its way or completed
   int accepted_r;
   int completed_r;
-  int errors_queued_r;
+  int duplicates_queued_r;
   int stage_duplicates;
   int in_table;
 
@@ -841,11 +844,12 @@ module dcf_cmd_frontend
     if (!i_rst_n) begin
       accepted_r <= 0;
       completed_r <= 0;
-      errors_queued_r <= 0;
+      duplicates_queued_r <= 0;
     end else begin
       accepted_r <= accepted_r + int'(cmd_fire);
       completed_r <= completed_r + int'(cpl_fire);
-      errors_queued_r <= errors_queued_r + int'(take_error) - int'(cpl_fire && !cpl_head.retire);
+      duplicates_queued_r <= duplicates_queued_r + int'(stage2_valid_r && stage2_duplicate_r) -
+          int'(cpl_fire && !cpl_head.retire);
     end
   end
 
@@ -858,8 +862,7 @@ module dcf_cmd_frontend
         int'(stage2_valid_r && stage2_duplicate_r);
   end
 
-  assert property (accepted_r - completed_r ==
-                   in_table + stage_duplicates + int'(error_count) + errors_queued_r)
+  assert property (accepted_r - completed_r == in_table + stage_duplicates + duplicates_queued_r)
   else $error("command lost or duplicated");
 
   // Older conflicting commands must all be gone when a command starts. A handle may wait at the

@@ -159,7 +159,7 @@ module dcf_cmd_table
         end
         CMD_CHECK: begin
           if (drop[entry]) begin
-            state_nxt[entry] = CMD_FREE;
+            state_nxt[entry] = CMD_ERROR;
           end else if (admit[entry]) begin
             count_nxt[entry] = i_admit_count;
             state_nxt[entry] = (i_admit_count == '0) ? CMD_RUN : CMD_WAIT;
@@ -183,7 +183,7 @@ module dcf_cmd_table
             state_nxt[entry] = CMD_CPL;
           end
         end
-        CMD_CPL: begin
+        CMD_CPL, CMD_ERROR: begin
           if (retire[entry]) begin
             state_nxt[entry] = CMD_FREE;
           end
@@ -323,7 +323,7 @@ module dcf_cmd_table
   else $error("barrier done for a flush that is not running");
 
 
-  assert property (i_retire_valid |-> state_of(i_retire_tag) == CMD_CPL)
+  assert property (i_retire_valid |-> state_of(i_retire_tag) inside {CMD_CPL, CMD_ERROR})
   else $error("retire of a command without a queued completion");
 
   assert property ($onehot0(i_lookup_issue) && $onehot0(i_cpl_pick))

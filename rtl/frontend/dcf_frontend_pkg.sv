@@ -9,7 +9,8 @@ package dcf_frontend_pkg;
     CMD_WAIT  = 3'd2,
     CMD_RUN   = 3'd3,
     CMD_DONE  = 3'd4,
-    CMD_CPL   = 3'd5
+    CMD_CPL   = 3'd5,
+    CMD_ERROR = 3'd6
   } cmd_state_e;
 
   // read tracker entry

@@ -170,6 +170,8 @@ class FrontendEnv:
         self.hold_handles = set()
         self.hooks = {}
         self.completed_at = {}
+        self.accept_log = []
+        self.on_complete = None
         self.extra_handles = deque()
         self.expected_releases = defaultdict(int)
         self.epoch = 0
@@ -293,10 +295,14 @@ class FrontendEnv:
                 nlb = 0x20
         return (op, tag, lba, nlb, int(rng.random() < knobs.cold_share))
 
+    def tag_in_flight(self, tag):
+        # a rejected command holds its tag until its completion transfers, a duplicate holds none
+        return tag in self.live or any(command.owns_tag for command in self.errors.get(tag, ()))
+
     def expected_status(self, command):
         if not self.mounted:
             return NOT_READY
-        if command.tag in self.live:
+        if not command.owns_tag:
             return DUPLICATE_TAG
         if command.op == FLUSH:
             return OK
@@ -314,7 +320,9 @@ class FrontendEnv:
         op, tag, lba, nlb, cold = fields
         command = Command(self.order, op, tag, lba, nlb, cold, self.cycle)
         self.order += 1
+        command.owns_tag = not self.tag_in_flight(tag)
         command.expect = self.expected_status(command)
+        self.accept_log.append((self.cycle, fields, command.expect))
         self.stats["accepted"] += 1
         if command.expect != OK:
             self.errors[tag].append(command)
@@ -359,6 +367,8 @@ class FrontendEnv:
             command = queue.popleft()
             assert status == command.expect, f"{where}: expected {command.expect} for {command}"
             self.stats[f"status_{status}"] += 1
+            if self.on_complete is not None:
+                self.on_complete(self, tag, status)
             return
         command = self.live.pop(tag)
         self.completed_at[command.order] = self.cycle

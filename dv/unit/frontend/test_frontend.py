@@ -170,6 +170,66 @@ async def unmapped_trim_returns_credits(dut):
     assert stats["credits_returned"] == 64 and stats["credits_taken"] == 72, dict(stats)
 
 
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def rejected_tag_reuse(dut):
+    env = await start(dut, seed=19, num_lbas=NUM_LBAS, knobs=Knobs(cmd_rate=0.0, cpl_rate=0.0))
+    rounds = [
+        (0, (READ, 5, NUM_LBAS - 1, 2, 0), (READ, 5, 20, 1, 0), (READ, 5, 100, 2, 0)),
+        (400, (WRITE, 6, 40, 0, 0), (FLUSH, 6, 0, 0, 0), (WRITE, 6, 40, 3, 0)),
+        (800, (FLUSH, 7, 0, 0, 0), (TRIM, 7, 70, 1, 0), (TRIM, 7, 60, 4, 0)),
+    ]
+    rejected_at = {}
+    reuse = {tag: later for _, (_, tag, *_), _, later in rounds}
+
+    # the command after a rejected completion goes in the very next cycle
+    def on_complete(env, tag, status):
+        if tag in reuse and tag not in rejected_at:
+            rejected_at[tag] = (env.cycle, status)
+            env.scripted.append(reuse[tag])
+
+    env.on_complete = on_complete
+
+    def hold(rejected, early):
+        def apply(env):
+            env.knobs.cpl_rate = 0.0
+            env.scripted.extend([rejected, early])
+            if rejected[0] == WRITE:
+                env.extra_handles.append((rejected[1], 0xEEEE))
+        return apply
+
+    def release(rejected):
+        def apply(env):
+            if rejected[0] == WRITE:
+                assert env.stats["releases"] == 1, "handle of a rejected write not released at once"
+            env.knobs.cpl_rate = 1.0
+            # offered in the cycle in which the rejected completion transfers
+            env.scripted.append((READ, rejected[1], 200, 1, 0))
+        return apply
+
+    for base, rejected, early, _ in rounds:
+        env.hooks[base] = hold(rejected, early)
+        env.hooks[base + 60] = release(rejected)
+    stats = await env.run(1200, unmounted=range(800, 801))
+    dut._log.info(dict(stats))
+
+    accepted = {}
+    for cycle, fields, expect in env.accept_log:
+        accepted.setdefault(fields[1], []).append((cycle, fields, expect))
+    for base, rejected, early, later in rounds:
+        tag = rejected[1]
+        done_cycle, status = rejected_at[tag]
+        assert status in (LBA_RANGE, ZERO_LENGTH, NOT_READY), rejected_at
+        assert done_cycle == base + 60, (tag, rejected_at[tag])
+        history = accepted[tag]
+        assert [fields for _, fields, _ in history] == \
+            [rejected, early, (READ, tag, 200, 1, 0), later], history
+        assert [expect for _, _, expect in history[1:]] == [DUPLICATE_TAG, DUPLICATE_TAG, 0], history
+        assert history[2][0] == done_cycle and history[3][0] == done_cycle + 1, history
+    assert stats[f"status_{DUPLICATE_TAG}"] == 6, dict(stats)
+    assert stats["done_read"] == 1 and stats["done_write"] == 1 and stats["done_trim"] == 1
+    assert stats["releases"] == 1, dict(stats)
+
+
 def test_frontend():
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
     for name in ("common.f", "frontend.f"):
@@ -197,5 +257,5 @@ def test_frontend():
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"expected 8 cocotb tests, {num_tests} ran"
+    assert num_tests == 9, f"expected 9 cocotb tests, {num_tests} ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
