@@ -363,6 +363,7 @@ module dcf_top
       .o_query             (query_ppa),
       .i_query_answer_valid(answer_valid),
       .i_query_answer      (answer),
+      .i_die_ready         (i_die_ready),
       .o_die_read_valid    (die_cmd_valid[DIE_UNIT_FRONTEND]),
       .i_die_read_ready    (die_cmd_ready[DIE_UNIT_FRONTEND]),
       .o_die_read          (die_cmd[DIE_UNIT_FRONTEND]),

@@ -27,14 +27,15 @@ module dcf_read_tracker
     input  logic          i_query_answer_valid,
     input  query_answer_t i_query_answer,
 
-    output logic        o_die_read_valid,
-    input  logic        i_die_read_ready,
-    output die_beat_t   o_die_read,
-    input  logic        i_die_status_valid,
-    output logic        o_die_status_ready,
+    input  logic        [MAX_DIES-1:0] i_die_ready,
+    output logic                       o_die_read_valid,
+    input  logic                       i_die_read_ready,
+    output die_beat_t                  o_die_read,
+    input  logic                       i_die_status_valid,
+    output logic                       o_die_status_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // a host read takes the buffer handle and the result, the rest is for the health manager
-    input  die_status_t i_die_status,
+    input  die_status_t                i_die_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                      o_poison_req_valid,
@@ -86,6 +87,9 @@ module dcf_read_tracker
   logic [TRACK_W-1:0] die_index;
   logic die_valid_r;
   die_header_t die_read_r;
+  logic [TRACKS-1:0] target_ready_r;
+  logic [TRACKS-1:0] die_held_r;
+  logic die_fire;
   logic [TRACK_W-1:0] status_index;
 
   logic poison_load;
@@ -166,7 +170,17 @@ module dcf_read_tracker
   assign answer_index = answer_index_r[QUERY_LATENCY-1];
 
   // die read
-  assign die_load = (!die_valid_r || i_die_read_ready) && want_die != '0;
+  // A read is picked only while its die was ready in the previous cycle, and the pick is offered
+  // only while the die is still ready. An offer that the die port does not take is replaced by the
+  // next pick, so a read for a busy die never holds up reads for other dies.
+  always_ff @(posedge i_clk) begin
+    for (int track = 0; track < TRACKS; track++) begin
+      target_ready_r[track] <= i_die_ready[ppa_r[track].die];
+    end
+  end
+
+  assign die_load = want_die != '0;
+  assign die_fire = o_die_read_valid && i_die_read_ready;
 
   dcf_rr_arb #(
       .N(TRACKS)
@@ -182,10 +196,13 @@ module dcf_read_tracker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       die_valid_r <= 1'b0;
+      die_held_r  <= '0;
     end else if (die_load) begin
       die_valid_r <= 1'b1;
-    end else if (i_die_read_ready) begin
+      die_held_r  <= die_grant;
+    end else if (die_fire) begin
       die_valid_r <= 1'b0;
+      die_held_r  <= '0;
     end
   end
 
@@ -204,7 +221,7 @@ module dcf_read_tracker
     end
   end
 
-  assign o_die_read_valid = die_valid_r && i_rst_n;
+  assign o_die_read_valid = die_valid_r && i_rst_n && i_die_ready[die_read_r.die];
   assign o_die_read = '{die: die_read_r.die, first: 1'b1, last: 1'b1, data: die_read_r};
   assign o_die_status_ready = i_rst_n;
   assign status_index = i_die_status.ctx.index[TRACK_W-1:0];
@@ -346,7 +363,7 @@ module dcf_read_tracker
           end
         end
         TRACK_DIE: begin
-          if (die_load && die_grant[track]) begin
+          if (die_fire && die_held_r[track]) begin
             state_nxt[track] = TRACK_DIE_WAIT;
           end
         end
@@ -401,7 +418,7 @@ module dcf_read_tracker
       if (begin_epoch[track]) begin
         epoch_r[track] <= i_epoch;
       end
-      if (die_load && die_grant[track]) begin
+      if (die_fire && die_held_r[track]) begin
         from_die_r[track] <= 1'b1;
       end
       if (lookup[track]) begin
@@ -429,7 +446,7 @@ module dcf_read_tracker
     for (int track = 0; track < TRACKS; track++) begin
       free[track] = state_r[track] == TRACK_FREE;
       want_query[track] = state_r[track] == TRACK_QUERY;
-      want_die[track] = state_r[track] == TRACK_DIE;
+      want_die[track] = state_r[track] == TRACK_DIE && target_ready_r[track] && !die_held_r[track];
       want_poison[track] = state_r[track] == TRACK_POISON;
       want_result[track] = state_r[track] == TRACK_RESULT;
     end
@@ -479,8 +496,24 @@ module dcf_read_tracker
   assert property (query_valid_r && !i_query_ready |=> query_valid_r && $stable(query_r))
   else $error("query dropped while stalled");
 
-  assert property (die_valid_r && !i_die_read_ready |=> die_valid_r && $stable(die_read_r))
-  else $error("die read dropped while stalled");
+  assert property (o_die_read_valid |-> i_die_ready[o_die_read.die])
+  else $error("die read offered to a die that is not ready");
+
+  assert property (die_valid_r && !die_fire |=> die_valid_r)
+  else $error("die read withdrawn with nothing in its place");
+
+  assert property (die_valid_r |-> $onehot(
+      die_held_r
+  ) && die_held_r[die_read_r.ctx.index[TRACK_W-1:0]] && state_of(
+      die_read_r.ctx.index[TRACK_W-1:0]
+  ) == TRACK_DIE)
+  else $error("die read offered for an entry not waiting for one");
+
+  assert property (!die_valid_r |-> die_held_r == '0)
+  else $error("entry held for a die read that is not offered");
+
+  cover property (die_valid_r && !i_die_ready[die_read_r.die] && die_load);
+  cover property (die_valid_r && i_die_ready[die_read_r.die] && !i_die_read_ready && die_load);
 
   assert property (poison_ready_r && !i_poison_req_ready |=> poison_ready_r && $stable(
       poison_req_r

@@ -82,6 +82,8 @@ class Knobs:
         self.map_rate = 0.8
         self.query_rate = 0.8
         self.die_rate = 0.8
+        self.die_busy_rate = 0.005
+        self.die_busy_len = (5, 60)
         self.barrier_rate = 0.8
         self.result_rate = 0.7
         self.cpl_rate = 0.7
@@ -175,16 +177,21 @@ class FrontendEnv:
         self.extra_handles = deque()
         self.expected_releases = defaultdict(int)
         self.epoch = 0
+        self.held_dies = set()
+        self.die_busy_until = [0] * 64
+        self.die_ready = 0
+        self.die_read_log = []
         self.preload()
         self.clear_flight()
 
     # ---- state -------------------------------------------------------------------------------
 
-    def fresh_ppa(self):
+    def fresh_ppa(self, die=None):
         rng = self.rng
         block = self.next_ppa_block
         self.next_ppa_block += 1
-        return pack(PPA, {"die": rng.randrange(64), "plane": rng.randrange(4),
+        die = rng.randrange(64) if die is None else die
+        return pack(PPA, {"die": die, "plane": rng.randrange(4),
                           "block": block % 1024 or 2, "page": (block // 1024) % 2046,
                           "slot": rng.randrange(4)})
 
@@ -411,7 +418,7 @@ class FrontendEnv:
                      "i_buffer_ready", "i_read_epoch",
                      "i_map_req_ready", "i_map_resp_valid", "i_write_block_ready",
                      "i_block_done_valid", "i_query_ready", "i_query_answer_valid",
-                     "i_die_read_ready", "i_die_status_valid", "i_barrier_req_ready",
+                     "i_die_ready", "i_die_read_ready", "i_die_status_valid", "i_barrier_req_ready",
                      "i_barrier_done", "i_poison_req_ready"):
             getattr(dut, name).value = 0
         for name in ("i_cmd", "i_handle", "i_map_resp", "i_block_done", "i_query_answer",
@@ -420,6 +427,7 @@ class FrontendEnv:
         dut.i_seq_next.value = self.seq_next
         dut.i_mounted.value = int(self.mounted)
         dut.i_trim_credit.value = 0
+        self.die_ready = 0
 
     def drive_credit(self):
         # the journal gives a record's credit back once the record leaves its side queue
@@ -520,6 +528,8 @@ class FrontendEnv:
         dut.i_map_req_ready.value = int(rng.random() < knobs.map_rate)
         dut.i_write_block_ready.value = int(rng.random() < knobs.block_rate)
         dut.i_query_ready.value = int(rng.random() < knobs.query_rate)
+        self.drive_die_ready()
+        # the die port takes a ready host read unless another client holds that die
         dut.i_die_read_ready.value = int(rng.random() < knobs.die_rate)
         dut.i_barrier_req_ready.value = int(rng.random() < knobs.barrier_rate)
         dut.i_poison_req_ready.value = int(rng.random() < 0.6)
@@ -531,6 +541,20 @@ class FrontendEnv:
         # sequence number after this cycle's map changes
         self.seq_driven = self.seq_next
         dut.i_seq_next.value = self.seq_next & 0xFFFFFFFF
+
+    def drive_die_ready(self):
+        # a channel controller queue fills for a spell now and then, and held dies stay full
+        rng, knobs = self.rng, self.knobs
+        mask = 0
+        for die in range(64):
+            if self.die_busy_until[die] <= self.cycle and rng.random() < knobs.die_busy_rate:
+                self.die_busy_until[die] = self.cycle + rng.randint(*knobs.die_busy_len)
+            if die not in self.held_dies and self.die_busy_until[die] <= self.cycle:
+                mask |= 1 << die
+        self.die_ready = mask
+        self.dut.i_die_ready.value = mask
+        if mask != (1 << 64) - 1:
+            self.stats["die_busy_cycles"] += 1
 
     def apply_update(self, command, offset, ppa, handle):
         self.map[command.lba + offset] = ppa
@@ -663,6 +687,11 @@ class FrontendEnv:
                                                             "handle": rng.randrange(1 << 16)}
                 self.missed[ppa] += 1
 
+        if dut.o_die_read_valid.value:
+            beat = unpack(DIE_BEAT, int(dut.o_die_read.value))
+            assert self.die_ready >> beat["die"] & 1, f"{where}: read offered to busy die {beat['die']}"
+            if not dut.i_die_read_ready.value:
+                self.stats["die_offers_untaken"] += 1
         if dut.o_die_read_valid.value and dut.i_die_read_ready.value:
             beat = unpack(DIE_BEAT, int(dut.o_die_read.value))
             header = unpack(DIE_HEADER, beat["data"])
@@ -763,6 +792,7 @@ class FrontendEnv:
                   "slot": slots.bit_length() - 1, "last": 1, "handle": handle,
                   "corrected": rng.randrange(256), "oob_lba": rng.randrange(1 << 32)}
         self.die_pending.append((self.cycle + rng.randint(*self.knobs.die_delay), status))
+        self.die_read_log.append((self.cycle, header["die"]))
         self.stats["die_reads"] += 1
 
     def read_result(self, result, where):

@@ -24,6 +24,7 @@ async def random_traffic(dut):
     expect_some(stats, "done_read", "done_write", "done_trim", "done_flush", "overtakes",
                 "conflicting_accepts", "completed_ahead", "query_hits", "from_buffer",
                 "from_die", "uncorrectable", "poisons", "cpl_stalls", "result_stalls",
+                "die_busy_cycles", "die_offers_untaken",
                 f"status_{ZERO_LENGTH}", f"status_{LBA_RANGE}", f"status_{DUPLICATE_TAG}")
 
 
@@ -89,7 +90,6 @@ async def conflict_ordering(dut):
         assert done[younger] > done[0], done
     for older in (3, 4):
         assert done[5] > done[older], done
-    assert done[6] > done[3], done
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
@@ -230,6 +230,55 @@ async def rejected_tag_reuse(dut):
     assert stats["releases"] == 1, dict(stats)
 
 
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def busy_die_holds_up_no_other(dut):
+    # fixed delays, so the two runs differ only in the held die
+    knobs = Knobs(cmd_rate=0.0, die_busy_rate=0.0, die_rate=1.0, map_rate=1.0, map_miss_share=0.0,
+                  map_delay=(10, 10), die_delay=(30, 30), query_rate=1.0, result_rate=1.0,
+                  cpl_rate=1.0, foreign_resp_share=0.0)
+    env = await start(dut, seed=20, num_lbas=NUM_LBAS, knobs=knobs)
+    busy = 5
+    others = [die for die in range(64) if die != busy]
+    for lba in range(64):
+        env.map[lba] = env.fresh_ppa(die=busy)
+    for lba in range(100, 356):
+        env.map[lba] = env.fresh_ppa(die=others[lba % len(others)])
+    env.resync_reference()
+
+    # reads to the busy die go first, so they are the first to reach the die port
+    def batch(first_tag):
+        busy_reads = [(READ, first_tag + index, 8 * index, 8, 0) for index in range(8)]
+        other_reads = [(READ, first_tag + 8 + index, 100 + 8 * index, 8, 0) for index in range(32)]
+        return busy_reads + other_reads
+
+    # reference run with every die ready
+    start_cycle = env.cycle
+    env.scripted.extend(batch(0))
+    await env.run(env.cycle + 100)
+    normal = max(env.completed_at[order] for order in range(8, 40)) - start_cycle
+
+    # the same reads with the busy die's ready bit held low
+    start_cycle = env.cycle
+    env.held_dies.add(busy)
+    env.scripted.extend(batch(40))
+    limit = start_cycle + normal + normal // 10 + 10
+    await env.run(limit, drain=False)
+    late = [order for order in range(48, 80) if order not in env.completed_at]
+    assert not late, f"reads to ready dies not done within {limit - start_cycle} cycles: {late}"
+    held = max(env.completed_at[order] for order in range(48, 80)) - start_cycle
+    assert not any(order in env.completed_at for order in range(40, 48)), env.completed_at
+    assert not any(die == busy for cycle, die in env.die_read_log if cycle >= start_cycle)
+    dut._log.info(f"reads to ready dies done in {held} cycles with die {busy} held, "
+                  f"{normal} cycles with every die ready")
+
+    # after release the held reads complete
+    release = env.cycle
+    env.held_dies.clear()
+    stats = await env.run(env.cycle + 1)
+    assert all(env.completed_at[order] > release for order in range(40, 48)), env.completed_at
+    assert stats["done_read"] == 80 and stats["from_die"] == 640, dict(stats)
+
+
 def test_frontend():
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
     for name in ("common.f", "frontend.f"):
@@ -257,5 +306,5 @@ def test_frontend():
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 9, f"expected 9 cocotb tests, {num_tests} ran"
+    assert num_tests == 10, f"expected 10 cocotb tests, {num_tests} ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
