@@ -912,6 +912,12 @@ async def start(dut, seed, num_lbas, knobs=None):
     env.drive_reset_values()
     dut.i_rst_n.value = 0
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+
+    # power-up reset from random state, outputs checked from the first cycle
+    await ReadOnly()
+    env.check_reset_outputs()
     for _ in range(3):
         await FallingEdge(dut.i_clk)
+        await ReadOnly()
+        env.check_reset_outputs()
     return env

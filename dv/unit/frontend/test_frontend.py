@@ -279,6 +279,25 @@ async def busy_die_holds_up_no_other(dut):
     assert stats["done_read"] == 80 and stats["from_die"] == 640, dict(stats)
 
 
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def first_cycle_after_reset(dut):
+    env = await start(dut, seed=21, num_lbas=NUM_LBAS, knobs=Knobs(cmd_rate=0.2))
+
+    def first_command(env):
+        return (READ, env.free_tags()[0], 5, 2, 0)
+
+    # the power-up reset ends before cycle 0, the others before cycles 401 and 802
+    env.scripted.append(first_command(env))
+    resets = {400: 1, 800: 2}
+    stats = await env.run(1200, resets=resets, first_cycle_command=first_command,
+                          unmounted=(0, 802))
+    dut._log.info(dict(stats))
+    first = {cycle: expect for cycle, _, expect in env.accept_log if cycle in (0, 401, 802)}
+    assert first == {0: NOT_READY, 401: 0, 802: NOT_READY}, first
+    assert stats["resets"] == 2 and stats[f"status_{NOT_READY}"] == 2, dict(stats)
+    expect_some(stats, "done_read", "done_write")
+
+
 def test_frontend():
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
     for name in ("common.f", "frontend.f"):
@@ -306,5 +325,5 @@ def test_frontend():
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 10, f"expected 10 cocotb tests, {num_tests} ran"
+    assert num_tests == 11, f"expected 11 cocotb tests, {num_tests} ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
