@@ -426,7 +426,9 @@ Front end
        already queued on the buffer stream ahead of any later release of that handle.
    * - ``die_read``
      - to die port
-     - one-slot host read, context unit front end with the read-tracker index, priority flag set
+     - one-slot host read, context unit front end with the read-tracker index, priority flag set.
+       It is offered only while the ready bit of its die (``i_die_ready``) is high, and an offer
+       that is not taken may be replaced by another read (see `Reads`_).
    * - read epoch
      - to die port
      - the front end tags each read with the epoch bit current when its lookup is accepted,
@@ -852,11 +854,21 @@ interface specification (Host side). This chapter gives how the front end meets 
 Table and conflicts
 -------------------
 
-A command that does not complete at once with an error status takes a free entry of the
-256-entry table. The conflict check compares it with every entry in parallel, pipelined over as
-many stages as timing needs, and the table accepts one command per cycle. A conflicting command
-waits in its entry without blocking younger commands and becomes active once no older
-conflicting command is in flight.
+Every command except a duplicate takes the entry of its tag in the 256-entry table. The conflict
+check compares it with every entry in parallel, pipelined over as many stages as timing needs,
+and the table accepts one command per cycle. A conflicting command waits in its entry without
+blocking younger commands and becomes active once no older conflicting command is in flight.
+
+A command rejected with ``NOT_READY``, ``ZERO_LENGTH`` or ``LBA_RANGE`` keeps its entry until its
+completion transfers, so its tag stays in flight as the interface specification defines it
+(Host command port). A new command with that tag before then completes with ``DUPLICATE_TAG``.
+A duplicate owns no entry, and its completion frees nothing. Handles that arrive for a rejected
+write are released at once.
+
+Reset clears the state of every table and read-tracker entry, the valid bits of the pipeline
+registers and the counts of the queues. Command fields, tracker fields and queue contents are
+not reset and are read only where a reset state marks them in use. Every valid and ready output
+of the front end is gated with ``i_rst_n``, so it is low in every cycle of reset.
 
 Writes
 ------
@@ -878,6 +890,13 @@ one-slot read to the die with the priority flag and forwards the handle from the
 die status ``UNCORRECTABLE`` or ``ERASED`` gives an ``UNCORRECTABLE`` result and a poison request
 to the health manager (see `Media errors`_). Each read takes the read epoch that is current when
 its lookup is accepted (see `Read epochs`_).
+
+Reads that need the die are picked one per cycle, round robin among the tracker entries whose
+die had its ready bit set in the previous cycle. The pick is registered and offered on
+``die_read`` only while its die's ready bit is high. If the die port does not take it, the next
+pick replaces it and the untaken read goes back among the candidates. A read for a die whose
+channel controller queue is full therefore holds up no read for another die, and it is sent once
+that die's ready bit returns.
 
 Trims
 -----
