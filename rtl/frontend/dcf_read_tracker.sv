@@ -170,9 +170,9 @@ module dcf_read_tracker
   assign answer_index = answer_index_r[QUERY_LATENCY-1];
 
   // die read
-  // A read is picked only while its die was ready in the previous cycle, and the pick is offered
-  // only while the die is still ready. An offer that the die port does not take is replaced by the
-  // next pick, so a read for a busy die never holds up reads for other dies.
+  // A read is picked only if its die was ready in the previous cycle and is offered only while the
+  // die is still ready. An offer the die port does not take is replaced by the next pick, so a busy
+  // die holds up no other.
   always_ff @(posedge i_clk) begin
     for (int track = 0; track < TRACKS; track++) begin
       target_ready_r[track] <= i_die_ready[ppa_r[track].die];
