@@ -53,12 +53,13 @@ module dcf_cmd_frontend
     input  logic          i_query_answer_valid,
     input  query_answer_t i_query_answer,
 
-    output logic        o_die_read_valid,
-    input  logic        i_die_read_ready,
-    output die_beat_t   o_die_read,
-    input  logic        i_die_status_valid,
-    output logic        o_die_status_ready,
-    input  die_status_t i_die_status,
+    input  logic        [MAX_DIES-1:0] i_die_ready,
+    output logic                       o_die_read_valid,
+    input  logic                       i_die_read_ready,
+    output die_beat_t                  o_die_read,
+    input  logic                       i_die_status_valid,
+    output logic                       o_die_status_ready,
+    input  die_status_t                i_die_status,
 
     output logic             o_barrier_req_valid,
     input  logic             i_barrier_req_ready,
@@ -292,15 +293,17 @@ module dcf_cmd_frontend
       .o_modifies          (modifies)
   );
 
-  for (genvar entry = 0; entry < CMDS; entry++) begin : g_view
-    assign range_lba[entry] = lba[entry][RANGE_W-1:0];
-    assign waiting[entry] = state[entry] == CMD_WAIT;
-    assign finished[entry] = state[entry] == CMD_DONE;
-    assign want_lookup[entry] = state[entry] == CMD_RUN && op[entry] == HOST_READ &&
-        issued[entry] != nlb[entry];
-    assign want_trim[entry] = state[entry] == CMD_RUN && op[entry] == HOST_TRIM &&
-        issued[entry] != nlb[entry] && !(trim_op && map_tag_r == TAG_W'(unsigned'(entry))) &&
-        trim_spare;
+  always_comb begin
+    for (int entry = 0; entry < CMDS; entry++) begin
+      range_lba[entry] = lba[entry][RANGE_W-1:0];
+      waiting[entry] = state[entry] == CMD_WAIT;
+      finished[entry] = state[entry] == CMD_DONE;
+      want_lookup[entry] = state[entry] == CMD_RUN && op[entry] == HOST_READ &&
+          issued[entry] != nlb[entry];
+      want_trim[entry] = state[entry] == CMD_RUN && op[entry] == HOST_TRIM &&
+          issued[entry] != nlb[entry] && !(trim_op && map_tag_r == TAG_W'(unsigned'(entry))) &&
+          trim_spare;
+    end
   end
 
   // command intake
@@ -358,7 +361,9 @@ module dcf_cmd_frontend
 
   assign stage2_error = stage2_status != STATUS_OK;
 
-  assign error_push   = '{tag: stage2_tag_r, status: stage2_status, retire: 1'b0};
+  // A rejected command keeps its entry until its completion transfers, so that the tag stays in
+  // flight until then. A duplicate owns no entry and frees nothing.
+  assign error_push   = '{tag: stage2_tag_r, status: stage2_status, retire: !stage2_duplicate_r};
 
   dcf_fifo #(
       .WIDTH($bits(cpl_entry_t)),
@@ -476,7 +481,8 @@ module dcf_cmd_frontend
       (block_count + STAGE_COUNT_W'(block_valid_r)) <= STAGE_LIMIT;
 
   // A handle that no write expects (error completion, duplicate, surplus) is released at once.
-  assign handle_unwanted = state[handle_head.tag] == CMD_FREE || op[handle_head.tag] != HOST_WRITE ||
+  assign handle_unwanted = state[handle_head.tag] inside {CMD_FREE, CMD_ERROR} ||
+      op[handle_head.tag] != HOST_WRITE ||
       (state[handle_head.tag] inside {CMD_RUN, CMD_DONE, CMD_CPL} &&
        issued[handle_head.tag] == nlb[handle_head.tag]);
   assign handle_drop = handle_valid && handle_unwanted && release_push_ready;
@@ -662,6 +668,7 @@ module dcf_cmd_frontend
       .o_query             (o_query),
       .i_query_answer_valid(i_query_answer_valid),
       .i_query_answer      (i_query_answer),
+      .i_die_ready         (i_die_ready),
       .o_die_read_valid    (o_die_read_valid),
       .i_die_read_ready    (i_die_read_ready),
       .o_die_read          (o_die_read),
@@ -816,7 +823,7 @@ module dcf_cmd_frontend
   assert property (resp_mine |-> i_map_resp.id[MAP_REQ_ID_W-1:MAP_ID_TRIM_BIT+1] == '0)
   else $error("map response id outside the front end's range");
 
-  assert property (retire_valid |-> state[cpl_head.tag] == CMD_CPL)
+  assert property (retire_valid |-> state[cpl_head.tag] inside {CMD_CPL, CMD_ERROR})
   else $error("completion of a command that is not finished");
 
   assert property (result_fire |-> state[o_result.tag] == CMD_RUN && op[o_result.tag] == HOST_READ)
@@ -828,10 +835,10 @@ module dcf_cmd_frontend
   assert property (i_handle_valid && !o_handle_ready |=> i_handle_valid && $stable(i_handle))
   else $error("host withdrew a write handle");
 
-  // command accounting: every accepted command is in the table, in the error path or completed
+  // command accounting: every accepted command is in the table, a duplicate on its way or completed
   int accepted_r;
   int completed_r;
-  int errors_queued_r;
+  int duplicates_queued_r;
   int stage_duplicates;
   int in_table;
 
@@ -839,11 +846,12 @@ module dcf_cmd_frontend
     if (!i_rst_n) begin
       accepted_r <= 0;
       completed_r <= 0;
-      errors_queued_r <= 0;
+      duplicates_queued_r <= 0;
     end else begin
       accepted_r <= accepted_r + int'(cmd_fire);
       completed_r <= completed_r + int'(cpl_fire);
-      errors_queued_r <= errors_queued_r + int'(take_error) - int'(cpl_fire && !cpl_head.retire);
+      duplicates_queued_r <= duplicates_queued_r + int'(stage2_valid_r && stage2_duplicate_r) -
+          int'(cpl_fire && !cpl_head.retire);
     end
   end
 
@@ -856,8 +864,7 @@ module dcf_cmd_frontend
         int'(stage2_valid_r && stage2_duplicate_r);
   end
 
-  assert property (accepted_r - completed_r ==
-                   in_table + stage_duplicates + int'(error_count) + errors_queued_r)
+  assert property (accepted_r - completed_r == in_table + stage_duplicates + duplicates_queued_r)
   else $error("command lost or duplicated");
 
   // Older conflicting commands must all be gone when a command starts. A handle may wait at the

@@ -27,14 +27,15 @@ module dcf_read_tracker
     input  logic          i_query_answer_valid,
     input  query_answer_t i_query_answer,
 
-    output logic        o_die_read_valid,
-    input  logic        i_die_read_ready,
-    output die_beat_t   o_die_read,
-    input  logic        i_die_status_valid,
-    output logic        o_die_status_ready,
+    input  logic        [MAX_DIES-1:0] i_die_ready,
+    output logic                       o_die_read_valid,
+    input  logic                       i_die_read_ready,
+    output die_beat_t                  o_die_read,
+    input  logic                       i_die_status_valid,
+    output logic                       o_die_status_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // a host read takes the buffer handle and the result, the rest is for the health manager
-    input  die_status_t i_die_status,
+    input  die_status_t                i_die_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                      o_poison_req_valid,
@@ -49,6 +50,7 @@ module dcf_read_tracker
 );
 
   track_state_e state_r[TRACKS];
+  track_state_e state_nxt[TRACKS];
   logic [TAG_W-1:0] tag_r[TRACKS];
   logic [NLB_W-1:0] offset_r[TRACKS];
   ppa_t ppa_r[TRACKS];
@@ -62,6 +64,11 @@ module dcf_read_tracker
   logic [TRACKS-1:0] want_die;
   logic [TRACKS-1:0] want_poison;
   logic [TRACKS-1:0] want_result;
+  logic [TRACKS-1:0] alloc;
+  logic [TRACKS-1:0] lookup;
+  logic [TRACKS-1:0] answer;
+  logic [TRACKS-1:0] status;
+  logic [TRACKS-1:0] begin_epoch;
 
   logic query_load;
   logic [TRACKS-1:0] query_grant;
@@ -80,6 +87,9 @@ module dcf_read_tracker
   logic [TRACK_W-1:0] die_index;
   logic die_valid_r;
   die_header_t die_read_r;
+  logic [TRACKS-1:0] target_ready_r;
+  logic [TRACKS-1:0] die_held_r;
+  logic die_fire;
   logic [TRACK_W-1:0] status_index;
 
   logic poison_load;
@@ -160,7 +170,17 @@ module dcf_read_tracker
   assign answer_index = answer_index_r[QUERY_LATENCY-1];
 
   // die read
-  assign die_load = (!die_valid_r || i_die_read_ready) && want_die != '0;
+  // A read is picked only if its die was ready in the previous cycle and is offered only while the
+  // die is still ready. An offer the die port does not take is replaced by the next pick, so a busy
+  // die holds up no other.
+  always_ff @(posedge i_clk) begin
+    for (int track = 0; track < TRACKS; track++) begin
+      target_ready_r[track] <= i_die_ready[ppa_r[track].die];
+    end
+  end
+
+  assign die_load = want_die != '0;
+  assign die_fire = o_die_read_valid && i_die_read_ready;
 
   dcf_rr_arb #(
       .N(TRACKS)
@@ -176,10 +196,13 @@ module dcf_read_tracker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       die_valid_r <= 1'b0;
+      die_held_r  <= '0;
     end else if (die_load) begin
       die_valid_r <= 1'b1;
-    end else if (i_die_read_ready) begin
+      die_held_r  <= die_grant;
+    end else if (die_fire) begin
       die_valid_r <= 1'b0;
+      die_held_r  <= '0;
     end
   end
 
@@ -198,7 +221,7 @@ module dcf_read_tracker
     end
   end
 
-  assign o_die_read_valid = die_valid_r && i_rst_n;
+  assign o_die_read_valid = die_valid_r && i_rst_n && i_die_ready[die_read_r.die];
   assign o_die_read = '{die: die_read_r.die, first: 1'b1, last: 1'b1, data: die_read_r};
   assign o_die_status_ready = i_rst_n;
   assign status_index = i_die_status.ctx.index[TRACK_W-1:0];
@@ -299,100 +322,106 @@ module dcf_read_tracker
   assign o_read_end_valid[1] = result_fire && !from_die_r[result_index_r];
   assign o_read_end_epoch[1] = epoch_r[result_index_r];
 
-  // entries
-  for (genvar track = 0; track < TRACKS; track++) begin : g_track
-    localparam logic [TRACK_W-1:0] INDEX = TRACK_W'(track);
+  // entry events
+  always_comb begin
+    alloc = '0;
+    lookup = '0;
+    answer = '0;
+    status = '0;
+    begin_epoch = '0;
+    alloc[o_alloc_index] = i_alloc_valid;
+    lookup[i_lookup_index] = i_lookup_valid;
+    answer[answer_index] = answer_valid;
+    status[status_index] = i_die_status_valid;
+    begin_epoch[i_begin_index] = i_begin_valid;
+  end
 
-    track_state_e state_nxt;
-    logic lookup;
-    logic answer;
-    logic status;
-    logic alloc;
-
-    assign alloc  = i_alloc_valid && o_alloc_index == INDEX;
-    assign lookup = i_lookup_valid && i_lookup_index == INDEX;
-    assign answer = answer_valid && answer_index == INDEX;
-    assign status = i_die_status_valid && status_index == INDEX;
-
-    always_comb begin
-      state_nxt = state_r[track];
+  // entry states
+  always_comb begin
+    for (int track = 0; track < TRACKS; track++) begin
+      state_nxt[track] = state_r[track];
       case (state_r[track])
         TRACK_FREE: begin
-          if (alloc) begin
-            state_nxt = TRACK_LOOKUP;
+          if (alloc[track]) begin
+            state_nxt[track] = TRACK_LOOKUP;
           end
         end
         TRACK_LOOKUP: begin
-          if (lookup) begin
-            state_nxt = (i_lookup_entry.poison || i_lookup_entry == ENTRY_UNMAPPED) ?
+          if (lookup[track]) begin
+            state_nxt[track] = (i_lookup_entry.poison || i_lookup_entry == ENTRY_UNMAPPED) ?
                 TRACK_RESULT : TRACK_QUERY;
           end
         end
         TRACK_QUERY: begin
           if (query_load && query_grant[track]) begin
-            state_nxt = TRACK_ANSWER;
+            state_nxt[track] = TRACK_ANSWER;
           end
         end
         TRACK_ANSWER: begin
-          if (answer) begin
-            state_nxt = i_query_answer.hit ? TRACK_RESULT : TRACK_DIE;
+          if (answer[track]) begin
+            state_nxt[track] = i_query_answer.hit ? TRACK_RESULT : TRACK_DIE;
           end
         end
         TRACK_DIE: begin
-          if (die_load && die_grant[track]) begin
-            state_nxt = TRACK_DIE_WAIT;
+          if (die_fire && die_held_r[track]) begin
+            state_nxt[track] = TRACK_DIE_WAIT;
           end
         end
         TRACK_DIE_WAIT: begin
-          if (status) begin
-            state_nxt = (i_die_status.result == DIE_OK) ? TRACK_RESULT : TRACK_POISON;
+          if (status[track]) begin
+            state_nxt[track] = (i_die_status.result == DIE_OK) ? TRACK_RESULT : TRACK_POISON;
           end
         end
         TRACK_POISON: begin
           if (poison_load && poison_grant[track]) begin
-            state_nxt = TRACK_POISONING;
+            state_nxt[track] = TRACK_POISONING;
           end
         end
         TRACK_POISONING: begin
           if (poison_fire) begin
-            state_nxt = TRACK_RESULT;
+            state_nxt[track] = TRACK_RESULT;
           end
         end
         TRACK_RESULT: begin
           if (result_load && result_grant[track]) begin
-            state_nxt = TRACK_SENDING;
+            state_nxt[track] = TRACK_SENDING;
           end
         end
         TRACK_SENDING: begin
-          if (result_fire && result_index_r == INDEX) begin
-            state_nxt = TRACK_FREE;
+          if (result_fire && result_index_r == TRACK_W'(unsigned'(track))) begin
+            state_nxt[track] = TRACK_FREE;
           end
         end
-        default: state_nxt = TRACK_FREE;
+        default: state_nxt[track] = TRACK_FREE;
       endcase
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int track = 0; track < TRACKS; track++) begin
         state_r[track] <= TRACK_FREE;
-      end else begin
-        state_r[track] <= state_nxt;
       end
+    end else begin
+      state_r <= state_nxt;
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      if (alloc) begin
+  // entry fields
+  always_ff @(posedge i_clk) begin
+    for (int track = 0; track < TRACKS; track++) begin
+      if (alloc[track]) begin
         tag_r[track]      <= i_alloc_tag;
         offset_r[track]   <= i_alloc_offset;
         from_die_r[track] <= 1'b0;
       end
-      if (i_begin_valid && i_begin_index == INDEX) begin
+      if (begin_epoch[track]) begin
         epoch_r[track] <= i_epoch;
       end
-      if (die_load && die_grant[track]) begin
+      if (die_fire && die_held_r[track]) begin
         from_die_r[track] <= 1'b1;
       end
-      if (lookup) begin
+      if (lookup[track]) begin
         ppa_r[track] <= i_lookup_entry.ppa;
         handle_r[track] <= '0;
         if (i_lookup_entry.poison) begin
@@ -403,20 +432,24 @@ module dcf_read_tracker
           status_r[track] <= STATUS_OK;
         end
       end
-      if (answer) begin
+      if (answer[track]) begin
         handle_r[track] <= i_query_answer.handle;
       end
-      if (status) begin
+      if (status[track]) begin
         handle_r[track] <= i_die_status.handle;
         status_r[track] <= (i_die_status.result == DIE_OK) ? STATUS_OK : STATUS_UNCORRECTABLE;
       end
     end
+  end
 
-    assign free[track] = state_r[track] == TRACK_FREE;
-    assign want_query[track] = state_r[track] == TRACK_QUERY;
-    assign want_die[track] = state_r[track] == TRACK_DIE;
-    assign want_poison[track] = state_r[track] == TRACK_POISON;
-    assign want_result[track] = state_r[track] == TRACK_RESULT;
+  always_comb begin
+    for (int track = 0; track < TRACKS; track++) begin
+      free[track] = state_r[track] == TRACK_FREE;
+      want_query[track] = state_r[track] == TRACK_QUERY;
+      want_die[track] = state_r[track] == TRACK_DIE && target_ready_r[track] && !die_held_r[track];
+      want_poison[track] = state_r[track] == TRACK_POISON;
+      want_result[track] = state_r[track] == TRACK_RESULT;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -463,8 +496,24 @@ module dcf_read_tracker
   assert property (query_valid_r && !i_query_ready |=> query_valid_r && $stable(query_r))
   else $error("query dropped while stalled");
 
-  assert property (die_valid_r && !i_die_read_ready |=> die_valid_r && $stable(die_read_r))
-  else $error("die read dropped while stalled");
+  assert property (o_die_read_valid |-> i_die_ready[o_die_read.die])
+  else $error("die read offered to a die that is not ready");
+
+  assert property (die_valid_r && !die_fire |=> die_valid_r)
+  else $error("die read withdrawn with nothing in its place");
+
+  assert property (die_valid_r |-> $onehot(
+      die_held_r
+  ) && die_held_r[die_read_r.ctx.index[TRACK_W-1:0]] && state_of(
+      die_read_r.ctx.index[TRACK_W-1:0]
+  ) == TRACK_DIE)
+  else $error("die read offered for an entry not waiting for one");
+
+  assert property (!die_valid_r |-> die_held_r == '0)
+  else $error("entry held for a die read that is not offered");
+
+  cover property (die_valid_r && !i_die_ready[die_read_r.die] && die_load);
+  cover property (die_valid_r && i_die_ready[die_read_r.die] && !i_die_read_ready && die_load);
 
   assert property (poison_ready_r && !i_poison_req_ready |=> poison_ready_r && $stable(
       poison_req_r
