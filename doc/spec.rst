@@ -301,11 +301,12 @@ unmasked status bits.
 Die port
 --------
 
-The die port arbitrates die commands from the units that use the dies. A command is presented
-only for a die whose ready bit is set, so a busy die never blocks another. Host reads go first
-and carry the priority flag that lets the channel controller suspend a program or erase on that
-die. The port routes each status to the unit named by ``ctx[15:13]`` and holds the counters of
-outstanding host reads per read epoch.
+The die port arbitrates die commands from the units that use the dies. A beat is passed on only
+for a die whose ready bit is set, so a busy die never blocks another. Host reads go first and
+carry the priority flag that lets the channel controller suspend a program or erase on that die.
+The port keeps, for each die, whether a command is open on it and which unit owns it, and
+reports the open dies to its clients. It routes each status to the unit named by ``ctx[15:13]``
+and holds the counters of outstanding host reads per read epoch.
 
 DRAM port
 ---------
@@ -570,10 +571,24 @@ Die port
 
 Clients are the front end (host reads, served first), allocator (programs, erases), GC engine
 (reads), health manager, checkpoint and mount sequencer (reads into DRAM, programs from DRAM).
-Each client presents one command's beats in order with first and last flags. A client's header
-beat is eligible only when its die is ready and not locked by another client's partly sent
-command. Statuses go back by context unit on a valid/ready channel to each client. The port
-sends no command until every ``i_die_idle`` bit has been seen set after reset.
+Each client presents the beats of a command in order with first and last flags, and the port
+passes a beat on only when its die is ready. A die is open from the transfer of a first beat
+that is not also the last to the transfer of its last beat. While a die is open, beats for it
+from other clients are not eligible, so the owner's beats stay consecutive for that die. A
+client may have commands open on several dies and interleave their beats. The port outputs the
+open dies (``die_open``, one bit per die, registered) so that clients can avoid them.
+
+Every client follows these rules, and the port asserts the last two:
+
+#. A first beat is presented only while that die's ready bit is high and the die is not open.
+#. A first beat that was not taken may be withdrawn or replaced in the next cycle.
+#. A beat after the first is held, unchanged, from the cycle it is presented until it is taken.
+#. A first beat is presented only for a die that the client does not have open, and a later beat
+   only for a die that it does.
+
+The front end presents a host read and keeps it until it is taken, which the port accepts.
+Statuses go back by context unit on a valid/ready channel to each client. The port sends no
+command until every ``i_die_idle`` bit has been seen set after reset.
 
 The port keeps one count of outstanding host reads per read epoch. A read enters the count of
 the epoch the front end tagged it with at lookup acceptance, and leaves it when the front end

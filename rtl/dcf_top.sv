@@ -865,6 +865,7 @@ module dcf_top
       .o_die_beat        (o_die_beat),
       .i_die_ready       (i_die_ready),
       .i_die_idle        (i_die_idle),
+      .o_die_open        (),
       .i_status_valid    (i_status_valid),
       .o_status_ready    (o_status_ready),
       .i_status          (i_status),

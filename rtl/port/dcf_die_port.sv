@@ -16,6 +16,7 @@ module dcf_die_port
     output logic        [ DIE_BEAT_W-1:0] o_die_beat,
     input  logic        [   MAX_DIES-1:0] i_die_ready,
     input  logic        [   MAX_DIES-1:0] i_die_idle,
+    output logic        [   MAX_DIES-1:0] o_die_open,
     input  logic                          i_status_valid,
     output logic                          o_status_ready,
     input  die_status_t                   i_status,
@@ -43,8 +44,9 @@ module dcf_die_port
   logic                           started_r;
 
   // arbitration
-  logic        [ DIE_CLIENTS-1:0] open_r;
-  logic        [       DIE_W-1:0] open_die_r     [DIE_CLIENTS];
+  logic        [    MAX_DIES-1:0] die_open_r;
+  logic        [DIE_CLIENT_W-1:0] die_owner_r    [MAX_DIES];
+  logic        [ DIE_CLIENTS-1:0] continuing;
   logic        [ DIE_CLIENTS-1:0] locked;
   logic        [ DIE_CLIENTS-1:0] eligible;
   logic        [ DIE_CLIENTS-1:0] shared_grant;
@@ -61,8 +63,8 @@ module dcf_die_port
 
   // read epoch
   logic                           epoch_r;
-  logic        [READ_COUNT_W-1:0] reads_r        [          2];
-  logic        [ END_COUNT_W-1:0] ends           [          2];
+  logic        [READ_COUNT_W-1:0] reads_r        [       2];
+  logic        [ END_COUNT_W-1:0] ends           [       2];
 
   // every die must have reported idle once before the first command
   always_ff @(posedge i_clk) begin
@@ -76,16 +78,14 @@ module dcf_die_port
   end
 
   // A die is locked while another client is between the first and last beats of a command to it.
+  // A client can have commands open on several dies at once.
   always_comb begin
     for (int client = 0; client < DIE_CLIENTS; client++) begin
-      locked[client] = 1'b0;
-      for (int other = 0; other < DIE_CLIENTS; other++) begin
-        if (other != client && open_r[other] && open_die_r[other] == i_cmd[client].die) begin
-          locked[client] = 1'b1;
-        end
-      end
-      eligible[client] = started_r && i_cmd_valid[client] && i_die_ready[i_cmd[client].die] &&
-          !locked[client];
+      continuing[client] = die_open_r[i_cmd[client].die] &&
+          die_owner_r[i_cmd[client].die] == DIE_CLIENT_W'(unsigned'(client));
+      locked[client] = die_open_r[i_cmd[client].die] && !continuing[client];
+      eligible[client] = i_rst_n && started_r && i_cmd_valid[client] &&
+          i_die_ready[i_cmd[client].die] && !locked[client];
     end
   end
 
@@ -112,23 +112,22 @@ module dcf_die_port
   assign o_die_last = beat.last;
   assign o_die_beat = beat.data;
 
+  // open commands per die
   always_ff @(posedge i_clk) begin
-    for (int client = 0; client < DIE_CLIENTS; client++) begin
-      if (!i_rst_n) begin
-        open_r[client] <= 1'b0;
-      end else if (grant[client]) begin
-        open_r[client] <= !i_cmd[client].last;
-      end
+    if (!i_rst_n) begin
+      die_open_r <= '0;
+    end else if (o_die_valid) begin
+      die_open_r[beat.die] <= !beat.last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int client = 0; client < DIE_CLIENTS; client++) begin
-      if (grant[client] && i_cmd[client].first) begin
-        open_die_r[client] <= i_cmd[client].die;
-      end
+    if (o_die_valid && beat.first) begin
+      die_owner_r[beat.die] <= winner;
     end
   end
+
+  assign o_die_open = die_open_r;
 
   // status routing by context unit
   // A status before the first command can only belong to a command from before reset, so it is
@@ -199,10 +198,6 @@ module dcf_die_port
 
   default disable iff (!i_rst_n);
 
-  // per-die command tracking
-  logic [MAX_DIES-1:0] die_open_r;
-  logic [DIE_CLIENT_W-1:0] die_owner_r[MAX_DIES];
-
   logic issued_r;
 
   always_ff @(posedge i_clk) begin
@@ -215,15 +210,6 @@ module dcf_die_port
 
   assert property (i_status_valid |-> issued_r)
   else $error("die status before any command since reset");
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      die_open_r <= '0;
-    end else if (o_die_valid) begin
-      die_open_r[o_die_id]  <= !o_die_last;
-      die_owner_r[o_die_id] <= winner;
-    end
-  end
 
   assert property (o_die_valid |-> i_die_ready[o_die_id])
   else $error("beat sent to die %0d while it is not ready", o_die_id);
@@ -264,17 +250,16 @@ module dcf_die_port
   assert property (i_epoch_flip |-> o_epoch_drained)
   else $error("read epoch flipped before the previous one drained");
 
+  // A first beat that was not taken may be withdrawn or replaced, and later beats are held.
   for (genvar client = 0; client < DIE_CLIENTS; client++) begin : g_client
-    assert property (i_cmd_valid[client] && !o_cmd_ready[client] |=> i_cmd_valid[client] && $stable(
+    assert property (i_cmd_valid[client] && !i_cmd[client].first && !o_cmd_ready[client] |=>
+                     i_cmd_valid[client] && $stable(
         i_cmd[client]
     ))
-    else $error("die client %0d changed a beat while stalled", client);
+    else $error("die client %0d changed a beat inside a command while stalled", client);
 
-    assert property (i_cmd_valid[client] |-> i_cmd[client].first == !open_r[client])
-    else $error("die client %0d broke its first/last framing", client);
-
-    assert property (i_cmd_valid[client] && open_r[client] |-> i_cmd[client].die == open_die_r[client])
-    else $error("die client %0d changed die inside a command", client);
+    assert property (i_cmd_valid[client] |-> i_cmd[client].first == !continuing[client])
+    else $error("die client %0d broke its framing on die %0d", client, i_cmd[client].die);
   end
 
   assert property (o_status_valid != '0 && (o_status_valid & i_status_ready) == '0 |=> $stable(

@@ -33,18 +33,30 @@ def tag_of(data):
 
 
 class Bench:
+    """Die clients as the port expects them.
+
+    The host client keeps its read offered until it is taken. Every other client offers a first
+    beat only while that die is ready, may drop it when it is not taken, and holds a later beat
+    once offered. Such a client can have commands open on several dies and picks any die each cycle.
+    """
+
     def __init__(self, dut):
         self.dut = dut
-        self.queues = [deque() for _ in range(CLIENTS)]
-        self.presented = 0
+        self.queues = [{} for _ in range(CLIENTS)]
+        self.host_offer = None
+        self.held = [None] * CLIENTS
         self.present_chance = 1.0
         self.ready_chance = 0.6
+        self.blocked = set()
         self.idle = 0
         self.delivered = [[] for _ in range(CLIENTS)]
         self.die_open = {}
         self.beats = 0
         self.numbers = [0] * CLIENTS
         self.host_first_checks = 0
+        self.withdrawn = 0
+        self.interleaved = 0
+        self.order = []
         self.statuses = deque()
         self.status_seen = [[] for _ in range(CLIENTS)]
         self.status_ready_chance = 0.7
@@ -74,28 +86,53 @@ class Bench:
 
     def add_command(self, client, kind, die, beats, index=0):
         self.numbers[client] += 1
+        queue = self.queues[client].setdefault(die, deque())
         for position in range(beats):
             tag = (client << 20) | ((self.numbers[client] & 0xFFF) << 8) | position
             data = header(kind, die, client, index, tag) if position == 0 else tag
-            self.queues[client].append((die, position == 0, position == beats - 1, data))
+            queue.append((die, position == 0, position == beats - 1, data))
+
+    def pending(self, client):
+        return any(self.queues[client].values())
+
+    def expected(self):
+        """Beats still to go, per client and die."""
+        return [{die: [item[3] for item in queue] for die, queue in self.queues[client].items()}
+                for client in range(CLIENTS)]
+
+    def delivered_on(self, client, die, start=0):
+        return [data for beat_die, data in self.delivered[client][start:] if beat_die == die]
+
+    def choose(self, client, ready):
+        """The die whose next beat the client offers this cycle, or None."""
+        if self.held[client] is not None:
+            return self.held[client]
+        if client == HOST:
+            if self.host_offer is None:
+                waiting = [die for die, queue in self.queues[HOST].items() if queue]
+                if waiting and random.random() < self.present_chance:
+                    self.host_offer = random.choice(waiting)
+            return self.host_offer
+        dies = [die for die, queue in self.queues[client].items() if queue and (ready >> die) & 1]
+        if dies and random.random() < self.present_chance:
+            return random.choice(dies)
+        return None
 
     async def drive(self):
         """Clients, die ready and the die-side checks, one cycle per loop."""
         dut = self.dut
         while True:
             await FallingEdge(dut.i_clk)
-            for client in range(CLIENTS):
-                if self.queues[client] and not (self.presented >> client) & 1:
-                    if random.random() < self.present_chance:
-                        self.presented |= 1 << client
+            ready = sum(1 << die for die in range(NUM_DIES)
+                        if die not in self.blocked and random.random() < self.ready_chance)
+            offers = [self.choose(client, ready) for client in range(CLIENTS)]
             valid = 0
             vector = 0
-            for client in range(CLIENTS):
-                if (self.presented >> client) & 1:
-                    die, first, last, data = self.queues[client][0]
+            for client, die in enumerate(offers):
+                if die is not None:
+                    _, first, last, data = self.queues[client][die][0]
                     valid |= 1 << client
                     vector |= beat(die, int(first), int(last), data) << (client * BEAT_W)
-            ready = sum(1 << die for die in range(NUM_DIES) if random.random() < self.ready_chance)
             dut.i_cmd_valid.value = valid
             dut.i_cmd.value = vector
             dut.i_die_ready.value = ready
@@ -103,15 +140,17 @@ class Bench:
 
             await ReadOnly()
             open_before = dict(self.die_open)
+            open_mask = sum(1 << die for die in open_before)
+            assert int(dut.o_die_open.value) == open_mask, "open dies reported wrongly"
             taken = int(dut.o_cmd_ready.value)
             assert taken & ~valid == 0, "ready to a client with no beat"
             assert taken & (taken - 1) == 0, "two clients taken in one cycle"
+            client = taken.bit_length() - 1
             if int(dut.o_die_valid.value):
                 die = int(dut.o_die_id.value)
                 assert (ready >> die) & 1, f"beat to die {die} while not ready"
-                client = taken.bit_length() - 1
                 assert client >= 0, "beat with no client taken"
-                head = self.queues[client][0]
+                head = self.queues[client][offers[client]][0]
                 assert die == head[0] and int(dut.o_die_first.value) == head[1]
                 assert int(dut.o_die_last.value) == head[2] and int(dut.o_die_beat.value) == head[3]
                 if head[1]:
@@ -122,22 +161,33 @@ class Bench:
                     self.die_open.pop(die, None)
                 else:
                     self.die_open[die] = client
-                self.delivered[client].append(head[3])
+                    owned = sum(1 for owner in self.die_open.values() if owner == client)
+                    self.interleaved += int(owned > 1)
+                self.delivered[client].append((die, head[3]))
+                self.order.append((client, die, head[3]))
                 self.beats += 1
             else:
                 assert taken == 0
             # a host beat that could go must win
-            if (valid >> HOST) & 1 and int(dut.o_die_valid.value):
-                host_die = self.queues[HOST][0][0]
+            host_die = offers[HOST]
+            if host_die is not None and int(dut.o_die_valid.value):
                 if (ready >> host_die) & 1 and open_before.get(host_die) in (None, HOST):
                     self.host_first_checks += int(valid & ~(1 << HOST) != 0)
                     assert (taken >> HOST) & 1, "host read passed over"
 
             await RisingEdge(dut.i_clk)
-            for client in range(CLIENTS):
-                if (taken >> client) & 1:
-                    self.queues[client].popleft()
-                    self.presented &= ~(1 << client)
+            for other, die in enumerate(offers):
+                if die is None:
+                    continue
+                if (taken >> other) & 1:
+                    self.queues[other][die].popleft()
+                    self.held[other] = None
+                    if other == HOST:
+                        self.host_offer = None
+                elif not self.queues[other][die][0][1]:
+                    self.held[other] = die
+                elif other != HOST:
+                    self.withdrawn += 1
 
     def started(self):
         return self.idle_seen == (1 << NUM_DIES) - 1
@@ -178,7 +228,7 @@ class Bench:
 
     async def drain(self, limit=5000):
         for _ in range(limit):
-            if not any(self.queues) and not self.statuses:
+            if not any(self.pending(client) for client in range(CLIENTS)) and not self.statuses:
                 await ClockCycles(self.dut.i_clk, 4)
                 return
             await RisingEdge(self.dut.i_clk)
@@ -190,9 +240,8 @@ async def start(dut, seed):
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     bench = Bench(dut)
     await bench.reset()
-    cocotb.start_soon(bench.watch_idle())
-    cocotb.start_soon(bench.drive())
-    cocotb.start_soon(bench.status_path())
+    bench.tasks = [cocotb.start_soon(bench.watch_idle()), cocotb.start_soon(bench.drive()),
+                   cocotb.start_soon(bench.status_path())]
     return bench
 
 
@@ -234,24 +283,27 @@ async def arbitration_under_die_ready(dut):
                     for index in range(random.randrange(1, 4)):
                         bench.add_command(client, DIE_READ, random.randrange(NUM_DIES), 1, index=index)
                 else:
-                    kind = random.choice((DIE_PROGRAM, DIE_ERASE, DIE_READ))
-                    beats = 1 + (random.randrange(1, 6) if kind == DIE_PROGRAM else 0)
-                    bench.add_command(client, kind, random.randrange(4), beats)
-        expected = [[item[3] for item in queue] for queue in bench.queues]
+                    for _ in range(random.randrange(1, 4)):
+                        kind = random.choice((DIE_PROGRAM, DIE_ERASE, DIE_READ))
+                        beats = 1 + (random.randrange(1, 6) if kind == DIE_PROGRAM else 0)
+                        bench.add_command(client, kind, random.randrange(4), beats)
+        expected = bench.expected()
         await bench.drain()
         for client in range(CLIENTS):
-            assert bench.delivered[client][start_at[client] :] == expected[client], f"client {client} beats"
+            for die, beats in expected[client].items():
+                assert bench.delivered_on(client, die, start_at[client]) == beats, f"client {client} die {die} beats"
 
-        # the host read's index is free again once its status has returned
         # host read indices are free again once their statuses have returned
+        reads = sum(len(beats) for beats in expected[HOST].values())
         seen = len(bench.status_seen[HOST])
-        bench.statuses.extend(status(HOST, index, 1, 0) for index in range(len(expected[HOST])))
+        bench.statuses.extend(status(HOST, index, 1, 0) for index in range(reads))
         for _ in range(200):
-            if len(bench.status_seen[HOST]) == seen + len(expected[HOST]):
+            if len(bench.status_seen[HOST]) == seen + reads:
                 break
             await RisingEdge(dut.i_clk)
-        assert len(bench.status_seen[HOST]) == seen + len(expected[HOST]), "host read status lost"
+        assert len(bench.status_seen[HOST]) == seen + reads, "host read status lost"
     assert bench.host_first_checks > 20, "host priority was never exercised"
+    assert bench.withdrawn > 20 and bench.interleaved > 5, (bench.withdrawn, bench.interleaved)
     assert not bench.die_open
 
 
@@ -318,11 +370,134 @@ async def read_epoch_drain(dut):
     assert await cycle(ends=(1,)) == (0, 1)
 
 
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def busy_die_held_low(dut):
+    """One die stays not ready with commands queued for it, and every other die keeps being served."""
+    bench = await start(dut, 5)
+    bench.idle = (1 << NUM_DIES) - 1
+    bench.ready_chance = 0.7
+    busy = 2
+    bench.blocked = {busy}
+    for _ in range(8):
+        for client in range(1, CLIENTS):
+            bench.add_command(client, DIE_PROGRAM, busy, 4)
+            bench.add_command(client, DIE_PROGRAM, random.choice([0, 1, 3]), 1 + random.randrange(1, 6))
+            bench.add_command(client, DIE_ERASE, random.choice([4, 5, 6, 7]), 1)
+        bench.add_command(HOST, DIE_READ, random.choice([0, 1, 3, 4]), 1)
+    expected = bench.expected()
+    for _ in range(3000):
+        others = [queue for client in range(CLIENTS) for die, queue in bench.queues[client].items() if die != busy]
+        if not any(others):
+            break
+        await RisingEdge(dut.i_clk)
+    assert not any(others), "commands to ready dies held up behind the busy die"
+    assert all(die != busy for client in range(CLIENTS) for die, _ in bench.delivered[client])
+    assert all(len(bench.queues[client][busy]) == 32 for client in range(1, CLIENTS))
+    for client in range(CLIENTS):
+        for die, beats in expected[client].items():
+            if die != busy:
+                assert bench.delivered_on(client, die) == beats, f"client {client} die {die} beats"
+
+    bench.blocked = set()
+    await bench.drain()
+    for client in range(1, CLIENTS):
+        assert bench.delivered_on(client, busy) == expected[client][busy], f"client {client} busy die beats"
+    assert not bench.die_open
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def open_command_on_not_ready_die(dut):
+    """A client whose program waits on a die that went busy starts and ends commands on others."""
+    bench = await start(dut, 6)
+    bench.idle = (1 << NUM_DIES) - 1
+    bench.ready_chance = 1.0
+    bench.add_command(1, DIE_PROGRAM, 0, 6)
+    while len(bench.queues[1][0]) > 3:
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    assert bench.held[1] is None, "slot beat held while every die was ready"
+    bench.blocked = {0}
+    for die in (1, 2, 3):
+        bench.add_command(1, DIE_PROGRAM, die, 3)
+        bench.add_command(2, DIE_ERASE, 0, 1)
+    bench.add_command(HOST, DIE_READ, 0, 1)
+    for _ in range(200):
+        await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    assert bench.die_open == {0: 1}, bench.die_open
+    assert all(not bench.queues[1][die] for die in (1, 2, 3)), "client 1 held up by its own open command"
+    assert len(bench.queues[2][0]) == 3 and len(bench.queues[HOST][0]) == 1
+    assert int(dut.o_die_open.value) == 1
+
+    # the program on die 0 finishes before the erases and the read of die 0 can start
+    await FallingEdge(dut.i_clk)
+    bench.blocked = set()
+    await bench.drain()
+    on_die = [client for client, die, _ in bench.order if die == 0]
+    assert on_die[:6] == [1] * 6 and sorted(on_die[6:]) == [HOST, 2, 2, 2], on_die
+    assert not bench.die_open
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def reset_in_traffic(dut):
+    """Nothing transfers in any cycle of a reset, the first included, and the port starts again."""
+    bench = await start(dut, 7)
+    bench.idle = (1 << NUM_DIES) - 1
+    for die in range(NUM_DIES - 1):
+        bench.add_command(HOST, DIE_READ, die, 1)
+        for client in range(1, CLIENTS):
+            bench.add_command(client, DIE_PROGRAM, die, 5)
+    await ClockCycles(dut.i_clk, 10)
+    assert bench.beats > 0
+    bench.statuses.extend(status(1, 0, 1, number) for number in range(50))
+    await ClockCycles(dut.i_clk, 20)
+    for task in bench.tasks:
+        task.cancel()
+
+    # In the first cycle of reset a host read waits for the one die that no command holds, with
+    # every die ready, and a status waits. Either would transfer without the reset.
+    for cycle in range(4):
+        await FallingEdge(dut.i_clk)
+        if cycle == 0:
+            last = NUM_DIES - 1
+            assert int(dut.o_dies_idle.value) == 1 and not (int(dut.o_die_open.value) >> last) & 1
+            dut.i_cmd.value = beat(last, 1, 1, header(DIE_READ, last, HOST, 0, 0)) << (HOST * BEAT_W)
+            dut.i_cmd_valid.value = 1 << HOST
+            dut.i_die_ready.value = (1 << MAX_DIES) - 1
+            dut.i_status_valid.value = 1
+            dut.i_status_ready.value = (1 << CLIENTS) - 1
+        dut.i_rst_n.value = 0
+        dut.i_die_idle.value = (1 << NUM_DIES) - 1
+        await ReadOnly()
+        assert int(dut.o_die_valid.value) == 0, f"die beat in reset cycle {cycle}"
+        assert int(dut.o_cmd_ready.value) == 0, f"client taken in reset cycle {cycle}"
+        assert int(dut.o_status_ready.value) == 0, f"status taken in reset cycle {cycle}"
+
+    # after reset the open commands are gone, and nothing goes until every die was seen idle
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    dut.i_die_idle.value = 0
+    dut.i_status_valid.value = 0
+    for _ in range(5):
+        await ReadOnly()
+        assert int(dut.o_die_valid.value) == 0 and int(dut.o_die_open.value) == 0
+        await FallingEdge(dut.i_clk)
+    dut.i_die_idle.value = (1 << NUM_DIES) - 1
+    taken = 0
+    for _ in range(10):
+        await FallingEdge(dut.i_clk)
+        await ReadOnly()
+        if int(dut.o_die_valid.value):
+            assert int(dut.o_die_first.value) == 1
+            taken += 1
+    assert taken > 0, "no command after the dies reported idle"
+
+
 def test_die_port():
     run(
         "dcf_die_port",
         "test_die_port",
         "die_port",
         {"NUM_DIES": NUM_DIES},
-        expected_tests=4,
+        expected_tests=7,
     )
