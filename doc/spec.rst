@@ -468,9 +468,17 @@ Write allocator
      - top level
      - retain on a query hit, release on program success for every slot of the die word line
        that carries a handle, or at once for a dead failed slot
+   * - ``retain_sent``
+     - to front end
+     - a pulse in the cycle after each retain transfers on the buffer port, so one per hit
+       answer and in answer order, no backpressure
    * - programs, erases
      - to die port
-     - context unit allocator, status back
+     - context unit allocator, status back, started only on a die that can start a command
+       (see `Die commands of the allocator`_)
+   * - die ready and open dies
+     - top level and die port
+     - ``i_die_ready`` of the block and the die port's open dies
    * - ``pool_req``, ``pool_grant``
      - valid tracker
      - {stream} and {sb}. The tracker enforces the reserve rules for the stream named.
@@ -1012,8 +1020,32 @@ In-flight read query
 
 The allocator answers, for any PPA, whether the slot is unconfirmed, that is, whether it is a
 data slot of a die word line that is filling or awaiting program status in a stream slot table,
-or a failed slot in the holding table. If it is, the allocator sends retain for its handle before
-it answers.
+or a failed slot in the holding table. If it is, the allocator queues a retain for its handle on
+the buffer stream in the cycle of the answer, ahead of any later release of that handle.
+
+The buffer port can hold that retain back for any number of cycles, while the read result that
+names the handle must not transfer before it. The allocator therefore pulses ``retain_sent`` in
+the cycle after each retain transfers. Retains transfer in answer order, so the front end keeps
+its hit answers in that order and holds each hit result until the matching pulse has arrived.
+
+Die commands of the allocator
+-----------------------------
+
+The allocator chooses a command to start only among dies that can start one, that is, dies whose
+ready bit is set and that are not open at the die port. Each cycle a stream picks, by round
+robin, one of its staged die word lines on such a die, and offers that program header in the next
+cycle if the die can still start a command. The pointer moves on at every pick, so a busy die
+holds up no other die of the stream. An opener erases the member dies of its superblock in any order,
+picking each cycle the lowest die that still needs its erase and can start a command.
+
+The slot beats of a program follow its header from a four-beat queue in the stream. They are
+offered only while their die is ready, and a slot beat that was offered and not taken is held
+until it is taken. Between programs, erases and slot beats, the allocator passes on one beat a
+cycle by round robin among those it may offer. A stream starts its next program only after the
+last slot beat of the current one has been taken, so slot beats that wait on their die's ready
+hold up that stream's other programs, but not the other streams or the erases. A slot beat that
+was offered while its die was ready and lost to another client at the die port is held, and the
+allocator sends nothing else until it is taken.
 
 
 Valid tracking

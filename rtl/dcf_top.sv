@@ -233,6 +233,7 @@ module dcf_top
 
   // die port
   logic            [                    DIE_CLIENTS-1:0]           die_cmd_valid;
+  logic            [                       MAX_DIES-1:0]           die_open;
   /* verilator lint_off UNUSEDSIGNAL */
   // ready bits of clients not in this build
   logic            [                    DIE_CLIENTS-1:0]           die_cmd_ready;
@@ -497,6 +498,8 @@ module dcf_top
       .i_query_ppa          (query_ppa),
       .o_answer_valid       (answer_valid),
       .o_answer             (answer),
+      // the front end does not yet wait for retains
+      .o_retain_sent        (),
       // GC engine relocations
       .i_reloc_valid        (1'b0),
       .o_reloc_ready        (),
@@ -511,6 +514,8 @@ module dcf_top
       .o_buffer_valid       (buffer_valid[BUFFER_ALLOC]),
       .i_buffer_ready       (buffer_ready[BUFFER_ALLOC]),
       .o_buffer             (buffer[BUFFER_ALLOC]),
+      .i_dies_ready         (i_die_ready),
+      .i_dies_open          (die_open),
       .o_die_valid          (die_cmd_valid[DIE_UNIT_ALLOC]),
       .i_die_ready          (die_cmd_ready[DIE_UNIT_ALLOC]),
       .o_die                (die_cmd[DIE_UNIT_ALLOC]),
@@ -865,7 +870,7 @@ module dcf_top
       .o_die_beat        (o_die_beat),
       .i_die_ready       (i_die_ready),
       .i_die_idle        (i_die_idle),
-      .o_die_open        (),
+      .o_die_open        (die_open),
       .i_status_valid    (i_status_valid),
       .o_status_ready    (o_status_ready),
       .i_status          (i_status),

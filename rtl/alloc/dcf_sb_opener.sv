@@ -25,6 +25,7 @@ module dcf_sb_opener
     // the tag was decoded by the top to pick this opener
     input  dram_rbeat_t                                   i_r,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [   NUM_DIES-1:0]                 i_die_startable,
     output logic                                          o_erase_valid,
     input  logic                                          i_erase_ready,
     output die_beat_t                                     o_erase,
@@ -40,7 +41,7 @@ module dcf_sb_opener
 );
 
   localparam int DIE_COUNT_W = $clog2(NUM_DIES + 1);
-  localparam logic [DIE_W-1:0] LAST_DIE = DIE_W'(NUM_DIES - 1);
+  localparam int DIE_INDEX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
   localparam int BBT_BITS = MAX_DIES * MAX_PLANES;
 
   typedef enum logic [3:0] {
@@ -64,11 +65,18 @@ module dcf_sb_opener
   logic        [   BBT_BITS-1:0]                 bbt_bits;
   logic                                          error_r;
   logic                                          retried_r;
-  logic        [      DIE_W-1:0]                 die_r;
+  logic        [   NUM_DIES-1:0]                 pending_r;
+  logic        [   NUM_DIES-1:0]                 pending_nxt;
+  logic        [   NUM_DIES-1:0]                 choice;
+  logic        [   NUM_DIES-1:0]                 choice_pick;
+  logic                                          offer_valid_r;
+  logic        [DIE_INDEX_W-1:0]                 die_r;
+  logic        [DIE_INDEX_W-1:0]                 die_pick;
   logic        [DIE_COUNT_W-1:0]                 issued_r;
   logic        [DIE_COUNT_W-1:0]                 returned_r;
   logic                                          erase_fire;
   logic                                          read_end;
+  logic                                          read_error;
   logic                                          status_fail;
   die_header_t                                   header;
 
@@ -79,6 +87,7 @@ module dcf_sb_opener
   assign o_ar_valid = state_r == OPEN_ADDR;
 
   assign read_end   = state_r == OPEN_DATA && i_r_valid && i_r.last;
+  assign read_error = error_r || i_r.resp != AXI_RESP_OKAY;
 
   always_ff @(posedge i_clk) begin
     if (state_r == OPEN_ADDR) begin
@@ -89,23 +98,49 @@ module dcf_sb_opener
     end
   end
 
-  // erase commands, one per die with good planes
+  // erase commands, one per die with good planes, in any die order
+  // The die is picked a cycle ahead among those that could start a command, and its erase goes
+  // out only while that die can still start one. An erase not taken is picked again.
+  assign choice = pending_r & i_die_startable & ~(erase_fire ? NUM_DIES'(1) << die_r : '0);
+  assign choice_pick = choice & (~choice + 1'b1);
+
+  always_comb begin
+    die_pick = '0;
+    for (int die = 0; die < NUM_DIES; die++) begin
+      if (choice_pick[die]) begin
+        die_pick = DIE_INDEX_W'(unsigned'(die));
+      end
+    end
+  end
+
   always_comb begin
     header = '0;
     header.kind = DIE_ERASE;
-    header.die = die_r;
+    header.die = DIE_W'(die_r);
     header.ctx.unit = DIE_UNIT_ALLOC;
-    header.ctx.index = {1'b1, STREAM, die_r, 4'h0};
+    header.ctx.index = {1'b1, STREAM, DIE_W'(die_r), 4'h0};
     header.planes = mask_r[die_r];
     header.block = sb_r;
   end
 
-  assign o_erase_valid = state_r == OPEN_ERASE && mask_r[die_r] != '0;
-  assign o_erase.die = die_r;
+  assign o_erase_valid = i_rst_n && state_r == OPEN_ERASE && offer_valid_r && pending_r[die_r] &&
+      i_die_startable[die_r];
+  assign o_erase.die = DIE_W'(die_r);
   assign o_erase.first = 1'b1;
   assign o_erase.last = 1'b1;
   assign o_erase.data = header;
   assign erase_fire = o_erase_valid && i_erase_ready;
+
+  always_comb begin
+    pending_nxt = pending_r;
+    if (read_end && !read_error) begin
+      for (int die = 0; die < NUM_DIES; die++) begin
+        pending_nxt[die] = mask_nxt[die] != '0;
+      end
+    end else if (erase_fire) begin
+      pending_nxt[die_r] = 1'b0;
+    end
+  end
 
   // a failed block leaves the member mask
   assign status_fail = i_status_valid && i_status.result == DIE_ERASE_FAIL;
@@ -151,7 +186,7 @@ module dcf_sb_opener
       end
       OPEN_DATA: begin
         if (read_end) begin
-          if (error_r || i_r.resp != AXI_RESP_OKAY) begin
+          if (read_error) begin
             state_nxt = retried_r ? OPEN_STOP : OPEN_ADDR;
           end else begin
             state_nxt = OPEN_ERASE;
@@ -159,7 +194,7 @@ module dcf_sb_opener
         end
       end
       OPEN_ERASE: begin
-        if (die_r == LAST_DIE && (erase_fire || mask_r[die_r] == '0)) begin
+        if (pending_nxt == '0) begin
           state_nxt = OPEN_WAIT;
         end
       end
@@ -187,7 +222,8 @@ module dcf_sb_opener
     if (!i_rst_n) begin
       state_r <= OPEN_IDLE;
       retried_r <= 1'b0;
-      die_r <= '0;
+      pending_r <= '0;
+      offer_valid_r <= 1'b0;
       issued_r <= '0;
       returned_r <= '0;
     end else begin
@@ -195,15 +231,12 @@ module dcf_sb_opener
 
       if (state_r == OPEN_GRANT) begin
         retried_r <= 1'b0;
-      end else if (read_end && (error_r || i_r.resp != AXI_RESP_OKAY)) begin
+      end else if (read_end && read_error) begin
         retried_r <= 1'b1;
       end
 
-      if (state_r != OPEN_ERASE) begin
-        die_r <= '0;
-      end else if (erase_fire || mask_r[die_r] == '0) begin
-        die_r <= die_r + 1'b1;
-      end
+      pending_r <= pending_nxt;
+      offer_valid_r <= choice != '0;
 
       if (state_r == OPEN_DATA) begin
         issued_r   <= '0;
@@ -220,6 +253,7 @@ module dcf_sb_opener
       sb_r <= i_grant_sb;
     end
     mask_r <= mask_nxt;
+    die_r  <= die_pick;
   end
 
   assign o_pool_valid = state_r == OPEN_POOL;
@@ -234,7 +268,7 @@ module dcf_sb_opener
   assign o_erase_fail.dwl.sb = sb_r;
   assign o_erase_fail.dwl.wl = '0;
   assign o_erase_fail.planes = i_status.failed_planes;
-  assign o_dram_error = read_end && (error_r || i_r.resp != AXI_RESP_OKAY);
+  assign o_dram_error = read_end && read_error;
   assign o_fatal = state_r == OPEN_STOP;
 
 `ifndef SYNTHESIS
@@ -245,9 +279,6 @@ module dcf_sb_opener
 
   assert property (o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(o_ar))
   else $error("bad-block read changed while stalled");
-
-  assert property (o_erase_valid && !i_erase_ready |=> o_erase_valid && $stable(o_erase))
-  else $error("erase command changed while stalled");
 
   assert property (i_grant_valid |-> state_r == OPEN_GRANT)
   else $error("pool grant without a request");
@@ -264,6 +295,12 @@ module dcf_sb_opener
 
   assert property (o_held_valid |-> int'(sb_r) >= ROOT_SBS)
   else $error("root superblock opened for a stream");
+
+  assert property (pending_r != '0 |-> state_r == OPEN_ERASE)
+  else $error("erase pending outside the erase step");
+
+  assert property (erase_fire |-> mask_r[die_r] != '0)
+  else $error("erase of a die with no member plane");
 `endif
 
 endmodule

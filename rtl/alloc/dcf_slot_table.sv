@@ -30,7 +30,10 @@ module dcf_slot_table
     output logic      [MAP_INDEX_W-1:0] o_done_lba,
     output logic      [  CONTEXT_W-1:0] o_done_context,
     input  logic                        i_program_valid,
-    output logic                        o_program_ready,
+    input  logic      [   NUM_DIES-1:0] i_program_allowed,
+    output logic                        o_program_load,
+    output logic                        o_program_start,
+    output logic      [      DIE_W-1:0] o_program_die,
     input  logic      [      DIE_W-1:0] i_program_die,
     input  logic      [ MAX_PLANES-1:0] i_program_planes,
     input  logic      [       SB_W-1:0] i_program_sb,
@@ -66,10 +69,9 @@ module dcf_slot_table
   localparam int BEAT_W = $bits(die_beat_t);
 
   typedef enum logic [1:0] {
-    BEAT_HEADER  = 2'd0,
-    BEAT_DATA    = 2'd1,
-    BEAT_SUMMARY = 2'd2,
-    BEAT_PAD     = 2'd3
+    BEAT_DATA    = 2'd0,
+    BEAT_SUMMARY = 2'd1,
+    BEAT_PAD     = 2'd2
   } beat_kind_e;
 
   typedef struct packed {
@@ -107,9 +109,14 @@ module dcf_slot_table
   logic                              resp_read_r;
   logic                              resp_changed_r;
 
-  // program sequencer
+  // program offer and sequencer
+  logic                              offer_valid_r;
+  logic                              offer_load;
+  logic                              header_valid;
+  logic                              header_take;
+  logic        [       MAX_DIES-1:0] allowed;
+  die_beat_t                         header_beat;
   logic                              program_active_r;
-  logic                              program_header_r;
   logic        [          DIE_W-1:0] program_die_r;
   logic        [     MAX_PLANES-1:0] program_planes_r;
   logic        [           SB_W-1:0] program_sb_r;
@@ -134,7 +141,6 @@ module dcf_slot_table
   // beat stage between the array read and the beat queue
   logic                              stage_valid_r;
   beat_kind_e                        stage_kind_r;
-  logic                              stage_first_r;
   logic                              stage_last_r;
   logic        [          DIE_W-1:0] stage_die_r;
   logic        [     DIE_BEAT_W-1:0] stage_data_r;
@@ -142,6 +148,8 @@ module dcf_slot_table
   die_beat_t                         stage_beat;
   logic                              beat_push_ready;
   logic        [   BEAT_COUNT_W-1:0] beat_count;
+  logic                              slot_beat_valid;
+  die_beat_t                         slot_beat;
 
   // release sequencer
   logic                              release_active_r;
@@ -245,29 +253,18 @@ module dcf_slot_table
   assign o_done_lba = word_rdata.lba;
   assign o_done_context = word_rdata.context_value;
 
-  // program beats
-  assign program_position = dwl_position(program_plane_r, program_level_r, program_slot_r);
-  assign program_room = int'(beat_count) + int'(stage_valid_r) < BEAT_DEPTH;
-  assign program_is_data = program_index_r < program_data_r;
-  assign program_want = program_active_r && !program_header_r && program_is_data && program_room;
-  assign program_issue = program_active_r && program_room &&
-      (program_header_r || !program_is_data || program_read);
-  assign program_last = !program_header_r && program_plane_r == highest_plane(
-      program_planes_r
-  ) && program_level_r == LEVEL_W'(unsigned'(LEVELS - 1)) && program_slot_r == '1;
-  assign o_program_ready = i_rst_n && !program_active_r;
-
-  always_comb begin
-    if (program_header_r) begin
-      program_kind = BEAT_HEADER;
-    end else if (program_is_data) begin
-      program_kind = BEAT_DATA;
-    end else if (program_index_r >= program_summary_start_r) begin
-      program_kind = BEAT_SUMMARY;
-    end else begin
-      program_kind = BEAT_PAD;
-    end
-  end
+  // program offer
+  // While the sequencer is idle its registers hold an offer, reloaded every cycle from the stream's
+  // pick. The header goes out only while its die may start a command, and the sequencer starts at
+  // the first slot beat once the header is taken.
+  assign allowed = MAX_DIES'(i_program_allowed);
+  assign offer_load = !program_active_r && !header_take;
+  assign header_valid = offer_valid_r && !program_active_r && !stage_valid_r && beat_count == '0 &&
+      allowed[program_die_r];
+  assign header_take = header_valid && i_beat_ready;
+  assign o_program_load = i_rst_n && offer_load && i_program_valid;
+  assign o_program_start = header_take;
+  assign o_program_die = program_die_r;
 
   always_comb begin
     header = '0;
@@ -278,6 +275,31 @@ module dcf_slot_table
     header.planes = program_planes_r;
     header.block = program_sb_r;
     header.page = wl_page(program_wl_r, '0);
+  end
+
+  assign header_beat.die = program_die_r;
+  assign header_beat.first = 1'b1;
+  assign header_beat.last = 1'b0;
+  assign header_beat.data = DIE_BEAT_W'(header);
+
+  // slot beats
+  assign program_position = dwl_position(program_plane_r, program_level_r, program_slot_r);
+  assign program_room = int'(beat_count) + int'(stage_valid_r) < BEAT_DEPTH;
+  assign program_is_data = program_index_r < program_data_r;
+  assign program_want = program_active_r && program_is_data && program_room;
+  assign program_issue = program_active_r && program_room && (!program_is_data || program_read);
+  assign program_last = program_plane_r == highest_plane(
+      program_planes_r
+  ) && program_level_r == LEVEL_W'(unsigned'(LEVELS - 1)) && program_slot_r == '1;
+
+  always_comb begin
+    if (program_is_data) begin
+      program_kind = BEAT_DATA;
+    end else if (program_index_r >= program_summary_start_r) begin
+      program_kind = BEAT_SUMMARY;
+    end else begin
+      program_kind = BEAT_PAD;
+    end
   end
 
   always_comb begin
@@ -295,10 +317,16 @@ module dcf_slot_table
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
       program_active_r <= 1'b0;
       stage_valid_r <= 1'b0;
     end else begin
-      if (i_program_valid && o_program_ready) begin
+      if (header_take) begin
+        offer_valid_r <= 1'b0;
+      end else if (offer_load) begin
+        offer_valid_r <= i_program_valid;
+      end
+      if (header_take) begin
         program_active_r <= 1'b1;
       end else if (program_issue && program_last) begin
         program_active_r <= 1'b0;
@@ -308,8 +336,7 @@ module dcf_slot_table
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_program_valid && o_program_ready) begin
-      program_header_r <= 1'b1;
+    if (offer_load) begin
       program_die_r <= i_program_die;
       program_planes_r <= i_program_planes;
       program_sb_r <= i_program_sb;
@@ -323,33 +350,28 @@ module dcf_slot_table
       program_slot_r <= '0;
       program_index_r <= '0;
     end else if (program_issue) begin
-      if (program_header_r) begin
-        program_header_r <= 1'b0;
-      end else begin
-        program_index_r <= program_index_r + 1'b1;
-        program_slot_r  <= program_slot_r + 1'b1;
-        if (program_slot_r == '1) begin
-          if (program_level_r == LEVEL_W'(unsigned'(LEVELS - 1))) begin
-            program_level_r <= '0;
-            program_plane_r <= plane_after(program_planes_r, program_plane_r);
-          end else begin
-            program_level_r <= program_level_r + 1'b1;
-          end
+      program_index_r <= program_index_r + 1'b1;
+      program_slot_r  <= program_slot_r + 1'b1;
+      if (program_slot_r == '1) begin
+        if (program_level_r == LEVEL_W'(unsigned'(LEVELS - 1))) begin
+          program_level_r <= '0;
+          program_plane_r <= plane_after(program_planes_r, program_plane_r);
+        end else begin
+          program_level_r <= program_level_r + 1'b1;
         end
-        if (program_kind == BEAT_SUMMARY) begin
-          program_summary_left_r <= program_summary_left_r - 1'b1;
-        end
+      end
+      if (program_kind == BEAT_SUMMARY) begin
+        program_summary_left_r <= program_summary_left_r - 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (program_issue) begin
-      stage_kind_r  <= program_kind;
-      stage_first_r <= program_header_r;
-      stage_last_r  <= program_last;
-      stage_die_r   <= program_die_r;
-      stage_data_r  <= program_header_r ? DIE_BEAT_W'(header) : DIE_BEAT_W'(fixed_slot);
+      stage_kind_r <= program_kind;
+      stage_last_r <= program_last;
+      stage_die_r  <= program_die_r;
+      stage_data_r <= DIE_BEAT_W'(fixed_slot);
     end
   end
 
@@ -363,7 +385,7 @@ module dcf_slot_table
   end
 
   assign stage_beat.die   = stage_die_r;
-  assign stage_beat.first = stage_first_r;
+  assign stage_beat.first = 1'b0;
   assign stage_beat.last  = stage_last_r;
   assign stage_beat.data  = (stage_kind_r == BEAT_DATA) ? DIE_BEAT_W'(data_slot) : stage_data_r;
 
@@ -376,11 +398,15 @@ module dcf_slot_table
       .i_valid(stage_valid_r),
       .o_ready(beat_push_ready),
       .i_data (stage_beat),
-      .o_valid(o_beat_valid),
+      .o_valid(slot_beat_valid),
       .i_ready(i_beat_ready),
-      .o_data (o_beat),
+      .o_data (slot_beat),
       .o_count(beat_count)
   );
+
+  // slot beats of a started program go ahead of the next header
+  assign o_beat_valid = slot_beat_valid || header_valid;
+  assign o_beat = slot_beat_valid ? slot_beat : header_beat;
 
   // handle releases
   assign release_position = dwl_position(release_plane_r, release_level_r, release_slot_r);
@@ -465,18 +491,23 @@ module dcf_slot_table
   assert property ($onehot0({query_read, resp_go, program_read, release_read, i_assign_write}))
   else $error("two users of the slot array in one cycle");
 
-  assert property (i_program_valid && o_program_ready |->
-                   i_program_data + i_program_summaries <= good_slots(
+  assert property (o_program_load |-> i_program_data + i_program_summaries <= good_slots(
       i_program_planes
   ) && i_program_summaries != '0 && i_program_planes != '0)
   else $error("program job with more slots than good planes hold");
+
+  assert property (header_valid |-> offer_valid_r && !slot_beat_valid)
+  else $error("program header offered inside another program");
+
+  assert property (slot_beat_valid && !i_beat_ready |=> slot_beat_valid && $stable(slot_beat))
+  else $error("slot beat changed while stalled");
 
   assert property (i_release_valid && o_release_ready |-> i_release_data <= good_slots(
       i_release_planes
   ))
   else $error("release job beyond the good slots");
 
-  assert property (program_active_r && !program_header_r |-> program_planes_r[program_plane_r])
+  assert property (program_active_r |-> program_planes_r[program_plane_r])
   else $error("program sequencer on a retired plane");
 
   assert property (release_active_r |-> release_planes_r[release_plane_r])

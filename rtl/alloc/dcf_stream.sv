@@ -41,6 +41,7 @@ module dcf_stream
     output logic                                              o_buffer_valid,
     input  logic                                              i_buffer_ready,
     output logic            [   HANDLE_W-1:0]                 o_buffer_handle,
+    input  logic            [   NUM_DIES-1:0]                 i_die_startable,
     output logic                                              o_beat_valid,
     input  logic                                              i_beat_ready,
     output die_beat_t                                         o_beat,
@@ -136,6 +137,7 @@ module dcf_stream
   logic      [   NUM_DIES-1:0]                 die_good;
   logic      [   NUM_DIES-1:0]                 seal_candidates;
   logic      [   NUM_DIES-1:0]                 program_candidates;
+  logic      [   NUM_DIES-1:0]                 program_allowed;
   logic      [   NUM_DIES-1:0]                 release_candidates;
 
   // superblocks and cursor
@@ -200,11 +202,12 @@ module dcf_stream
   logic      [   NUM_DIES-1:0]                 seal_grant;
   logic      [DIE_INDEX_W-1:0]                 seal_index;
   logic                                        seal_load;
-  logic      [   NUM_DIES-1:0]                 program_grant;
   logic      [DIE_INDEX_W-1:0]                 program_index;
   logic                                        program_valid;
-  logic                                        program_ready;
+  logic                                        program_load;
   logic                                        program_fire;
+  logic      [      DIE_W-1:0]                 program_die;
+  logic      [DIE_INDEX_W-1:0]                 program_die_index;
   logic      [   NUM_DIES-1:0]                 release_grant;
   logic      [DIE_INDEX_W-1:0]                 release_index;
   logic                                        release_valid;
@@ -483,7 +486,7 @@ module dcf_stream
         die_state_r[die] <= WL_STAGING;
       end else if (i_staged_valid && i_staged_die == DIE_W'(unsigned'(die))) begin
         die_state_r[die] <= WL_STAGED;
-      end else if (program_fire && program_grant[die]) begin
+      end else if (program_fire && program_die_index == DIE_INDEX_W'(unsigned'(die))) begin
         die_state_r[die] <= WL_PROGRAM;
       end else if (i_status_valid && status_die == DIE_INDEX_W'(unsigned'(die))) begin
         die_state_r[die] <= status_ok ? WL_RELEASE : WL_FAILED;
@@ -537,6 +540,7 @@ module dcf_stream
     assign seal_candidates[die] = die_state_r[die] == WL_SEALED && die_outstanding_r[die] == '0;
     assign program_candidates[die] = die_state_r[die] == WL_STAGED &&
         !(gated_r && die_index_r[die] == current_index_r);
+    assign program_allowed[die] = program_candidates[die] && i_die_startable[die];
     assign release_candidates[die] = die_state_r[die] == WL_RELEASE;
   end
 
@@ -578,19 +582,24 @@ module dcf_stream
   assign o_seal = seal_r;
 
   // programs, gated until the open records naming this superblock are durable
+  // A pick among dies that can start a command now is offered in the next cycle, and the pointer
+  // moves on at every pick, so a die that stays busy holds up no other. The job is selected by
+  // index, so the grant is left open.
+  /* verilator lint_off PINCONNECTEMPTY */
   dcf_rr_arb #(
       .N(NUM_DIES)
   ) u_program_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (program_candidates),
-      .i_advance(program_fire),
-      .o_grant  (program_grant),
+      .i_req    (program_allowed),
+      .i_advance(program_load),
+      .o_grant  (),
       .o_index  (program_index)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign program_valid = program_candidates != '0;
-  assign program_fire  = program_valid && program_ready;
+  assign program_valid = program_allowed != '0;
+  assign program_die_index = DIE_INDEX_W'(program_die);
 
   // releases after program success
   dcf_rr_arb #(
@@ -676,7 +685,10 @@ module dcf_stream
       .o_done_lba         (o_done_lba),
       .o_done_context     (o_done_context),
       .i_program_valid    (program_valid),
-      .o_program_ready    (program_ready),
+      .i_program_allowed  (program_allowed),
+      .o_program_load     (program_load),
+      .o_program_start    (program_fire),
+      .o_program_die      (program_die),
       .i_program_die      (DIE_W'(program_index)),
       .i_program_planes   (die_planes_r[program_index]),
       .i_program_sb       (sb_r[die_index_r[program_index]]),
@@ -762,8 +774,9 @@ module dcf_stream
   else $error("staging notice for a die word line that was not sealed");
 
   // nothing programs before its records are staged
-  assert property (program_fire |-> die_state_r[program_index] == WL_STAGED &&
-                   die_outstanding_r[program_index] == '0)
+  assert property (program_fire |-> int'(program_die) < NUM_DIES &&
+                   die_state_r[program_die_index] == WL_STAGED &&
+                   die_outstanding_r[program_die_index] == '0 && i_die_startable[program_die_index])
   else $error("program without staging");
 
   assert property (i_status_valid |-> int'(i_status.die) < NUM_DIES &&

@@ -24,6 +24,7 @@ module dcf_write_alloc
     input  ppa_t                                         i_query_ppa,
     output logic                                         o_answer_valid,
     output query_answer_t                                o_answer,
+    output logic                                         o_retain_sent,
     input  logic                                         i_reloc_valid,
     output logic                                         o_reloc_ready,
     input  relocation_t                                  i_reloc,
@@ -37,6 +38,8 @@ module dcf_write_alloc
     output logic                                         o_buffer_valid,
     input  logic                                         i_buffer_ready,
     output buffer_msg_t                                  o_buffer,
+    input  logic             [   MAX_DIES-1:0]           i_dies_ready,
+    input  logic             [   MAX_DIES-1:0]           i_dies_open,
     output logic                                         o_die_valid,
     input  logic                                         i_die_ready,
     output die_beat_t                                    o_die,
@@ -99,6 +102,7 @@ module dcf_write_alloc
   localparam int GRANT_DEPTH = 4;
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int BEAT_SOURCES = 2 * STREAMS;
+  localparam int BEAT_INDEX_W = $clog2(BEAT_SOURCES);
   localparam int STREAM_INDEX_W = $clog2(STREAMS);
 
   // per-stream wiring
@@ -158,7 +162,6 @@ module dcf_write_alloc
   logic            [  BEAT_SOURCES-1:0]                                  beat_valid;
   logic            [  BEAT_SOURCES-1:0]                                  beat_ready;
   die_beat_t       [  BEAT_SOURCES-1:0]                                  beat;
-  logic            [  BEAT_SOURCES-1:0]                                  beat_last;
   logic            [       STREAMS-1:0]                                  pool_valid;
   logic            [       STREAMS-1:0]                                  pool_taken;
   logic            [       STREAMS-1:0]                                  grant_valid;
@@ -198,6 +201,17 @@ module dcf_write_alloc
   buffer_msg_t                                                           buffer_in;
   logic            [BUFFER_COUNT_W-1:0]                                  buffer_count;
   logic            [      HANDLE_W-1:0]                                  answer_handle;
+  logic                                                                  retain_sent_r;
+
+  // die commands
+  logic            [      NUM_DIES-1:0]                                  startable;
+  logic            [  BEAT_SOURCES-1:0]                                  beat_eligible;
+  logic            [  BEAT_SOURCES-1:0]                                  die_request;
+  logic            [  BEAT_SOURCES-1:0]                                  die_grant;
+  logic            [  BEAT_INDEX_W-1:0]                                  die_index;
+  logic                                                                  die_accept;
+  logic                                                                  die_hold_r;
+  logic            [  BEAT_INDEX_W-1:0]                                  die_hold_index_r;
 
   // program and erase statuses
   logic                                                                  status_erase;
@@ -276,6 +290,7 @@ module dcf_write_alloc
         .o_ar              (ar_command[stream]),
         .i_r_valid         (r_valid[stream]),
         .i_r               (i_dram_r),
+        .i_die_startable   (startable),
         .o_erase_valid     (beat_valid[STREAMS+stream]),
         .i_erase_ready     (beat_ready[STREAMS+stream]),
         .o_erase           (beat[STREAMS+stream]),
@@ -325,6 +340,7 @@ module dcf_write_alloc
         .o_buffer_valid  (release_valid[stream]),
         .i_buffer_ready  (release_ready[stream]),
         .o_buffer_handle (release_handle[stream]),
+        .i_die_startable (startable),
         .o_beat_valid    (beat_out_valid),
         .i_beat_ready    (beat_ready[stream]),
         .o_beat          (beat_out),
@@ -360,8 +376,6 @@ module dcf_write_alloc
 
     assign beat_valid[stream] = beat_out_valid;
     assign beat[stream] = beat_out;
-    assign beat_last[stream] = beat_out.last;
-    assign beat_last[STREAMS+stream] = 1'b1;
 
     assign status_valid[stream] = status_fire && !status_erase && status_stream == STREAM;
     assign erase_status_valid[stream] = status_fire && status_erase && status_stream == STREAM;
@@ -471,6 +485,18 @@ module dcf_write_alloc
   assign o_answer.hit = query_hit != '0;
   assign o_answer.handle = answer_handle;
 
+  // The front end may pass a retained handle on in a read result only once its retain has
+  // transferred, and the buffer port can hold the retain back for any time after the answer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retain_sent_r <= 1'b0;
+    end else begin
+      retain_sent_r <= o_buffer_valid && i_buffer_ready && o_buffer.op == BUFFER_RETAIN;
+    end
+  end
+
+  assign o_retain_sent = i_rst_n && retain_sent_r;
+
   // buffer stream: a retain goes in the cycle of its answer, ahead of any later release
   assign retain_push = query_stage2_r && query_hit != '0;
   assign release_room = int'(buffer_count) + int'(query_stage1_r) + int'(query_stage2_r) <
@@ -508,21 +534,50 @@ module dcf_write_alloc
       .o_count(buffer_count)
   );
 
-  // die commands: programs and erases, each held to its last beat
-  dcf_alloc_merge #(
-      .N(BEAT_SOURCES),
-      .T(die_beat_t)
-  ) u_die_merge (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(beat_valid),
-      .o_ready(beat_ready),
-      .i_data (beat),
-      .i_last (beat_last),
-      .o_valid(o_die_valid),
-      .i_ready(i_die_ready),
-      .o_data (o_die)
+  // die commands
+  // A die can start a command while it is ready and no client has one open on it. A first beat is
+  // offered only then and may be withdrawn if it is not taken. A later beat is offered while its
+  // die is ready and held once offered, so a busy die holds up only its own open command.
+  assign startable = i_dies_ready[NUM_DIES-1:0] & ~i_dies_open[NUM_DIES-1:0];
+
+  always_comb begin
+    for (int source = 0; source < BEAT_SOURCES; source++) begin
+      beat_eligible[source] = beat_valid[source] && i_dies_ready[beat[source].die];
+    end
+    die_request = beat_eligible;
+    if (die_hold_r) begin
+      die_request = '0;
+      die_request[die_hold_index_r] = beat_valid[die_hold_index_r];
+    end
+  end
+
+  dcf_rr_arb #(
+      .N(BEAT_SOURCES)
+  ) u_die_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (die_request),
+      .i_advance(die_accept),
+      .o_grant  (die_grant),
+      .o_index  (die_index)
   );
+
+  assign o_die_valid = i_rst_n && die_request != '0;
+  assign o_die = beat[die_index];
+  assign die_accept = o_die_valid && i_die_ready;
+  assign beat_ready = die_accept ? die_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      die_hold_r <= 1'b0;
+    end else begin
+      die_hold_r <= o_die_valid && !i_die_ready && !o_die.first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    die_hold_index_r <= die_index;
+  end
 
   // statuses; a program status needs room for its done notice
   assign status_erase = i_status.ctx.index[DIE_CTX_W-DIE_UNIT_W-1];
@@ -711,8 +766,15 @@ module dcf_write_alloc
   assert property (o_buffer_valid && !i_buffer_ready |=> o_buffer_valid && $stable(o_buffer))
   else $error("buffer message changed while stalled");
 
-  assert property (o_die_valid && !i_die_ready |=> o_die_valid && $stable(o_die))
-  else $error("die beat changed while stalled");
+  assert property (o_die_valid && !o_die.first && !i_die_ready |=> o_die_valid && $stable(o_die))
+  else $error("die beat inside a command changed while stalled");
+
+  assert property (o_die_valid && o_die.first |-> int'(o_die.die) < NUM_DIES &&
+                   i_dies_ready[o_die.die] && !i_dies_open[o_die.die])
+  else $error("command started on die %0d, which cannot start one", o_die.die);
+
+  assert property (o_die_valid && !die_hold_r |-> i_dies_ready[o_die.die])
+  else $error("die beat offered to die %0d while it is not ready", o_die.die);
 
   assert property (o_map_valid && !i_map_ready |=> o_map_valid && $stable(o_map))
   else $error("map request changed while stalled");
@@ -787,7 +849,7 @@ module dcf_write_alloc
                    !o_sb_closed_valid && !o_dwl_open_valid && !o_dwl_seal_valid &&
                    !o_control_valid && !o_extra_ready && !o_pad_ready && !o_answer_valid &&
                    !o_block_done_valid && !o_reloc_done_valid && !o_journal_done_valid &&
-                   !o_tracker_done_valid && !o_dram_r_ready)
+                   !o_tracker_done_valid && !o_dram_r_ready && !o_retain_sent)
   else $error("allocator handshake open during reset");
 
   initial begin

@@ -3,12 +3,13 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import alloc_model as m
 
 BBT_PAGE = 0x12345
 MAX_HANDLE = 1 << 16
+MAX_DIES = 64
 
 
 @dataclass
@@ -27,6 +28,9 @@ class Config:
     dram_error_rate: float = 0.0
     foreign_rate: float = 0.2
     ready_rate: float = 0.7
+    die_ready_rate: float = 0.8
+    port_rate: float = 0.8
+    foreign_open_rate: float = 0.01
     map_delay: int = 40
     program_delay: int = 80
     staging_delay: int = 30
@@ -48,6 +52,7 @@ class Dwl:
     pad: bool = False
     sealed: bool = False
     staged_page: int = None
+    staged_at: int = None
     programmed: bool = False
     status: int = None
 
@@ -110,8 +115,15 @@ class AllocEnv:
         self.stats = {"writes": 0, "relocs": 0, "programs": 0, "erases": 0, "releases": 0,
                       "hits": 0, "misses": 0, "closed": 0, "cas_fail": 0, "extras": 0,
                       "pads": 0, "program_fail": 0, "erase_fail": 0, "dram_error": 0,
-                      "multi_summary": 0, "switches": 0, "retains": 0}
+                      "multi_summary": 0, "switches": 0, "retains": 0, "interleaved": 0,
+                      "withdrawn": 0, "held": 0}
         self.traffic = True
+        self.blocked_dies = set()
+        self.hold_buffer = False
+        self.hold_after_query = False
+        self.hits = []
+        self.retains_sent = []
+        self.starts = []
         self.reset_state()
 
     # model state that a reset forfeits
@@ -145,7 +157,12 @@ class AllocEnv:
         self.query = None
         self.extra = None
         self.pad = None
-        self.command = None
+        self.commands = {}
+        self.foreign_open = {}
+        self.dies_ready = 0
+        self.dies_open = 0
+        self.offered = None
+        self.retain_sent_due = False
         self.recycle = []
         self.start_pulse = False
         self.first_access = False
@@ -253,6 +270,7 @@ class AllocEnv:
             self.stage_queue.remove(due[0])
             _, _, dwl = due[0]
             dwl.staged_page = self.rng.randrange(1 << 20) << 2
+            dwl.staged_at = self.cycle
             dut.i_dwl_staged.value = m.pack(m.DWL_STAGED, {"stream": dwl.stream, "die": dwl.die,
                                                           "page": dwl.staged_page})
         dut.i_dwl_staged_valid.value = int(self.staged_now is not None)
@@ -282,10 +300,32 @@ class AllocEnv:
         dut.i_status_valid.value = int(self.status_held is not None)
         dut.i_status.value = self.status_held[2] if self.status_held else 0
 
-        for name in ("i_buffer_ready", "i_die_ready", "i_sb_closed_ready", "i_tracker_done_ready",
+        for name in ("i_buffer_ready", "i_sb_closed_ready", "i_tracker_done_ready",
                      "i_dwl_open_ready", "i_dwl_seal_ready", "i_journal_done_ready",
                      "i_control_ready"):
             getattr(dut, name).value = int(self.ready())
+        if self.hold_buffer:
+            dut.i_buffer_ready.value = 0
+
+        # Die ready bits, and commands that other clients of the die port hold open. A die the
+        # allocator has a command open on is never opened by another client.
+        for die in [die for die, until in self.foreign_open.items() if until <= self.cycle]:
+            del self.foreign_open[die]
+        if rng.random() < cfg.foreign_open_rate:
+            die = rng.randrange(self.dies)
+            if die not in self.commands and die not in self.foreign_open:
+                self.foreign_open[die] = self.cycle + rng.randint(1, 30)
+        self.dies_ready = sum(1 << die for die in range(MAX_DIES)
+                              if die not in self.blocked_dies and rng.random() < cfg.die_ready_rate)
+        self.dies_open = sum(1 << die for die in list(self.commands) + list(self.foreign_open))
+        dut.i_dies_ready.value = self.dies_ready
+        dut.i_dies_open.value = self.dies_open
+
+    def drive_port(self):
+        """The die port takes an offered beat only for a ready die, and a host read can win."""
+        die = self.value("o_die") >> 130 if self.value("o_die_valid") else None
+        take = die is not None and (self.dies_ready >> die) & 1 and self.rng.random() < self.cfg.port_rate
+        self.dut.i_die_ready.value = int(bool(take))
 
     def apply_map(self, request):
         """The map cache's commit stage for one allocator request."""
@@ -322,6 +362,9 @@ class AllocEnv:
         if self.query is not None and value("o_query_ready"):
             self.answers.append((self.cycle + 2, self.classify(self.query)))
             self.query = None
+            if self.hold_after_query:
+                self.hold_buffer = True
+                self.hold_after_query = False
         self.check_answer(where)
 
         if value("i_status_valid") and value("o_status_ready"):
@@ -409,6 +452,7 @@ class AllocEnv:
         if answer["hit"]:
             assert answer["handle"] == slot.handle, f"{where}: query answered the wrong handle"
             self.pending_retains[slot.handle] = self.pending_retains.get(slot.handle, 0) + 1
+            self.hits.append((self.cycle, slot.handle))
             self.stats["hits"] += 1
         else:
             self.stats["misses"] += 1
@@ -639,13 +683,34 @@ class AllocEnv:
 
     # die port side
     def check_die(self, where):
-        if not (self.value("o_die_valid") and int(self.dut.i_die_ready.value)):
+        offered, self.offered = self.offered, None
+        valid = self.value("o_die_valid")
+        word = self.value("o_die") if valid else None
+        if offered is not None:
+            assert valid and word == offered, f"{where}: slot beat withdrawn or changed while stalled"
+            self.stats["held"] += 1
+        if not valid:
             return
-        beat = m.unpack(m.DIE_BEAT, self.value("o_die"))
+        beat = m.unpack(m.DIE_BEAT, word)
+        die = beat["die"]
+        taken = int(self.dut.i_die_ready.value)
         if beat["first"]:
-            assert self.command is None, f"{where}: header inside a command"
+            assert (self.dies_ready >> die) & 1 and not (self.dies_open >> die) & 1, \
+                f"{where}: command offered to die {die}, which cannot start one"
+            assert die not in self.commands, f"{where}: header for die {die} inside a command"
+            if not taken:
+                self.stats["withdrawn"] += 1
+                return
+        else:
+            assert die in self.commands, f"{where}: slot beat for die {die} without a header"
+            assert offered is not None or (self.dies_ready >> die) & 1, \
+                f"{where}: slot beat offered to die {die} while it is not ready"
+            if not taken:
+                self.offered = word
+                return
+        if beat["first"]:
             header = m.unpack(m.DIE_HEADER, beat["data"])
-            assert header["die"] == beat["die"] < self.dies, f"{where}: die id {beat}"
+            assert header["die"] == die < self.dies, f"{where}: die id {beat}"
             assert header["unit"] == m.UNIT_ALLOC, f"{where}: context unit {header['unit']}"
             stream = header["index"] >> 10 & 3
             erase = header["index"] >> 12
@@ -653,8 +718,8 @@ class AllocEnv:
                 self.take_erase(header, stream, beat, where)
             else:
                 self.take_program_header(header, stream, beat, where)
+            self.starts.append((self.cycle, "erase" if erase else "program", die))
             return
-        assert self.command is not None, f"{where}: slot beat without a header"
         self.take_slot_beat(beat, where)
 
     def take_erase(self, header, stream, beat, where):
@@ -693,11 +758,13 @@ class AllocEnv:
         assert header == expected, f"{where}: program header {header}, expected {expected}"
         assert not beat["last"], f"{where}: program without slot beats"
         dwl.programmed = True
-        self.command = {"dwl": dwl, "index": 0, "header": header}
+        self.commands[dwl.die] = {"dwl": dwl, "index": 0, "header": header}
+        self.stats["interleaved"] += int(len(self.commands) > 1)
 
     def take_slot_beat(self, beat, where):
-        dwl = self.command["dwl"]
-        index = self.command["index"]
+        command = self.commands[beat["die"]]
+        dwl = command["dwl"]
+        index = command["index"]
         good = dwl.good
         data = len(dwl.slots)
         summaries = m.summaries_for(dwl.records)
@@ -715,19 +782,19 @@ class AllocEnv:
         assert beat["die"] == dwl.die, f"{where}: slot beat for another die"
         assert slot_beat == expected, f"{where}: {dwl.key} slot {index}: {slot_beat}, expected {expected}"
         assert beat["last"] == (index == good - 1), f"{where}: last flag at slot {index} of {good}"
-        self.command["index"] += 1
+        command["index"] += 1
         if beat["last"]:
             failed = 0
             if self.rng.random() < self.cfg.program_fail_rate:
                 failed = dwl.planes & self.rng.randrange(1, 16) or dwl.planes
             result = m.DIE_PROGRAM_FAIL if failed else m.DIE_OK
             status = m.pack(m.DIE_STATUS, {"unit": m.UNIT_ALLOC,
-                                           "index": self.command["header"]["index"],
+                                           "index": command["header"]["index"],
                                            "die": dwl.die, "result": result, "last": 1,
                                            "failed_planes": failed})
             delay = self.cycle + self.rng.randint(5, self.cfg.program_delay)
             self.statuses.append((delay, self.rng.random(), status, ("program", dwl, failed)))
-            self.command = None
+            del self.commands[dwl.die]
             self.stats["programs"] += 1
 
     def take_status(self, held, where):
@@ -775,6 +842,10 @@ class AllocEnv:
             dwl.status = m.DIE_OK
 
     def check_buffer(self, where):
+        # the front end learns of each retain the cycle after it transfers, never earlier
+        due, self.retain_sent_due = self.retain_sent_due, False
+        assert self.value("o_retain_sent") == int(due), \
+            f"{where}: retain sent {self.value('o_retain_sent')}, expected {int(due)}"
         if not (self.value("o_buffer_valid") and int(self.dut.i_buffer_ready.value)):
             return
         message = m.unpack(m.BUFFER_MSG, self.value("o_buffer"))
@@ -783,6 +854,8 @@ class AllocEnv:
             assert self.pending_retains.get(handle, 0) > 0, f"{where}: retain of {handle} unasked"
             self.pending_retains[handle] -= 1
             self.stats["retains"] += 1
+            self.retain_sent_due = True
+            self.retains_sent.append((self.cycle, handle))
             return
         slot = self.by_handle.get(handle)
         assert slot is not None, f"{where}: release of unknown handle {handle}"
@@ -816,6 +889,8 @@ class AllocEnv:
             getattr(self.dut, name).value = int(self.rng.random() < 0.5)
         for name in ("i_buffer_ready", "i_die_ready", "i_map_ready", "i_pool_req_ready"):
             getattr(self.dut, name).value = 1
+        self.dut.i_dies_ready.value = (1 << MAX_DIES) - 1
+        self.dut.i_dies_open.value = 0
 
     def check_reset_outputs(self):
         for name in ("o_write_ready", "o_reloc_ready", "o_query_ready", "o_map_valid",
@@ -823,12 +898,15 @@ class AllocEnv:
                      "o_dram_r_ready", "o_pool_req_valid", "o_sb_closed_valid",
                      "o_tracker_done_valid", "o_dwl_open_valid", "o_dwl_seal_valid",
                      "o_journal_done_valid", "o_control_valid", "o_extra_ready", "o_pad_ready",
-                     "o_answer_valid", "o_block_done_valid", "o_reloc_done_valid"):
+                     "o_answer_valid", "o_block_done_valid", "o_reloc_done_valid",
+                     "o_retain_sent"):
             assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
 
     async def step(self):
         await FallingEdge(self.dut.i_clk)
         self.drive()
+        await Timer(1, unit="ns")
+        self.drive_port()
         await ReadOnly()
         self.sample()
         self.cycle += 1

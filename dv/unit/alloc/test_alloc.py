@@ -79,6 +79,62 @@ async def reset_under_traffic(dut):
     assert env.stats["programs"] > 30, env.stats
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def busy_die(dut):
+    # one die stays busy with a program staged for it, and the other dies keep getting commands
+    env = await start(dut, Config(pad_rate=0.01), seed=17)
+    await env.run(3000)
+    blocked = 1
+    while blocked in env.commands or env.offered is not None:
+        await env.step()
+    env.blocked_dies = {blocked}
+    window_start = env.cycle
+    await env.run(6000)
+    waiting = [dwl for stream in env.streams for dwl in stream.inflight.values()
+               if dwl.die == blocked and dwl.staged_page is not None and not dwl.programmed]
+    assert waiting, "no program for the busy die was waiting"
+    assert all(die != blocked for cycle, _, die in env.starts if cycle >= window_start), \
+        "command started on the busy die"
+    staged_at = min(dwl.staged_at for dwl in waiting)
+    others = [start for start in env.starts if start[0] > staged_at]
+    programs = [start for start in others if start[1] == "program"]
+    dut._log.info(f"busy die {blocked}: {len(others)} commands to other dies after its program "
+                  f"was staged, {len(programs)} of them programs, {env.stats}")
+    assert len(programs) >= 2, f"programs for other dies held up: {others}"
+    env.blocked_dies = set()
+    await env.drain(10000)
+    env.check_end()
+    assert env.stats["interleaved"] > 0 and env.stats["withdrawn"] > 0 and env.stats["held"] > 0, env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def retain_waits_for_buffer_port(dut):
+    # A query hits an unconfirmed slot while the buffer port is stalled. The retain stays queued,
+    # and the front end is told only in the cycle after it transfers.
+    env = await start(dut, Config(query_rate=0.0, program_delay=400), seed=18)
+    await env.run(1500)
+    env.traffic = False
+    unconfirmed = [slot for slot in env.slots.values() if slot.dwl.status is None]
+    assert unconfirmed, "no unconfirmed slot to query"
+    slot = unconfirmed[0]
+    env.query = slot.ppa
+    env.hold_after_query = True
+    while env.query is not None:
+        await env.step()
+    await env.run(40)
+    assert env.hits and env.hits[-1][1] == slot.handle, "query did not hit the unconfirmed slot"
+    assert not any(cycle > env.hits[-1][0] for cycle, _ in env.retains_sent), "retain went out while stalled"
+    env.hold_buffer = False
+    await env.run(20)
+    answered = env.hits[-1][0]
+    sent = [cycle for cycle, handle in env.retains_sent if handle == slot.handle and cycle > answered]
+    assert sent and sent[0] >= answered + 30, f"retain of {slot.handle:#x} answered at {answered}, sent {sent}"
+    env.traffic = True
+    await env.run(500)
+    await env.drain(6000)
+    env.check_end()
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -113,5 +169,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 6, f"expected 6 cocotb tests, ran {num_tests}"
+    assert num_tests == 8, f"expected 8 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
