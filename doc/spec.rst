@@ -586,7 +586,7 @@ from other clients are not eligible, so the owner's beats stay consecutive for t
 client may have commands open on several dies and interleave their beats. The port outputs the
 open dies (``die_open``, one bit per die, registered) so that clients can avoid them.
 
-Every client follows these rules, and the port asserts the last two:
+The clients follow these rules, and the port asserts the last two:
 
 #. A first beat is presented only while that die's ready bit is high and the die is not open.
 #. A first beat that was not taken may be withdrawn or replaced in the next cycle.
@@ -594,7 +594,10 @@ Every client follows these rules, and the port asserts the last two:
 #. A first beat is presented only for a die that the client does not have open, and a later beat
    only for a die that it does.
 
-The front end presents a host read and keeps it until it is taken, which the port accepts.
+The front end departs from the first rule. It keeps a host read presented until it is taken,
+also while its die is not ready, which the port accepts and which holds up only the front end's
+own later reads.
+
 Statuses go back by context unit on a valid/ready channel to each client. The port sends no
 command until every ``i_die_idle`` bit has been seen set after reset.
 
@@ -1035,8 +1038,8 @@ The allocator chooses a command to start only among dies that can start one, tha
 ready bit is set and that are not open at the die port. Each cycle a stream picks, by round
 robin, one of its staged die word lines on such a die, and offers that program header in the next
 cycle if the die can still start a command. The pointer moves on at every pick, so a busy die
-holds up no other die of the stream. An opener erases the member dies of its superblock in any order,
-picking each cycle the lowest die that still needs its erase and can start a command.
+holds up no other die of the stream. An opener erases the member dies of its superblock in any
+order, picking each cycle the lowest die that still needs its erase and can start a command.
 
 The slot beats of a program follow its header from a four-beat queue in the stream. They are
 offered only while their die is ready, and a slot beat that was offered and not taken is held
