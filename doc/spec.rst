@@ -301,11 +301,12 @@ unmasked status bits.
 Die port
 --------
 
-The die port arbitrates die commands from the units that use the dies. A command is presented
-only for a die whose ready bit is set, so a busy die never blocks another. Host reads go first
-and carry the priority flag that lets the channel controller suspend a program or erase on that
-die. The port routes each status to the unit named by ``ctx[15:13]`` and holds the counters of
-outstanding host reads per read epoch.
+The die port arbitrates die commands from the units that use the dies. A beat is passed on only
+for a die whose ready bit is set, so a busy die never blocks another. Host reads go first and
+carry the priority flag that lets the channel controller suspend a program or erase on that die.
+The port keeps, for each die, whether a command is open on it and which unit owns it, and
+reports the open dies to its clients. It routes each status to the unit named by ``ctx[15:13]``
+and holds the counters of outstanding host reads per read epoch.
 
 DRAM port
 ---------
@@ -469,9 +470,17 @@ Write allocator
      - top level
      - retain on a query hit, release on program success for every slot of the die word line
        that carries a handle, or at once for a dead failed slot
+   * - ``retain_sent``
+     - to front end
+     - a pulse in the cycle after each retain transfers on the buffer port, so one per hit
+       answer and in answer order, no backpressure
    * - programs, erases
      - to die port
-     - context unit allocator, status back
+     - context unit allocator, status back, started only on a die that can start a command
+       (see `Die commands of the allocator`_)
+   * - die ready and open dies
+     - top level and die port
+     - ``i_die_ready`` of the block and the die port's open dies
    * - ``pool_req``, ``pool_grant``
      - valid tracker
      - {stream} and {sb}. The tracker enforces the reserve rules for the stream named.
@@ -641,10 +650,27 @@ Die port
 
 Clients are the front end (host reads, served first), allocator (programs, erases), GC engine
 (reads), health manager, checkpoint and mount sequencer (reads into DRAM, programs from DRAM).
-Each client presents one command's beats in order with first and last flags. A client's header
-beat is eligible only when its die is ready and not locked by another client's partly sent
-command. Statuses go back by context unit on a valid/ready channel to each client. The port
-sends no command until every ``i_die_idle`` bit has been seen set after reset.
+Each client presents the beats of a command in order with first and last flags, and the port
+passes a beat on only when its die is ready. A die is open from the transfer of a first beat
+that is not also the last to the transfer of its last beat. While a die is open, beats for it
+from other clients are not eligible, so the owner's beats stay consecutive for that die. A
+client may have commands open on several dies and interleave their beats. The port outputs the
+open dies (``die_open``, one bit per die, registered) so that clients can avoid them.
+
+The clients follow these rules, and the port asserts the last two:
+
+#. A first beat is presented only while that die's ready bit is high and the die is not open.
+#. A first beat that was not taken may be withdrawn or replaced in the next cycle.
+#. A beat after the first is held, unchanged, from the cycle it is presented until it is taken.
+#. A first beat is presented only for a die that the client does not have open, and a later beat
+   only for a die that it does.
+
+The front end departs from the first rule. It keeps a host read presented until it is taken,
+also while its die is not ready, which the port accepts and which holds up only the front end's
+own later reads.
+
+Statuses go back by context unit on a valid/ready channel to each client. The port sends no
+command until every ``i_die_idle`` bit has been seen set after reset.
 
 The port keeps one count of outstanding host reads per read epoch. A read enters the count of
 the epoch the front end tagged it with at lookup acceptance, and leaves it when the front end
@@ -1085,8 +1111,32 @@ In-flight read query
 
 The allocator answers, for any PPA, whether the slot is unconfirmed, that is, whether it is a
 data slot of a die word line that is filling or awaiting program status in a stream slot table,
-or a failed slot in the holding table. If it is, the allocator sends retain for its handle before
-it answers.
+or a failed slot in the holding table. If it is, the allocator queues a retain for its handle on
+the buffer stream in the cycle of the answer, ahead of any later release of that handle.
+
+The buffer port can hold that retain back for any number of cycles, while the read result that
+names the handle must not transfer before it. The allocator therefore pulses ``retain_sent`` in
+the cycle after each retain transfers. Retains transfer in answer order, so the front end keeps
+its hit answers in that order and holds each hit result until the matching pulse has arrived.
+
+Die commands of the allocator
+-----------------------------
+
+The allocator chooses a command to start only among dies that can start one, that is, dies whose
+ready bit is set and that are not open at the die port. Each cycle a stream picks, by round
+robin, one of its staged die word lines on such a die, and offers that program header in the next
+cycle if the die can still start a command. The pointer moves on at every pick, so a busy die
+holds up no other die of the stream. An opener erases the member dies of its superblock in any
+order, picking each cycle the lowest die that still needs its erase and can start a command.
+
+The slot beats of a program follow its header from a four-beat queue in the stream. They are
+offered only while their die is ready, and a slot beat that was offered and not taken is held
+until it is taken. Between programs, erases and slot beats, the allocator passes on one beat a
+cycle by round robin among those it may offer. A stream starts its next program only after the
+last slot beat of the current one has been taken, so slot beats that wait on their die's ready
+hold up that stream's other programs, but not the other streams or the erases. A slot beat that
+was offered while its die was ready and lost to another client at the die port is held, and the
+allocator sends nothing else until it is taken.
 
 
 Valid tracking
