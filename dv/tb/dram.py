@@ -129,6 +129,17 @@ class DramModel:
             cocotb.start_soon(self._serve_writes()),
         ]
 
+    def busy(self):
+        """A read or write burst has been taken and its last response has not yet been sent."""
+        return bool(self.read_queue or self.pending_writes or self.r.count() or self.b.count() or self.ar.count() or self.aw.count())
+
+    def describe_open(self):
+        return (
+            f"{len(self.read_queue)} reads waiting, {self.r.count()} read beats queued, "
+            f"{len(self.pending_writes)} writes without a response, {self.b.count()} responses queued, "
+            f"{self.ar.count()} AR and {self.aw.count()} AW taken"
+        )
+
     def reset(self):
         """The interconnect resets with the block and abandons every outstanding transaction."""
         for task in self.tasks:

@@ -29,7 +29,7 @@ from .formats import (
 )
 from .host import NvmeHost
 from .model import Geometry, ReferenceModel
-from .nand import SCALED, ChannelControllers, NandArray
+from .nand import CHANNELS, SCALED, ChannelControllers, NandArray
 from .regs import (
     CONTROL_CHECKPOINT,
     CONTROL_FORMAT,
@@ -56,6 +56,23 @@ SB_INFO_POLLS = 64
 SB_STATES = ["FREE", "OPEN", "CLOSED", "COLLECTING", "GATED", "CHECKPOINT", "ROOT", "QUARANTINE"]
 
 BITMAP_QUIET = 2_000
+
+# hang watchdog
+FULL_DIES_PER_CHANNEL = 64 // CHANNELS
+FULL_DWL_SLOTS = 48
+
+
+def progress_limit(timing, queue_limit):
+    """Cycles that work may stay outstanding with no completion, die status or DRAM response.
+
+    The slowest status is that of an erase queued behind a full die queue of erases, each
+    suspended once by a priority read, after a program's slot transfers on a channel shared by
+    four dies. With the channel model's queue of 4 commands per die this is 19,136 cycles at the
+    scaled timings and 6,030,638 at the nominal ones.
+    """
+    longest = max(timing.erase, timing.program) + timing.suspend
+    transfers = FULL_DIES_PER_CHANNEL * FULL_DWL_SLOTS * timing.transfer
+    return (queue_limit + 1) * longest + transfers
 
 
 def round_up(value, unit):
@@ -129,6 +146,10 @@ class Environment:
         self.host_read_slots = {}
         self.learned = None
         self.last_bitmap_write = 0
+        self.waiting = []
+        self.quiet_cycles = 0
+        self.powered_up = False
+        self.first_cycle = None
         self.nand.loss_listeners.append(self._media_loss)
         self.dram.error_listeners.append(self._dram_error)
         self.dram.write_listeners.append(self._dram_write)
@@ -186,7 +207,8 @@ class Environment:
             self.drive(name, 0)
         for name in ("i_cmd", "i_handle", "i_status", "i_die_ready", "i_die_idle"):
             self.drive(name, 0)
-        Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start()
+        # a first edge at time 0 would come before the reset write is applied
+        Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
         self.dram.start()
         cocotb.start_soon(self._run())
 
@@ -221,19 +243,29 @@ class Environment:
                 raise
 
     def _exchange(self):
-        in_reset = self.driven["i_rst_n"] == 0
+        # i_rst_n as sampled at this edge, whichever coroutine drives it next
+        in_reset = self.value("i_rst_n") == 0
         self.channels.advance(self.cycle)
         if in_reset:
             self.reset_edges += 1
-            if self.reset_edges > 1:
+            self.quiet_cycles = 0
+            # outputs at the first power-up edge still show the random initial state
+            if self.powered_up or self.reset_edges > 1:
                 self._check_reset_outputs()
         else:
+            if self.reset_edges:
+                self.first_cycle = self._first_cycle_ports()
             self.reset_edges = 0
-            self.host.sample_completion(*self.payload("o_cpl_valid", "o_cpl"))
+            self.powered_up = True
+            cpl_valid, cpl = self.payload("o_cpl_valid", "o_cpl")
+            progress = bool(cpl_valid and self.host.cpl_ready)
+            self.host.sample_completion(cpl_valid, cpl)
             self.host.sample_result(*self.payload("o_result_valid", "o_result"))
             self.host.sample_buffer(*self.payload("o_buffer_valid", "o_buffer"))
             if self.channels.presenting is not None:
-                self.channels.sample_status(self.value("o_status_ready"))
+                status_ready = self.value("o_status_ready")
+                progress = progress or bool(status_ready)
+                self.channels.sample_status(status_ready)
             if self.value("o_die_valid"):
                 self.channels.sample_beat(
                     1,
@@ -246,6 +278,7 @@ class Environment:
                 self.host.sample_command(self.value("o_cmd_ready"))
             if self.host.handle_presenting is not None:
                 self.host.sample_handle(self.value("o_handle_ready"))
+            self._watch(progress)
 
         valid, word = self.host.drive_command()
         self.drive("i_cmd_valid", valid)
@@ -259,9 +292,58 @@ class Environment:
         ready, idle = self.channels.drive_die_inputs()
         self.drive("i_die_ready", ready)
         self.drive("i_die_idle", idle)
-        valid, word = self.channels.status_word(in_reset)
+        valid, word = self.channels.status_word(self.driven["i_rst_n"] == 0)
         self.drive("i_status_valid", valid)
         self.drive("i_status", word)
+
+    def _first_cycle_ports(self):
+        names = ["i_cmd_valid", "i_handle_valid", "i_status_valid", "apb_psel", "apb_penable", "apb_pwrite"]
+        names += ["o_cmd_ready", "o_handle_ready", "o_status_ready", "o_die_valid", "apb_pready"]
+        return {name: self.value(name) for name in names}
+
+    def _watch(self, progress):
+        """Fails the test when work stays outstanding for the progress limit with nothing transferring."""
+        if not self._outstanding():
+            self.quiet_cycles = 0
+            return
+        if progress or self._dram_response():
+            self.quiet_cycles = 0
+            return
+        self.quiet_cycles += 1
+        limit = progress_limit(self.channels.timing, self.channels.queue_limit)
+        if self.quiet_cycles >= limit:
+            raise AssertionError(
+                f"hang: no completion, die status or DRAM response for {limit} cycles with "
+                f"{', '.join(self._outstanding_work())} outstanding"
+            )
+
+    def _outstanding(self):
+        all_dies = (1 << self.geometry.dies) - 1
+        return bool(
+            self.waiting
+            or self.host.busy()
+            or self.channels.idle_driven != all_dies
+            or self.channels.presenting is not None
+            or self.dram.busy()
+        )
+
+    def _outstanding_work(self):
+        work = []
+        if self.host.busy():
+            work.append(f"{len(self.host.in_flight)} host commands in flight and {len(self.host.queue)} queued")
+        busy_dies = [die for die in range(self.geometry.dies) if not self.channels.die_idle(die)]
+        if busy_dies:
+            work.append(f"dies {busy_dies} not idle")
+        if self.dram.busy():
+            work.append(f"DRAM bursts ({self.dram.describe_open()})")
+        work += [f"a wait for {what}" for what in self.waiting]
+        return work
+
+    def _dram_response(self):
+        return bool(
+            (self.value("axi_rvalid") and self.value("axi_rready"))
+            or (self.value("axi_bvalid") and self.value("axi_bready"))
+        )
 
     def _check_reset_outputs(self):
         outputs = [
@@ -297,16 +379,22 @@ class Environment:
         self.check()
 
     async def wait_until(self, condition, timeout, what, step=1):
+        """Waits for condition, failing after timeout cycles if one is given; the watchdog ends a hang either way."""
         waited = 0
-        while not condition():
-            await self.cycles(step)
-            waited += step
-            if waited >= timeout:
-                raise AssertionError(f"timed out after {timeout} cycles waiting for {what}")
+        self.waiting.append(what)
+        try:
+            while not condition():
+                await self.cycles(step)
+                waited += step
+                if timeout is not None and waited >= timeout:
+                    raise AssertionError(f"timed out after {timeout} cycles waiting for {what}")
+        finally:
+            self.waiting.remove(what)
 
     # reset
     async def reset(self, cycles=8, before_release=None):
         self.drive("i_rst_n", 0)
+        self.drive("i_status_valid", 0)
         await RisingEdge(self.dut.i_clk)
         self.channels.reset()
         self.buffers.forfeit()
@@ -373,17 +461,21 @@ class Environment:
 
     async def wait_register(self, name, condition, timeout, what, step=64):
         waited = 0
-        while True:
-            value = await self.regs.read(name)
-            self.check()
-            if condition(value):
-                return value
-            if waited >= timeout:
-                raise AssertionError(f"timed out after {timeout} cycles waiting for {what}")
-            await self.cycles(step)
-            waited += step
+        self.waiting.append(what)
+        try:
+            while True:
+                value = await self.regs.read(name)
+                self.check()
+                if condition(value):
+                    return value
+                if timeout is not None and waited >= timeout:
+                    raise AssertionError(f"timed out after {timeout} cycles waiting for {what}")
+                await self.cycles(step)
+                waited += step
+        finally:
+            self.waiting.remove(what)
 
-    async def start_drive(self, control, thresholds=None, timeout=2_000_000):
+    async def start_drive(self, control, thresholds=None, timeout=None):
         """Format or mount, then wait for MOUNTED."""
         if control & CONTROL_FORMAT:
             if control & CONTROL_PRECLEARED:
@@ -397,18 +489,22 @@ class Environment:
         # STATUS and CONTROL rather than INT_STATUS, so that a build without the interrupt registers runs too
         requested = control & (CONTROL_FORMAT | CONTROL_MOUNT)
         waited = 0
-        while not await self.regs.read("STATUS") & status_bit("MOUNTED"):
-            self.check()
-            if not await self.regs.read("CONTROL") & requested:
-                cause = await self.regs.read("FATAL_CAUSE")
-                raise AssertionError(f"format or mount ended unmounted with FATAL_CAUSE {cause}")
-            if waited >= timeout:
-                raise AssertionError(f"timed out after {timeout} cycles waiting for MOUNTED")
-            await self.cycles(64)
-            waited += 64
+        self.waiting.append("MOUNTED")
+        try:
+            while not await self.regs.read("STATUS") & status_bit("MOUNTED"):
+                self.check()
+                if not await self.regs.read("CONTROL") & requested:
+                    cause = await self.regs.read("FATAL_CAUSE")
+                    raise AssertionError(f"format or mount ended unmounted with FATAL_CAUSE {cause}")
+                if timeout is not None and waited >= timeout:
+                    raise AssertionError(f"timed out after {timeout} cycles waiting for MOUNTED")
+                await self.cycles(64)
+                waited += 64
+        finally:
+            self.waiting.remove("MOUNTED")
         self.host.mounted = True
 
-    async def format(self, thresholds=None, timeout=2_000_000, precleared=None):
+    async def format(self, thresholds=None, timeout=None, precleared=None):
         """Format a new drive. A full-size map is far too large to clear in simulation, so that case is precleared."""
         if precleared is None:
             precleared = self.geometry.lbas > 1 << 20
@@ -425,10 +521,10 @@ class Environment:
         else:
             await self.format(thresholds)
 
-    async def mount(self, thresholds=None, timeout=4_000_000):
+    async def mount(self, thresholds=None, timeout=None):
         await self.start_drive(CONTROL_MOUNT, thresholds, timeout)
 
-    async def checkpoint(self, timeout=2_000_000):
+    async def checkpoint(self, timeout=None):
         before = await self.regs.read("ROOT_SEQ")
         await self.regs.write("CONTROL", CONTROL_CHECKPOINT)
         await self.wait_register("CONTROL", lambda value: not value & CONTROL_CHECKPOINT, timeout, "checkpoint")
@@ -468,10 +564,10 @@ class Environment:
             self.host.submit(OP_READ, lba, min(chunk, lbas - lba))
         await self.drain()
 
-    async def drain(self, timeout=2_000_000):
+    async def drain(self, timeout=None):
         await self.wait_until(lambda: not self.host.busy(), timeout, "host commands to complete", step=16)
 
-    async def flush(self, timeout=2_000_000):
+    async def flush(self, timeout=None):
         command = self.host.submit(OP_FLUSH, 0, 1)
         await self.wait_until(lambda: command.completed is not None, timeout, "flush", step=16)
         return command
@@ -503,7 +599,7 @@ class Environment:
         if problems:
             raise AssertionError(f"{len(problems)} end-of-test problems, first: {problems[0]}")
 
-    async def settle(self, timeout=400_000, release_wait=20_000):
+    async def settle(self, timeout=None, release_wait=20_000):
         await self.wait_until(self.channels.all_idle, timeout, "every die idle", step=64)
         waited = 0
         while self.buffers.block_held() and waited < release_wait:
@@ -662,7 +758,7 @@ class Environment:
         """DRAM holds every change up to S0 after a checkpoint, so the map, bitmap and table are exact when nothing followed it."""
         for _ in range(settle_tries):
             await self.checkpoint()
-            await self.wait_until(self.channels.all_idle, 2_000_000, "every die idle", step=64)
+            await self.wait_until(self.channels.all_idle, None, "every die idle", step=64)
             following = await self.regs.read("NEXT_SEQ")
             if following == await self.regs.read("CHECKPOINT_SEQ"):
                 break
