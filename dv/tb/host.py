@@ -119,6 +119,7 @@ class NvmeHost:
         self.cpl_monitor = ValidMonitor("completion port", self.fail)
         self.buffer_monitor = ValidMonitor("buffer port", self.fail)
         self.result_listeners = []
+        self.completion_listeners = []
 
     def fail(self, message):
         self.errors.append(message)
@@ -195,7 +196,8 @@ class NvmeHost:
     def immediate_status(self, command):
         if self.mounted is False:
             return STATUS_NOT_READY
-        if command.tag in self.in_flight:
+        # a command rejected at once keeps its tag in flight until its completion transfers
+        if command.tag in self.in_flight or self.error_pending.get(command.tag):
             return STATUS_DUPLICATE_TAG
         if command.op != OP_FLUSH:
             if command.nlb == 0:
@@ -292,10 +294,11 @@ class NvmeHost:
         if not (valid and self.cpl_ready):
             return
         completion = COMPLETION.unpack(word)
-        pending = self.error_pending.get(completion.tag)
-        if pending and completion.status == pending[0].expected_status:
-            command = pending.popleft()
-            self.finish(command, completion.status)
+        pending = self.error_pending.get(completion.tag, ())
+        rejected = next((command for command in pending if command.expected_status == completion.status), None)
+        if rejected is not None:
+            pending.remove(rejected)
+            self.finish(rejected, completion.status)
             return
         command = self.in_flight.get(completion.tag)
         if command is None:
@@ -332,6 +335,8 @@ class NvmeHost:
                 self.tally["write_blocks"] += command.nlb
         self.completed.append(command)
         command.done.set()
+        for listener in self.completion_listeners:
+            listener(command, self.cycle)
 
     # buffer port
     def drive_buffer_ready(self):
