@@ -1,13 +1,17 @@
-import re
 import fcntl
+import re
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 TOP_FILE_LIST = REPO / "rtl" / "top.f"
 SHELL = REPO / "dv" / "top" / "dcf_tb_top.sv"
 WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
+
+# compile jobs per build, so that two geometries building side by side under pytest -n 2 take four cores
+BUILD_JOBS = 2
 
 
 def top_sources(file_list=TOP_FILE_LIST):
@@ -37,8 +41,8 @@ def cocotb_cases(path):
     return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", text)
 
 
-def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=None, extra_env=None):
-    """Builds dcf_tb_top once per geometry under build/top_v2_<geometry>/ and runs test_module there for each seed."""
+def build_top(geometry):
+    """Builds dcf_tb_top for one geometry under build/top_v2_<geometry>/, shared by every test file at that geometry."""
     parameters = {
         "NUM_DIES": geometry.dies,
         "NUM_PLANES": geometry.planes,
@@ -47,13 +51,15 @@ def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=
         "NUM_LBAS": geometry.lbas,
     }
     files = [VerilatorControlFile(WAIVERS)] if WAIVERS.exists() else []
-    files += list(sources if sources is not None else top_sources()) + [SHELL]
+    files += list(top_sources()) + [SHELL]
     shape = "_".join(str(value) for value in parameters.values())
     build_dir = REPO / "build" / f"top_v2_{shape}"
     build_dir.mkdir(parents=True, exist_ok=True)
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     runner = get_runner("verilator")
 
-    # pytest workers share one build per geometry, so the build is serialized and later ones find it current
+    # pytest workers share one build per geometry, so the build is serialized and later ones find it
+    # current; builds of different geometries lock different files and run side by side
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
@@ -64,7 +70,12 @@ def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), sources=
             build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1"],
             build_dir=build_dir,
         )
+    return runner, build_dir, parameters
 
+
+def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), extra_env=None):
+    """Runs test_module on the shared build of its geometry, once for each seed."""
+    runner, build_dir, parameters = build_top(geometry)
     failures = []
     for seed in seeds:
         environment = {
