@@ -51,6 +51,20 @@ Every top-level test checks, after each mount and at its end:
 - no relocation replaced a newer mapping (the model checks every relocation record against the
   LBA's history).
 
+Every valid and ready output of the block is checked low in every cycle of reset. The one
+exception is the first edge of power-up, at which the flops still hold their random initial
+state.
+
+A hang ends a test through a watchdog on progress. The test fails when work is outstanding
+(host commands in flight or queued, a die not idle, a DRAM burst open, or a wait of the test for
+the block) and no completion, die status or DRAM response has transferred for
+(Q + 1) x (t_erase + t_suspend) + 4 x 48 x t_transfer cycles, where Q is the channel model's
+command queue per die. This covers an erase queued behind a full die queue of erases, each
+suspended once, after a full program's slot transfers on a channel shared by four dies. With
+Q = 4 the limit is 19,136 cycles at the scaled timings and 6,030,638 cycles at the nominal
+timings. Format, mount, flushes, drains and the end-of-test settling wait under the watchdog,
+with no separate time-out of their own.
+
 Geometries
 ----------
 
@@ -117,6 +131,17 @@ Host port and front end
      - reads whose blocks are unwritten, poisoned, uncorrectable and good in every mix; each result
        status as the entry demands, and the completion ``UNCORRECTABLE`` if any block was, else
        ``POISONED`` if any was, else ``OK``
+   * - ``test_top_tag_reuse``
+     - a command rejected for zero length, for its LBA range, or as not ready, with
+       ``i_cpl_ready`` held low; the tag reused at once and 16 cycles later completes with
+       ``DUPLICATE_TAG`` (a reuse while unmounted gives ``NOT_READY``, and the not-ready
+       rejection is held across format so that the reuse after mount is a duplicate). The tag
+       presented again in the cycle after the rejection's completion transfers is accepted and
+       executes.
+   * - ``test_top_retain``
+     - planned directed case of the retain of a handle that the block does not hold, which the
+       random tests with backpressure have met. The buffer port must carry a retain only for the
+       handle of an unconfirmed slot.
    * - ``test_read_inflight``
      - read of a slot still awaiting its program is served from the handle with a retain ahead
        of the release
@@ -126,6 +151,23 @@ Host port and front end
    * - ``test_backpressure``
      - each output held not ready for long random stretches, no loss or reorder across the
        buffer stream
+
+Die port
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - stimulus and check
+   * - ``test_top_busy_die``
+     - two word lines of data on every die, confirmed. One die's ready bit is held low while 16
+       reads go to it and 256 reads go to the other dies; the other dies' reads take at most 1.25
+       times the cycles per result of the same reads with no die held, and the held die's reads
+       complete only after it is released. Then a stripe of writes with the held die's word line
+       filled first; the other dies' programs are issued within 10,000 cycles while that program
+       waits, and their reads keep the same margin against a run with no die held.
 
 Map cache
 ---------
@@ -319,8 +361,14 @@ Reset
    * - ``test_reset_traffic``
      - reset in the middle of mixed traffic, then mount
    * - ``test_reset_first_cycle``
-     - a host command and an APB access in the first cycle after reset ends; the command
-       completes with ``NOT_READY`` and the register access completes (DR-8)
+     - reset while a release, a read result and a completion wait at their ports, which must
+       drop in the first cycle of reset. A host command, a write handle and an APB write are
+       presented in the first cycle after reset ends, and an APB read after a second reset. The
+       command and the handle are taken within ``NUM_SBS`` + 256 cycles, the command completes
+       with ``NOT_READY``, the handle is released at once, and both register accesses complete
+       with their data. ``o_status_ready`` rises within the same time, and no die command or DRAM
+       access is issued before format starts. A die status cannot be presented then, because
+       none may arrive for a command issued before reset (DR-8).
 
 Random tests
 ============
