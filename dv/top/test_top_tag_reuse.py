@@ -1,0 +1,131 @@
+import pytest
+import cocotb
+
+from tb.env import Environment
+from tb.formats import (
+    OP_READ,
+    STATUS_DUPLICATE_TAG,
+    STATUS_LBA_RANGE,
+    STATUS_NOT_READY,
+    STATUS_OK,
+    STATUS_UNWRITTEN,
+    STATUS_ZERO_LENGTH,
+)
+from tb.model import Geometry
+from tb.runner import cocotb_cases, run_top
+
+GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
+TAG = 42
+ACCEPT_WAIT = 1_000
+COMPLETION_WAIT = 2_000
+
+# the second reuse comes this many cycles after the first, well after the rejection has been decided
+LATE_REUSE = 16
+
+
+async def accepted(env, command):
+    await env.wait_until(lambda: command.accepted is not None, ACCEPT_WAIT, f"acceptance of {command.describe()}")
+
+
+async def completed(env, commands):
+    await env.wait_until(lambda: all(command.completed is not None for command in commands), COMPLETION_WAIT, "completions")
+
+
+async def reuse_while_held(env, rejected_op, lba, nlb, expected):
+    """A rejected command's tag reused, once at once and once later, while its completion is held back."""
+    host = env.host
+    host.completion_probability = 0.0
+    rejected = host.submit(rejected_op, lba, nlb, tag=TAG)
+    early = host.submit(OP_READ, 16, 1, tag=TAG)
+    await accepted(env, early)
+    await env.cycles(LATE_REUSE)
+    late = host.submit(OP_READ, 16, 1, tag=TAG)
+    await accepted(env, late)
+    assert rejected.completed is None, "a completion transferred while i_cpl_ready was low"
+
+    host.completion_probability = 1.0
+    await completed(env, [rejected, early, late])
+    assert rejected.status == expected
+    assert early.status == STATUS_DUPLICATE_TAG, f"tag reused at once completed with {early.status}"
+    assert late.status == STATUS_DUPLICATE_TAG, f"tag reused {LATE_REUSE} cycles later completed with {late.status}"
+
+
+async def reuse_after_completion(env, rejected_op, lba, nlb, expected):
+    """The tag is presented again in the first cycle after the rejection's completion transfers."""
+    host = env.host
+    reuses = []
+
+    def present_again(command, cycle):
+        if command is rejected:
+            reuses.append((cycle, host.submit(OP_READ, 16, 1, tag=TAG)))
+
+    host.completion_listeners.append(present_again)
+    host.completion_probability = 0.0
+    rejected = host.submit(rejected_op, lba, nlb, tag=TAG)
+    await accepted(env, rejected)
+    await env.cycles(LATE_REUSE)
+    host.completion_probability = 1.0
+    await completed(env, [rejected])
+    ((cycle, reuse),) = reuses
+    await completed(env, [reuse])
+    host.completion_listeners.remove(present_again)
+    assert rejected.status == expected
+    assert reuse.status == STATUS_OK, f"tag reused after its completion transferred completed with {reuse.status}"
+    assert reuse.results == {0: (STATUS_UNWRITTEN, None)}
+    assert reuse.accepted > cycle
+
+
+async def formatted(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format()
+    return env
+
+
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def tag_reuse_zero_length(dut):
+    env = await formatted(dut)
+    await reuse_while_held(env, OP_READ, 0, 0, STATUS_ZERO_LENGTH)
+    await reuse_after_completion(env, OP_READ, 0, 0, STATUS_ZERO_LENGTH)
+    await env.finish(lbas=[16])
+
+
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def tag_reuse_lba_range(dut):
+    env = await formatted(dut)
+    await reuse_while_held(env, OP_READ, GEOMETRY.lbas - 1, 2, STATUS_LBA_RANGE)
+    await reuse_after_completion(env, OP_READ, GEOMETRY.lbas - 1, 2, STATUS_LBA_RANGE)
+    await env.finish(lbas=[16])
+
+
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def tag_reuse_not_ready(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    host = env.host
+
+    # unmounted, so the reuse is refused as not ready ahead of the duplicate check
+    host.completion_probability = 0.0
+    rejected = host.submit(OP_READ, 0, 1, tag=TAG)
+    unmounted = host.submit(OP_READ, 16, 1, tag=TAG)
+    await accepted(env, unmounted)
+
+    # still held across format, so once mounted the reuse is a duplicate
+    await env.format()
+    mounted = host.submit(OP_READ, 16, 1, tag=TAG)
+    await accepted(env, mounted)
+    assert rejected.completed is None, "a completion transferred while i_cpl_ready was low"
+
+    host.completion_probability = 1.0
+    await completed(env, [rejected, unmounted, mounted])
+    assert rejected.status == STATUS_NOT_READY
+    assert unmounted.status == STATUS_NOT_READY
+    assert mounted.status == STATUS_DUPLICATE_TAG, f"tag reused after mount completed with {mounted.status}"
+    await env.finish(lbas=[16])
+
+
+@pytest.mark.parametrize("case", cocotb_cases(__file__))
+def test_top_tag_reuse(case):
+    run_top("test_top_tag_reuse", "tag_reuse", GEOMETRY, testcase=case)
