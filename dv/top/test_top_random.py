@@ -36,6 +36,7 @@ async def random_traffic_backpressure(dut):
     await env.finish()
 
 
+@pytest.mark.parametrize("seed", (1, 2))
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
-def test_top_random(case):
-    run_top("test_top_random", "random", GEOMETRY, testcase=case, seeds=(1, 2))
+def test_top_random(case, seed):
+    run_top("test_top_random", "random", GEOMETRY, testcase=case, seeds=(seed,))
