@@ -120,6 +120,7 @@ class NvmeHost:
         self.buffer_monitor = ValidMonitor("buffer port", self.fail)
         self.result_listeners = []
         self.completion_listeners = []
+        self.result_handles = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -267,11 +268,12 @@ class NvmeHost:
         result = READ_RESULT.unpack(word)
         command = self.in_flight.get(result.tag)
         if command is None or command.op != OP_READ:
-            self.fail(f"read result for tag {result.tag}, which has no read in flight")
+            self.fail(f"read result for tag {result.tag}, which has no read in flight{self.rejected_note(result.tag)}")
         if result.offset >= command.nlb or result.offset in command.results:
             self.fail(f"{command.describe()}: result for offset {result.offset} repeated or out of range")
         data_tag = None
         if result.status == STATUS_OK:
+            self.result_handles[result.handle] = self.cycle
             data = self.buffers.result_to_host(result.handle)
             data_tag = data.tag
         version = command.versions[result.offset]
@@ -302,7 +304,10 @@ class NvmeHost:
             return
         command = self.in_flight.get(completion.tag)
         if command is None:
-            self.fail(f"completion for tag {completion.tag} with status {completion.status}, which is not in flight")
+            self.fail(
+                f"completion for tag {completion.tag} with status {completion.status}, which is not in flight"
+                f"{self.rejected_note(completion.tag)}"
+            )
         expected = STATUS_OK
         if command.op == OP_READ:
             if len(command.results) != command.nlb:
@@ -322,6 +327,12 @@ class NvmeHost:
         elif command.op == OP_FLUSH:
             self.model.flush_done(command.flush_token)
         self.finish(command, completion.status)
+
+    def rejected_note(self, tag):
+        pending = self.error_pending.get(tag)
+        if not pending:
+            return ""
+        return " (its commands await the completions " + ", ".join(str(command.expected_status) for command in pending) + ")"
 
     def finish(self, command, status):
         command.completed = self.cycle
@@ -349,6 +360,8 @@ class NvmeHost:
             return
         message = BUFFER_MSG.unpack(word)
         if message.op == BUFFER_RETAIN:
+            if self.result_handles.get(message.handle) == self.cycle:
+                self.fail(f"retain of handle {message.handle:#06x} transferred in the same cycle as the read result naming it")
             self.buffers.retain(message.handle)
         elif message.op == BUFFER_RELEASE:
             self.buffers.release(message.handle)
