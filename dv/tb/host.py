@@ -119,6 +119,8 @@ class NvmeHost:
         self.cpl_monitor = ValidMonitor("completion port", self.fail)
         self.buffer_monitor = ValidMonitor("buffer port", self.fail)
         self.result_listeners = []
+        self.completion_listeners = []
+        self.result_handles = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -195,7 +197,8 @@ class NvmeHost:
     def immediate_status(self, command):
         if self.mounted is False:
             return STATUS_NOT_READY
-        if command.tag in self.in_flight:
+        # a command rejected at once keeps its tag in flight until its completion transfers
+        if command.tag in self.in_flight or self.error_pending.get(command.tag):
             return STATUS_DUPLICATE_TAG
         if command.op != OP_FLUSH:
             if command.nlb == 0:
@@ -265,11 +268,12 @@ class NvmeHost:
         result = READ_RESULT.unpack(word)
         command = self.in_flight.get(result.tag)
         if command is None or command.op != OP_READ:
-            self.fail(f"read result for tag {result.tag}, which has no read in flight")
+            self.fail(f"read result for tag {result.tag}, which has no read in flight{self.rejected_note(result.tag)}")
         if result.offset >= command.nlb or result.offset in command.results:
             self.fail(f"{command.describe()}: result for offset {result.offset} repeated or out of range")
         data_tag = None
         if result.status == STATUS_OK:
+            self.result_handles[result.handle] = self.cycle
             data = self.buffers.result_to_host(result.handle)
             data_tag = data.tag
         version = command.versions[result.offset]
@@ -292,14 +296,18 @@ class NvmeHost:
         if not (valid and self.cpl_ready):
             return
         completion = COMPLETION.unpack(word)
-        pending = self.error_pending.get(completion.tag)
-        if pending and completion.status == pending[0].expected_status:
-            command = pending.popleft()
-            self.finish(command, completion.status)
+        pending = self.error_pending.get(completion.tag, ())
+        rejected = next((command for command in pending if command.expected_status == completion.status), None)
+        if rejected is not None:
+            pending.remove(rejected)
+            self.finish(rejected, completion.status)
             return
         command = self.in_flight.get(completion.tag)
         if command is None:
-            self.fail(f"completion for tag {completion.tag} with status {completion.status}, which is not in flight")
+            self.fail(
+                f"completion for tag {completion.tag} with status {completion.status}, which is not in flight"
+                f"{self.rejected_note(completion.tag)}"
+            )
         expected = STATUS_OK
         if command.op == OP_READ:
             if len(command.results) != command.nlb:
@@ -320,6 +328,12 @@ class NvmeHost:
             self.model.flush_done(command.flush_token)
         self.finish(command, completion.status)
 
+    def rejected_note(self, tag):
+        pending = self.error_pending.get(tag)
+        if not pending:
+            return ""
+        return " (its commands await the completions " + ", ".join(str(command.expected_status) for command in pending) + ")"
+
     def finish(self, command, status):
         command.completed = self.cycle
         command.status = status
@@ -332,6 +346,8 @@ class NvmeHost:
                 self.tally["write_blocks"] += command.nlb
         self.completed.append(command)
         command.done.set()
+        for listener in self.completion_listeners:
+            listener(command, self.cycle)
 
     # buffer port
     def drive_buffer_ready(self):
@@ -344,6 +360,8 @@ class NvmeHost:
             return
         message = BUFFER_MSG.unpack(word)
         if message.op == BUFFER_RETAIN:
+            if self.result_handles.get(message.handle) == self.cycle:
+                self.fail(f"retain of handle {message.handle:#06x} transferred in the same cycle as the read result naming it")
             self.buffers.retain(message.handle)
         elif message.op == BUFFER_RELEASE:
             self.buffers.release(message.handle)
