@@ -1811,8 +1811,8 @@ low at the rising edge, and reset ends with the first edge at which it is high. 
 command port and the DRAM interconnect are reset together with the block, and the buffer manager takes
 back the references the block held. A reset alone keeps DRAM and NAND contents.
 
-Every valid and ready output listed below is gated with ``i_rst_n`` itself, so it is low in every reset
-cycle, the first one included, also where a register drives it.
+The AXI valid and ready outputs and ``o_apb_pready`` are gated with ``i_rst_n`` itself, so they are low in
+every reset cycle, the first one included, also where a register drives them.
 
 .. list-table::
    :header-rows: 1
