@@ -63,21 +63,29 @@ module dcf_rr_arb #(
   assert property (i_advance |-> o_grant != '0)
   else $error("advance without a grant");
 
-  // A requester that keeps asking waits for at most N - 1 grants to others.
-  for (genvar requester = 0; requester < N; requester++) begin : g_fair
-    int waited_r;
+  // A requester that keeps asking waits for at most N - 1 grants to others. One loop over all
+  // requesters keeps the simulation model small for the 256-wide arbiters.
+  int waited_r[N];
+  logic [N-1:0] starved;
 
-    always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
+    for (int requester = 0; requester < N; requester++) begin
       if (!i_rst_n || !i_req[requester] || (i_advance && o_grant[requester])) begin
-        waited_r <= 0;
+        waited_r[requester] <= 0;
       end else if (i_advance) begin
-        waited_r <= waited_r + 1;
+        waited_r[requester] <= waited_r[requester] + 1;
       end
     end
-
-    assert property (waited_r < N)
-    else $error("requester %0d starved", requester);
   end
+
+  always_comb begin
+    for (int requester = 0; requester < N; requester++) begin
+      starved[requester] = waited_r[requester] >= N;
+    end
+  end
+
+  assert property (starved == '0)
+  else $error("requester %0d starved", $clog2(starved & -starved));
 `endif
 
 endmodule
