@@ -34,6 +34,9 @@ class Buffer:
     block_refs: int = 0
     channel_refs: int = 0
     history: list = field(default_factory=list)
+    from_die: bool = False
+    retains: int = 0
+    results: int = 0
 
     @property
     def refs(self):
@@ -99,6 +102,7 @@ class BufferManager:
     # channel controller side
     def alloc_channel(self, data):
         buffer = self._alloc(data)
+        buffer.from_die = True
         buffer.channel_refs = 1
         return buffer.handle
 
@@ -126,6 +130,7 @@ class BufferManager:
         if buffer.block_refs == 0:
             self.fail(f"retain of handle {handle:#06x}, which the block does not hold")
         buffer.block_refs += 1
+        buffer.retains += 1
         self.retained += 1
 
     def release(self, handle):
@@ -143,6 +148,9 @@ class BufferManager:
         buffer = self._get(handle, "read result")
         if buffer.block_refs == 0:
             self.fail(f"read result names handle {handle:#06x}, which the block does not hold")
+        if not buffer.from_die and buffer.retains <= buffer.results:
+            self.fail(f"read result names write handle {handle:#06x} before a retain for it has transferred")
+        buffer.results += 1
         buffer.block_refs -= 1
         buffer.host_refs += 1
         return buffer.data

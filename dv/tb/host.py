@@ -120,7 +120,6 @@ class NvmeHost:
         self.buffer_monitor = ValidMonitor("buffer port", self.fail)
         self.result_listeners = []
         self.completion_listeners = []
-        self.result_handles = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -273,7 +272,6 @@ class NvmeHost:
             self.fail(f"{command.describe()}: result for offset {result.offset} repeated or out of range")
         data_tag = None
         if result.status == STATUS_OK:
-            self.result_handles[result.handle] = self.cycle
             data = self.buffers.result_to_host(result.handle)
             data_tag = data.tag
         version = command.versions[result.offset]
@@ -360,8 +358,6 @@ class NvmeHost:
             return
         message = BUFFER_MSG.unpack(word)
         if message.op == BUFFER_RETAIN:
-            if self.result_handles.get(message.handle) == self.cycle:
-                self.fail(f"retain of handle {message.handle:#06x} transferred in the same cycle as the read result naming it")
             self.buffers.retain(message.handle)
         elif message.op == BUFFER_RELEASE:
             self.buffers.release(message.handle)
