@@ -14,14 +14,15 @@ if str(DV) not in sys.path:
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure.
 REUSED_TAG = "fails: a tag reused 16 cycles after its rejection, with the completion held, is executed instead of refused"
-RETAIN_ORDER = "fails: with the buffer port held back, a read result names a held handle before its retain transfers"
+RETAIN_ORDER = "fails: with the buffer port held back, a read result names a write handle before its retain transfers"
+POWER_UP = "fails: the front end's reset handshake assertion fires at the first power-up edge under this seed"
 KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
         "needs the GC engine, which is not yet built, so host writes stop and the watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
-    ("test_top_random", "random_traffic", 2):
-        "fails: the front end's reset handshake assertion fires at the first power-up edge under this seed",
+    ("test_top_random", "random_traffic", 2): POWER_UP,
+    ("test_top_random", "random_traffic_backpressure", 2): POWER_UP,
     ("test_top_random", "random_traffic_backpressure"): RETAIN_ORDER,
     ("test_top_reset", "reset_in_traffic"): RETAIN_ORDER,
     ("test_top_busy_die", "busy_die_reads"): "fails: reads of the other dies stop while one die's ready bit is held low",
