@@ -139,9 +139,9 @@ Host port and front end
        presented again in the cycle after the rejection's completion transfers is accepted and
        executes.
    * - ``test_top_retain``
-     - planned directed case of the retain of a handle that the block does not hold, which the
-       random tests with backpressure have met. The buffer port must carry a retain only for the
-       handle of an unconfirmed slot.
+     - one block written, so its slot stays unconfirmed, then read with ``i_buffer_ready`` held
+       low. The retain of its handle waits at the buffer port, and the read result must not
+       transfer before it. The random tests with backpressure met this order first.
    * - ``test_read_inflight``
      - read of a slot still awaiting its program is served from the handle with a retain ahead
        of the release

@@ -25,6 +25,7 @@ KNOWN_FAILURES = {
     ("test_top_random", "random_traffic_backpressure", 2): POWER_UP,
     ("test_top_random", "random_traffic_backpressure"): RETAIN_ORDER,
     ("test_top_reset", "reset_in_traffic"): RETAIN_ORDER,
+    ("test_top_retain", "retain_before_result"): RETAIN_ORDER,
     ("test_top_busy_die", "busy_die_reads"): "fails: reads of the other dies stop while one die's ready bit is held low",
     ("test_top_busy_die", "busy_die_program"):
         "fails: while a program waits for a die whose ready bit is low, no other die's program is issued",
