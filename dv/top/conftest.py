@@ -17,8 +17,6 @@ REUSED_TAG = "fails: a tag reused 16 cycles after its rejection, with the comple
 RETAIN_ORDER = "fails: with the buffer port held back, a read result names a write handle before its retain transfers"
 POWER_UP = "fails: the front end's reset handshake assertion fires at the first power-up edge under this seed"
 KNOWN_FAILURES = {
-    ("test_top_gc", "overwrite_into_gc"):
-        "needs the GC engine, which is not yet built, so host writes stop and the watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
     ("test_top_random", "random_traffic", 2): POWER_UP,
@@ -34,8 +32,10 @@ KNOWN_FAILURES = {
     ("test_top_tag_reuse", "tag_reuse_not_ready"): REUSED_TAG,
 }
 
-# Full-size cases that are not started: one fails, the others have not been rerun on this tree.
+# Cases that are not started. The GC case ends through the watchdog after about 70,000 cycles, which
+# costs more than a minute of wall time.
 NOT_STARTED = {
+    ("test_top_gc", "overwrite_into_gc"): "needs the GC engine, which is not yet built, so host writes stop",
     ("test_top_full", "read_rate_nominal"): "fails: 1.67 M reads per second at full size against the 3.4 M target",
     ("test_top_full", "lookup_rate"): "not yet rerun on this tree",
     ("test_top_full", "read_latency"): "not yet rerun on this tree",
