@@ -25,6 +25,7 @@ from .formats import (
     Ppa,
 )
 
+BLOCK_SHIFT = 13
 CHANNELS = 16
 ERASED_SLOT = bytes(SLOT_BYTES)
 LEVELS = 3
@@ -180,11 +181,14 @@ class NandArray:
             self.erase_failed.discard((die, plane, block))
             for page in range(3 * self.wls):
                 self.pages.pop((die, plane, block, page), None)
-                for slot in range(SLOTS_PER_PAGE):
-                    packed = Ppa(die, plane, block, page, slot).pack()
-                    self.sticky_uncorrectable.discard(packed)
-                    self.corrected.pop(packed, None)
+            self._clear_injections(Ppa(die, plane, block, 0, 0).pack() >> BLOCK_SHIFT)
         return failed & planes
+
+    def _clear_injections(self, prefix):
+        for packed in [packed for packed in self.sticky_uncorrectable if packed >> BLOCK_SHIFT == prefix]:
+            self.sticky_uncorrectable.discard(packed)
+        for packed in [packed for packed in self.corrected if packed >> BLOCK_SHIFT == prefix]:
+            del self.corrected[packed]
 
     def tear_page(self, key, new_page, rng):
         """Power cut during a program: the page reads good, uncorrectable or erased."""
@@ -312,6 +316,10 @@ class ChannelControllers:
         self.held_dies = set()
         self.ready_driven = 0
         self.idle_driven = (1 << self.dies) - 1
+        self.inputs_stale = True
+        self.input_settings = None
+        self.ready_open = 0
+        self.idle_now = 0
         self.all_idle_since_reset = True
         self.unconfirmed = []
         self.page_reads = []
@@ -342,11 +350,13 @@ class ChannelControllers:
         while self.events and self.events[0][0] <= cycle:
             _, _, action, args = heapq.heappop(self.events)
             action(*args)
+            self.inputs_stale = True
 
     # die command port
     def sample_beat(self, valid, die, first, last, beat):
         if not valid:
             return
+        self.inputs_stale = True
         if die >= 64 or not self.ready_driven >> die & 1:
             self.fail(f"die beat for die {die} while its ready bit was low")
         if not self.all_idle_since_reset:
@@ -449,6 +459,7 @@ class ChannelControllers:
             self.fail(f"die {die}: out-of-band sequence without an LBA")
 
     def enqueue(self, command):
+        self.inputs_stale = True
         self.die_commands.append(command)
         for listener in self.listeners["command"]:
             listener(command, self.cycle)
@@ -691,6 +702,7 @@ class ChannelControllers:
             return
         status = self.presenting
         self.presenting = None
+        self.inputs_stale = True
         command = status.command
         command.status_pending -= 1
         self.die_state[command.die].statuses -= 1
@@ -719,14 +731,20 @@ class ChannelControllers:
         return mask
 
     def drive_die_inputs(self):
-        ready = 0
-        idle = 0
-        for die, state in enumerate(self.die_state):
-            if len(state.queue) + (state.partial is not None) < self.queue_limit and die not in self.held_dies:
-                ready |= 1 << die
-            if not (state.queue or state.partial or state.long or state.reads_active or state.statuses):
-                idle |= 1 << die
-        ready &= self.random_mask(self.ready_probability)
+        # the per-die scan runs only after the queues changed, because at full size it dominates each cycle
+        settings = (self.queue_limit, frozenset(self.held_dies))
+        if self.inputs_stale or settings != self.input_settings:
+            self.inputs_stale = False
+            self.input_settings = settings
+            self.ready_open = 0
+            self.idle_now = 0
+            for die, state in enumerate(self.die_state):
+                if len(state.queue) + (state.partial is not None) < self.queue_limit and die not in self.held_dies:
+                    self.ready_open |= 1 << die
+                if not (state.queue or state.partial or state.long or state.reads_active or state.statuses):
+                    self.idle_now |= 1 << die
+        idle = self.idle_now
+        ready = self.ready_open & self.random_mask(self.ready_probability)
         self.ready_driven = ready
         self.idle_driven = idle
         if idle == (1 << self.dies) - 1:
@@ -740,6 +758,7 @@ class ChannelControllers:
     def reset(self):
         """The channel controllers reset with the block: partial and queued commands go, running ones finish silently."""
         self.epoch += 1
+        self.inputs_stale = True
         for state in self.die_state:
             if state.partial is not None and state.partial in self.unconfirmed:
                 self.unconfirmed.remove(state.partial)
@@ -766,6 +785,7 @@ class ChannelControllers:
 
     def power_cut(self):
         """Loses every unconfirmed program and erase as the interface specification describes."""
+        self.inputs_stale = True
         for command in self.unconfirmed:
             if not command.started:
                 continue
