@@ -48,6 +48,10 @@ class Timing:
 NOMINAL = Timing(read=16_667, program=500_000, erase=1_166_667, suspend=6_667, transfer=854)
 SCALED = Timing(read=100, program=1_500, erase=3_500, suspend=20, transfer=8)
 
+# A 20 us array time lifts the NAND model alone above 4.5 M random reads per second under the ideal
+# FTL, so that the channels and the block, not the planes, bound the capacity run.
+CAPACITY = Timing(read=6_667, program=500_000, erase=1_166_667, suspend=6_667, transfer=854)
+
 
 @dataclass
 class Page:
@@ -112,6 +116,11 @@ class NandArray:
             rule["count"] -= 1
             return rule["planes"]
         return 0
+
+    def store(self, ppa, data, oob_lba, oob_seq):
+        """Back door that stores one programmed slot without timing or checks."""
+        page = self.pages.setdefault((ppa.die, ppa.plane, ppa.block, ppa.page), Page())
+        page.slots[ppa.slot] = (data, oob_lba, oob_seq)
 
     # media operations
     def read(self, ppa):
