@@ -329,6 +329,7 @@ class ChannelControllers:
         self.input_settings = None
         self.ready_open = 0
         self.idle_now = 0
+        self.ready_since = [0] * self.dies
         self.all_idle_since_reset = True
         self.unconfirmed = []
         self.page_reads = []
@@ -745,11 +746,14 @@ class ChannelControllers:
         if self.inputs_stale or settings != self.input_settings:
             self.inputs_stale = False
             self.input_settings = settings
+            previous = self.ready_open
             self.ready_open = 0
             self.idle_now = 0
             for die, state in enumerate(self.die_state):
                 if len(state.queue) + (state.partial is not None) < self.queue_limit and die not in self.held_dies:
                     self.ready_open |= 1 << die
+                    if not previous >> die & 1:
+                        self.ready_since[die] = self.cycle
                 if not (state.queue or state.partial or state.long or state.reads_active or state.statuses):
                     self.idle_now |= 1 << die
         idle = self.idle_now
