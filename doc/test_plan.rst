@@ -342,13 +342,50 @@ Random tests
      - ``wa`` geometry: sequential fill, then uniform random 4 KiB overwrites of 3N blocks;
        write amplification over the last 2N blocks within 5% of the model's, and the free pool
        sampled every cycle never below RESERVE (DR-12)
+   * - ``read_rate_capacity``
+     - ``full`` geometry, reads only, on the capacity NAND timings of the design specification
+       (Read rate): at least 3.4 million reads per second, with the NAND model's own rate under
+       the ideal FTL above 4.5 million (DR-13)
+   * - ``read_rate_nominal``
+     - the same workload on the nominal NAND timings: at least 95% of the NAND model's own rate
+       on the same trace under the ideal FTL (DR-13)
    * - ``test_read_rate``
-     - ``full`` geometry: random 4 KiB reads with and without background writes, read rate and
-       the block's own cycles per read reported (DR-13)
+     - ``full`` geometry: random 4 KiB reads with background writes, needs the GC engine (DR-13)
 
 The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
 settings at reset values, and the model uses the same settings. Write amplification is taken
 from the slot counters as the interface specification defines it (Counters).
+
+Both read-rate runs report, beside the two rates, the block's own cycles per read (command to
+die read, die status to result) and where the reads in flight wait, sampled every 128 cycles.
+A read can wait at the command port, in the block while its die is ready (for up to or over
+1,000 cycles) or not ready, queued at the die, in the array or on the channel, with its status
+presented, or between status, result and completion. They also report how often the oldest read
+held in the block has its die not ready, and how many die reads passed an older held read.
+
+The NAND model and the ideal FTL have model-only tests (``dv/tb/test_nand_rate.py``), which
+run without the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - test
+     - check
+   * - single read, one plane, planes of one die, shared channel
+     - one read takes the array time and one transfer; two reads on one plane serialize; reads
+       on two planes overlap and take turns on the channel; dies 16 apart share a channel and
+       dies 1 apart do not
+   * - arrival order
+     - a read for a free plane waits behind an older read of its die whose plane is busy
+   * - placement
+     - the workload's LBAs fill die word line 0 on every die, 12 per plane and 11 on the plane
+       holding the summary slot
+   * - ideal rate bounds
+     - on both timings, no read is faster than one array time and one transfer, the rate is below
+       the array and channel bounds and agrees with Little's law within 5%
+   * - capacity timings
+     - the NAND model alone exceeds 4.5 million reads per second
 
 Unit testbenches
 ================
