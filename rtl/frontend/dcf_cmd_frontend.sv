@@ -599,7 +599,7 @@ module dcf_cmd_frontend
   // A trim is picked only while a credit is left after the op being formed, so every op gets one.
   assign trim_spare = trim_op ? i_trim_credit > CREDIT_W'(trim_count) : i_trim_credit != '0;
 
-  assign o_trim_credit_take = trim_op ? trim_count : '0;
+  assign o_trim_credit_take = (trim_op && i_rst_n) ? trim_count : '0;
 
   // an entry the trim left unchanged makes no record, so its credit goes back
   always_ff @(posedge i_clk) begin
@@ -610,7 +610,7 @@ module dcf_cmd_frontend
     end
   end
 
-  assign o_trim_credit_return = return_r;
+  assign o_trim_credit_return = return_r && i_rst_n;
 
   always_comb begin
     map_push = '0;
