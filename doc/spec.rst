@@ -665,10 +665,6 @@ The clients follow these rules, and the port asserts the last two:
 #. A first beat is presented only for a die that the client does not have open, and a later beat
    only for a die that it does.
 
-The front end departs from the first rule. It keeps a host read presented until it is taken,
-also while its die is not ready, which the port accepts and which holds up only the front end's
-own later reads.
-
 Statuses go back by context unit on a valid/ready channel to each client. The port sends no
 command until every ``i_die_idle`` bit has been seen set after reset.
 
