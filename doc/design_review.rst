@@ -137,7 +137,9 @@ First review
      - Host reads go first at the die port and carry a priority flag that lets the channel
        controller suspend a program or erase. The NAND model's timings are stated in the
        interface specification. (Die port)
-     - not yet written: ``test_read_rate``
+     - reads only, at full size: ``dv/top/test_top_full.py`` ``read_rate_capacity``,
+       ``read_rate_nominal`` and ``read_latency``; a die held busy:
+       ``dv/top/test_top_busy_die.py``; with writes and GC underneath: not yet written
    * - DR-14
      - Record A: P0 to P1 is lost in a cut while the later record A: P1 to P2 is durable. Replay
        clears P1 and sets P2, and P0, set in the checkpoint's bitmap, stays set.
