@@ -11,7 +11,7 @@ specification, never from the design.
 Tests run under pytest through cocotb's Python runner with Verilator, each in its own build
 directory. Builds use ``--assert`` and random initial state (``--x-assign unique
 --x-initial unique``, run with ``+verilator+rand+reset+2``). Random tests use fixed seeds, and
-a failing seed is kept as a directed case. No test exists yet.
+a failing seed is kept as a directed case.
 
 Testbench
 =========
