@@ -2058,21 +2058,21 @@ The measured rates are:
      - met
    * - capacity
      - 5.35 M/s
-     - 3.41 M/s
-     - 64%
+     - 5.35 M/s
+     - 100%
      - 3.4 M/s
      - yes
    * - nominal
      - 2.29 M/s
-     - 1.56 M/s
-     - 68%
+     - 2.28 M/s
+     - 99.4%
      - 2.18 M/s (95%)
-     - no
+     - yes
 
-On an idle block a read spends 24 cycles in the block itself, counted from the command to the
-die read and from the die status to the result (``read_latency``). In both rate runs the status
-to result part stays at 3 cycles, while the command to die read part averages 12,373 cycles
-(capacity) and 30,622 cycles (nominal). About 120 of the 256 reads wait in the block during the
-window although their die has been able to take a command for more than 1,000 cycles. The
-capacity run meets its target by 0.3% on this one trace, and the nominal run misses its target,
-which is listed in the known issues.
+Both figures come from ``make test`` (``dv/top/test_top_full.py``, ``read_rate_capacity`` and
+``read_rate_nominal``), each over a window of 1,024 reads on one fixed-seed trace. On an idle
+block a read spends 24 cycles in the block itself, counted from the command to the die read and
+from the die status to the result (``read_latency``). In the rate runs the status to result part
+stays at 3 cycles. The command to die read part averages 1,015 cycles (capacity) and 3,978 cycles
+(nominal), almost all of it spent while the read's die cannot take another command, because
+the channel controller's queue for that die is full.
