@@ -490,10 +490,12 @@ module dcf_stream
         die_state_r[die] <= WL_PROGRAM;
       end else if (i_status_valid && status_die == DIE_INDEX_W'(unsigned'(die))) begin
         die_state_r[die] <= status_ok ? WL_RELEASE : WL_FAILED;
+      end else if (release_done && release_done_die == DIE_W'(unsigned'(die))) begin
+        // A word line with no data slots finishes its release in the cycle the release is
+        // taken, so the done is tested first to keep it from being lost.
+        die_state_r[die] <= WL_IDLE;
       end else if (release_fire && release_grant[die]) begin
         die_state_r[die] <= WL_RELEASING;
-      end else if (release_done && release_done_die == DIE_W'(unsigned'(die))) begin
-        die_state_r[die] <= WL_IDLE;
       end
     end
 

@@ -124,6 +124,7 @@ class AllocEnv:
         self.hits = []
         self.retains_sent = []
         self.starts = []
+        self.programs = []
         self.reset_state()
 
     # model state that a reset forfeits
@@ -758,6 +759,7 @@ class AllocEnv:
         assert header == expected, f"{where}: program header {header}, expected {expected}"
         assert not beat["last"], f"{where}: program without slot beats"
         dwl.programmed = True
+        self.programs.append((self.cycle, dwl.stream, dwl.die, len(dwl.slots)))
         self.commands[dwl.die] = {"dwl": dwl, "index": 0, "header": header}
         self.stats["interleaved"] += int(len(self.commands) > 1)
 

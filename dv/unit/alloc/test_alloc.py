@@ -135,6 +135,23 @@ async def retain_waits_for_buffer_port(dut):
     env.check_end()
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def empty_word_lines(dut):
+    # pads seal word lines before any data slot is assigned, and each die must open again after
+    config = Config(pad_rate=0.3, write_rate=0.05, reloc_rate=0.0, extra_rate=0.0)
+    env = await start(dut, config, seed=19)
+    await env.run(6000)
+    empty = [(cycle, stream, die) for cycle, stream, die, slots in env.programs if slots == 0]
+    assert empty, f"no word line was programmed without data slots: {env.stats}"
+    first_cycle, first_stream, first_die = empty[0]
+    later = [cycle for cycle, stream, die, _ in env.programs
+             if cycle > first_cycle and stream == first_stream and die == first_die]
+    assert later, f"stream {first_stream} never programmed die {first_die} again after an empty word line"
+    await env.drain(6000)
+    env.check_end()
+    dut._log.info(f"empty word lines: {len(empty)} of {len(env.programs)} programs, {env.stats}")
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -169,5 +186,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"expected 8 cocotb tests, ran {num_tests}"
+    assert num_tests == 9, f"expected 9 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
