@@ -425,6 +425,10 @@ Front end
      - {ppa}, valid/ready. The answer ``query_answer_t`` {hit, handle} comes exactly
        ``QUERY_LATENCY`` cycles after acceptance, with no backpressure. On a hit the retain is
        already queued on the buffer stream ahead of any later release of that handle.
+   * - ``retain_sent``
+     - from allocator
+     - one pulse per hit answer, in answer order, in the cycle after its retain transfers on
+       the buffer port
    * - ``die_read``
      - to die port
      - one-slot host read, context unit front end with the read-tracker index, priority flag set.
@@ -979,12 +983,21 @@ Reads
 -----
 
 A read is split into one lookup per block. The PPA of a mapped entry goes to the in-flight query
-(see `In-flight read query`_), which answers ``QUERY_LATENCY`` cycles later. On a hit the retain
-is already queued and the result carries the held handle. Otherwise the front end issues a
-one-slot read to the die with the priority flag and forwards the handle from the die status. A
-die status ``UNCORRECTABLE`` or ``ERASED`` gives an ``UNCORRECTABLE`` result and a poison request
-to the health manager (see `Media errors`_). Each read takes the read epoch that is current when
-its lookup is accepted (see `Read epochs`_).
+(see `In-flight read query`_), which answers ``QUERY_LATENCY`` cycles later. On a hit the result
+carries the held handle, and it must not transfer before the retain of that handle has transferred
+on the buffer port. The read-tracker index of every hit answer is therefore placed in a retain
+queue in answer order, and the entry waits there. Each ``retain_sent`` pulse releases the entry at
+the head of the queue, whose result can be offered from the second cycle after the pulse. On a miss
+the front end issues a one-slot read to the die with the priority flag and forwards the handle from
+the die status. A die status ``UNCORRECTABLE`` or ``ERASED`` gives an ``UNCORRECTABLE`` result and
+a poison request to the health manager (see `Media errors`_). Each read takes the read epoch that
+is current when its lookup is accepted (see `Read epochs`_).
+
+At most eight hit answers can wait for their pulse, because the allocator's buffer queue holds
+eight messages and a query is accepted only when there is room for its retain. The retain queue
+has nine entries, so a hit answer that arrives in the cycle of a pulse always finds room when
+eight are waiting. A hit answer that finds the queue full, or a pulse with no hit answer waiting,
+is an assertion failure.
 
 Reads that need the die are picked one per cycle, round robin among the tracker entries whose
 die had its ready bit set in the previous cycle. The pick is registered and offered on

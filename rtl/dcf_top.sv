@@ -156,6 +156,7 @@ module dcf_top
   ppa_t                                                            query_ppa;
   logic                                                            answer_valid;
   query_answer_t                                                   answer;
+  logic                                                            retain_sent;
   logic            [dcf_journal_pkg::NOSLOT_COUNT_W-1:0]           trim_credit;
   logic            [ dcf_journal_pkg::NOSLOT_TAKE_W-1:0]           trim_credit_take;
   logic                                                            trim_credit_return;
@@ -365,6 +366,7 @@ module dcf_top
       .o_query             (query_ppa),
       .i_query_answer_valid(answer_valid),
       .i_query_answer      (answer),
+      .i_retain_sent       (retain_sent),
       .i_die_ready         (i_die_ready),
       .o_die_read_valid    (die_cmd_valid[DIE_UNIT_FRONTEND]),
       .i_die_read_ready    (die_cmd_ready[DIE_UNIT_FRONTEND]),
@@ -500,8 +502,7 @@ module dcf_top
       .i_query_ppa          (query_ppa),
       .o_answer_valid       (answer_valid),
       .o_answer             (answer),
-      // the front end does not yet wait for retains
-      .o_retain_sent        (),
+      .o_retain_sent        (retain_sent),
       // GC engine relocations
       .i_reloc_valid        (1'b0),
       .o_reloc_ready        (),

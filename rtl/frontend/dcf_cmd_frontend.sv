@@ -52,6 +52,7 @@ module dcf_cmd_frontend
     output ppa_t          o_query,
     input  logic          i_query_answer_valid,
     input  query_answer_t i_query_answer,
+    input  logic          i_retain_sent,
 
     input  logic        [MAX_DIES-1:0] i_die_ready,
     output logic                       o_die_read_valid,
@@ -668,6 +669,7 @@ module dcf_cmd_frontend
       .o_query             (o_query),
       .i_query_answer_valid(i_query_answer_valid),
       .i_query_answer      (i_query_answer),
+      .i_retain_sent       (i_retain_sent),
       .i_die_ready         (i_die_ready),
       .o_die_read_valid    (o_die_read_valid),
       .i_die_read_ready    (i_die_read_ready),

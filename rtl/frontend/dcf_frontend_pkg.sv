@@ -24,11 +24,18 @@ package dcf_frontend_pkg;
     TRACK_POISON    = 4'd6,
     TRACK_POISONING = 4'd7,
     TRACK_RESULT    = 4'd8,
-    TRACK_SENDING   = 4'd9
+    TRACK_SENDING   = 4'd9,
+    TRACK_RETAIN    = 4'd10
   } track_state_e;
 
   localparam int TRACKS = 256;
   localparam int TRACK_W = 8;
+
+  // The allocator holds at most eight retains awaiting their pulse, because its buffer queue has
+  // eight places and a query is taken only with room for its retain. The ninth place lets a hit
+  // answer and a pulse meet while eight are held.
+  localparam int RETAIN_DEPTH = 9;
+  localparam int RETAIN_COUNT_W = $clog2(RETAIN_DEPTH + 1);
 
   // older conflicting commands still in flight, at most every other entry
   localparam int WAIT_COUNT_W = TAG_W;

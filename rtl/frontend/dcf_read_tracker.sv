@@ -26,6 +26,7 @@ module dcf_read_tracker
     output ppa_t          o_query,
     input  logic          i_query_answer_valid,
     input  query_answer_t i_query_answer,
+    input  logic          i_retain_sent,
 
     input  logic        [MAX_DIES-1:0] i_die_ready,
     output logic                       o_die_read_valid,
@@ -81,6 +82,13 @@ module dcf_read_tracker
   logic [TRACK_W-1:0] answer_index_r[QUERY_LATENCY];
   logic answer_valid;
   logic [TRACK_W-1:0] answer_index;
+
+  logic retain_push;
+  logic retain_push_ready;
+  logic retain_head_valid;
+  logic [TRACK_W-1:0] retain_head;
+  logic [RETAIN_COUNT_W-1:0] retain_count;
+  logic [TRACKS-1:0] retained;
 
   logic die_load;
   logic [TRACKS-1:0] die_grant;
@@ -168,6 +176,26 @@ module dcf_read_tracker
   assign o_query = query_r;
   assign answer_valid = answer_valid_r[QUERY_LATENCY-1];
   assign answer_index = answer_index_r[QUERY_LATENCY-1];
+
+  // retains in answer order
+  // A hit result names a handle that the buffer manager may not have retained yet, since the
+  // buffer port can stall the retain. The entry waits for the allocator's retain_sent pulse.
+  assign retain_push = answer_valid && i_query_answer.hit;
+
+  dcf_fifo #(
+      .WIDTH(TRACK_W),
+      .DEPTH(RETAIN_DEPTH)
+  ) u_retain_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(retain_push),
+      .o_ready(retain_push_ready),
+      .i_data (answer_index),
+      .o_valid(retain_head_valid),
+      .i_ready(i_retain_sent),
+      .o_data (retain_head),
+      .o_count(retain_count)
+  );
 
   // die read
   // A read is picked only if its die was ready in the previous cycle and is offered only while the
@@ -327,11 +355,13 @@ module dcf_read_tracker
     alloc = '0;
     lookup = '0;
     answer = '0;
+    retained = '0;
     status = '0;
     begin_epoch = '0;
     alloc[o_alloc_index] = i_alloc_valid;
     lookup[i_lookup_index] = i_lookup_valid;
     answer[answer_index] = answer_valid;
+    retained[retain_head] = i_retain_sent && retain_head_valid;
     status[status_index] = i_die_status_valid;
     begin_epoch[i_begin_index] = i_begin_valid;
   end
@@ -359,7 +389,12 @@ module dcf_read_tracker
         end
         TRACK_ANSWER: begin
           if (answer[track]) begin
-            state_nxt[track] = i_query_answer.hit ? TRACK_RESULT : TRACK_DIE;
+            state_nxt[track] = i_query_answer.hit ? TRACK_RETAIN : TRACK_DIE;
+          end
+        end
+        TRACK_RETAIN: begin
+          if (retained[track]) begin
+            state_nxt[track] = TRACK_RESULT;
           end
         end
         TRACK_DIE: begin
@@ -481,6 +516,20 @@ module dcf_read_tracker
 
   assert property (i_query_answer_valid == answer_valid)
   else $error("query answer out of step with its query");
+
+  assert property (retain_push |-> retain_push_ready)
+  else $error("retain queue overflow");
+
+  assert property (int'(retain_count) < RETAIN_DEPTH)
+  else $error("more retains outstanding than the allocator can hold");
+
+  assert property (i_retain_sent |-> retain_head_valid)
+  else $error("retain sent with no hit answer waiting");
+
+  assert property (retain_head_valid |-> state_of(retain_head) == TRACK_RETAIN)
+  else $error("retain queued for an entry not waiting for one");
+
+  cover property (i_retain_sent && retain_push);
 
   assert property (i_die_status_valid |-> i_die_status.ctx.unit == DIE_UNIT_FRONTEND &&
                    i_die_status.ctx.index < (DIE_CTX_W - DIE_UNIT_W)'(unsigned'(TRACKS)) &&
