@@ -21,6 +21,8 @@ DIE_OK, DIE_UNCORRECTABLE, DIE_ERASED = 0, 3, 4
 STREAM_HOT, STREAM_COLD = 0, 1
 
 QUERY_LATENCY = 2
+# retains the allocator can hold before their retain_sent pulse
+RETAIN_LIMIT = 8
 LINE = 16
 TAGS = 256
 POISON_BIT = 1 << 31
@@ -95,6 +97,9 @@ class Knobs:
         self.barrier_delay = (1, 50)
         self.foreign_resp_share = 0.1
         self.buffer_rate = 0.7
+        self.retain_delay = (1, 12)
+        self.retain_stall_share = 0.05
+        self.retain_stall_len = (20, 120)
         self.epoch_period = 700
         self.max_live = 200
         self.credit_pool = 56
@@ -233,6 +238,9 @@ class FrontendEnv:
         self.block_done_queue = deque()
         self.unconfirmed = {}
         self.answers = {}
+        self.retains = deque()
+        self.last_retain = 0
+        self.retained = defaultdict(deque)
         self.missed = defaultdict(int)
         self.die_pending = []
         self.die_offer = None
@@ -417,7 +425,7 @@ class FrontendEnv:
         for name in ("i_cmd_valid", "i_handle_valid", "i_result_ready", "i_cpl_ready",
                      "i_buffer_ready", "i_read_epoch",
                      "i_map_req_ready", "i_map_resp_valid", "i_write_block_ready",
-                     "i_block_done_valid", "i_query_ready", "i_query_answer_valid",
+                     "i_block_done_valid", "i_query_ready", "i_query_answer_valid", "i_retain_sent",
                      "i_die_ready", "i_die_read_ready", "i_die_status_valid", "i_barrier_req_ready",
                      "i_barrier_done", "i_poison_req_ready"):
             getattr(dut, name).value = 0
@@ -499,6 +507,17 @@ class FrontendEnv:
         answer = self.answers.pop(self.cycle, None)
         dut.i_query_answer_valid.value = int(answer is not None)
         dut.i_query_answer.value = pack(ANSWER, answer or {})
+        if answer is not None and answer["hit"]:
+            self.queue_retain(answer)
+
+        # retain_sent pulses in answer order, once the buffer port takes each retain
+        if self.retains and self.retains[0][0] <= self.cycle:
+            _, ppa, handle, answered = self.retains.popleft()
+            self.retained[(ppa, handle)].append((answered, self.cycle))
+            dut.i_retain_sent.value = 1
+            self.stats["retains_sent"] += 1
+        else:
+            dut.i_retain_sent.value = 0
 
         # die status
         if self.die_offer is None:
@@ -527,7 +546,12 @@ class FrontendEnv:
         dut.i_cpl_ready.value = int(rng.random() < knobs.cpl_rate)
         dut.i_map_req_ready.value = int(rng.random() < knobs.map_rate)
         dut.i_write_block_ready.value = int(rng.random() < knobs.block_rate)
-        dut.i_query_ready.value = int(rng.random() < knobs.query_rate)
+        # Like the allocator, a query is taken only while the retains waiting for their pulse and
+        # the answers still to come leave room for one more retain.
+        room = len(self.retains) + len(self.answers) < RETAIN_LIMIT
+        dut.i_query_ready.value = int(room and rng.random() < knobs.query_rate)
+        if not room:
+            self.stats["retain_full"] += 1
         self.drive_die_ready()
         # the die port takes a ready host read unless another client holds that die
         dut.i_die_read_ready.value = int(rng.random() < knobs.die_rate)
@@ -541,6 +565,18 @@ class FrontendEnv:
         # sequence number after this cycle's map changes
         self.seq_driven = self.seq_next
         dut.i_seq_next.value = self.seq_next & 0xFFFFFFFF
+
+    def queue_retain(self, answer):
+        # The buffer port takes retains in order after a random delay, with a long stall now
+        # and then. The pulse follows in the cycle after the transfer.
+        rng, knobs = self.rng, self.knobs
+        delay = rng.randint(*knobs.retain_delay)
+        if rng.random() < knobs.retain_stall_share:
+            delay += rng.randint(*knobs.retain_stall_len)
+        pulse = max(self.cycle + 1 + delay, self.last_retain + 1)
+        self.last_retain = pulse
+        self.retains.append((pulse, answer["ppa"], answer["handle"], self.cycle))
+        self.stats["most_retains"] = max(self.stats["most_retains"], len(self.retains))
 
     def drive_die_ready(self):
         # a channel controller queue fills for a spell now and then, and held dies stay full
@@ -679,7 +715,7 @@ class FrontendEnv:
             ppa = int(dut.o_query.value)
             held = self.unconfirmed.get(ppa)
             if held is not None:
-                self.answers[self.cycle + QUERY_LATENCY] = {"hit": 1, "handle": held[0]}
+                self.answers[self.cycle + QUERY_LATENCY] = {"hit": 1, "handle": held[0], "ppa": ppa}
                 self.hit_answers.add((ppa, held[0]))
                 self.stats["query_hits"] += 1
             else:
@@ -821,6 +857,15 @@ class FrontendEnv:
                 from_buffer = write_handle == handle and (ppa, handle) in self.hit_answers
                 assert status == OK and (from_die or from_buffer), \
                     f"{where}: {command} lba {lba} {result}, expected ppa {ppa:#x}"
+                if from_buffer and not from_die:
+                    # the retain of a held handle transfers before the result that names it
+                    sent = self.retained[(ppa, handle)]
+                    assert sent, f"{where}: {command} lba {lba} result with handle {handle:#x} " \
+                        f"before its retain was sent"
+                    answered, pulse = sent.popleft()
+                    assert pulse < self.cycle, f"{where}: {command} result in the pulse cycle"
+                    self.stats["longest_retain_wait"] = max(self.stats["longest_retain_wait"],
+                                                            pulse - answered)
                 self.stats["from_buffer" if from_buffer and not from_die else "from_die"] += 1
         command.results[offset] = result
         self.stats["results"] += 1

@@ -23,7 +23,7 @@ async def random_traffic(dut):
     dut._log.info(dict(stats))
     expect_some(stats, "done_read", "done_write", "done_trim", "done_flush", "overtakes",
                 "conflicting_accepts", "completed_ahead", "query_hits", "from_buffer",
-                "from_die", "uncorrectable", "poisons", "cpl_stalls", "result_stalls",
+                "from_die", "retains_sent", "uncorrectable", "poisons", "cpl_stalls", "result_stalls",
                 "die_busy_cycles", "die_offers_untaken",
                 f"status_{ZERO_LENGTH}", f"status_{LBA_RANGE}", f"status_{DUPLICATE_TAG}")
 
@@ -298,6 +298,21 @@ async def first_cycle_after_reset(dut):
     expect_some(stats, "done_read", "done_write")
 
 
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def stalled_retain_holds_result(dut):
+    # every retain waits 50 cycles on the buffer port while the host takes results at once
+    knobs = Knobs(cmd_rate=0.0, confirm_delay=(5000, 5000), retain_delay=(50, 50),
+                  retain_stall_share=0.0, result_rate=1.0)
+    env = await start(dut, seed=22, num_lbas=NUM_LBAS, knobs=knobs)
+    env.scripted.append((WRITE, 1, 200, 8, 0))
+    env.hooks[200] = lambda env: env.scripted.extend([(READ, 2, 200, 8, 0), (READ, 3, 204, 4, 0)])
+    stats = await env.run(600)
+    dut._log.info(dict(stats))
+    assert stats["from_buffer"] == 12 and stats["retains_sent"] == 12, dict(stats)
+    assert stats["longest_retain_wait"] >= 50 and stats["most_retains"] == 8, dict(stats)
+    expect_some(stats, "retain_full")
+
+
 def test_frontend():
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
     for name in ("common.f", "frontend.f"):
@@ -325,5 +340,5 @@ def test_frontend():
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 11, f"expected 11 cocotb tests, {num_tests} ran"
+    assert num_tests == 12, f"expected 12 cocotb tests, {num_tests} ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
