@@ -17,7 +17,8 @@ Deviations
    * - Mount reads pages beyond the summaries, which the mount-read target does not allow.
      - The tail check reads each die's tail word line in full (every member plane, all three
        pages) because a torn or failed program can leave the summary page readable while data
-       pages are lost. Without it, mount could map flushed LBAs to torn slots.
+       pages are lost. Without it, mount could map flushed LBAs to torn slots. The mount test
+       will report the count of tail-check pages beside the target.
    * - Mount also reads in full the word line below a tail word line whose summary is
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
@@ -40,9 +41,12 @@ Deviations
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
    * - CI takes well over the ten minutes aimed at.
-     - The front end's Verilator build alone takes about ten minutes, the top level builds at two
-       geometries, and every mutant rebuilds its unit. No compile cache is used.
-
+     - The top level builds at two geometries (about 4 and 6.5 minutes at two compile jobs), the
+       full-size read-rate runs take 5 to 15 minutes each, and the map cache's mutants take up to
+       15 minutes each. No compile cache is used.
+   * - The full-size read-rate runs measure one trace of 2,048 reads each.
+     - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
+       second, so a longer trace would not fit the CI time.
 
 Not yet built
 =============
@@ -53,9 +57,13 @@ Not yet built
 
    * - feature
      - reason
-   * - GC engine, pacing and erase gate
-     - not yet built; without them a drive that is overwritten past its spare space stops
-       taking writes, and the victim selector is not yet wired into the top level
+   * - GC engine wiring in ``dcf_top``, pacing in the allocator and the erase gate
+     - the GC engine is built and tested alone (``dv/unit/gc_engine``) but not yet connected, and
+       the allocator does not yet take its host grants; without them a drive that is overwritten
+       past its spare space stops taking writes
+   * - GC engine summary lookup and poison after an uncorrectable or erased victim read
+     - the slot is reported on the engine's lost-slot port, which has no consumer until the health
+       manager exists, so such a victim ends quarantined
    * - Health manager (bad-block retirement, holding table, re-drive, poisoning, read disturb)
      - not yet built; on a program failure the allocator keeps the die's slots and skips the
        die, and the failed slots are never re-driven
@@ -70,16 +78,15 @@ Not yet built
    * - Write allocator: records journaled again after a failure, early close on a refresh,
        resume after mount
      - these wait for the health manager and the mount sequencer
-   * - Valid tracker: erase gate, GC bitmap reads, mount replay and count rebuild, DRAM error
-       handling
+   * - Valid tracker: erase gate, mount replay and count rebuild, DRAM error handling
      - the tracker flags a DRAM error response and uses the data as returned
    * - Journal: records journaled again after a program failure, barrier drain flip, DRAM
        error retry
      - a failed die word line's records stay non-durable and are reported for the health
        manager; barriers compare against the target sequence only
    * - Mutants
-     - the shares of the GC engine (2), the health manager (1) and the mount sequencer are not
-       yet drawn, because those units are not built
+     - the shares of the health manager (1) and the mount sequencer are not yet drawn, because
+       those units are not built
 
 Failing and held tests
 ======================
@@ -91,39 +98,26 @@ Failing and held tests
    * - test
      - reason
    * - ``dv/top/test_top_gc.py`` ``overwrite_into_gc``
-     - not started: it overwrites several times the spare space and needs the GC engine
+     - not started: it overwrites several times the spare space and needs the GC engine wired
+       in; host writes stop after about 70,000 cycles and the progress watchdog ends the test,
+       which costs more than a minute of wall time
    * - ``dv/top/test_top_program_fail.py`` ``overwrite_while_program_fails``
-     - not started: it needs the holding table and re-drive of the health manager
-   * - ``dv/tb/test_models.py`` ``test_write_amplification_at_plan_geometry``
-     - expected to fail: at the test plan's geometry (2 dies, 2 planes, 512 superblocks, 4 word
-       lines) one checkpoint image needs 552 pages because every per-superblock bitmap part starts
-       on a fresh page, four checkpoint superblocks hold 192, so no checkpoint commits, nothing
-       loses protection and the model's run stalls after the fill. The test plan's geometry or the
-       checkpoint image layout must change.
-   * - ``dv/top/test_top_random.py`` ``random_traffic_backpressure`` and
-       ``dv/top/test_top_reset.py`` ``reset_in_traffic``
-     - fail and are not started in CI: the buffer port carries a retain of handle 0x0002, which
-       the buffer manager model does not hold to the block (after a reset in traffic, a handle
-       forfeited at the reset). Retains come only from the allocator's in-flight read query, so
-       the query answers a hit it should not; not yet traced.
-   * - ``dv/top/test_top_full.py`` ``read_rate_nominal``
-     - fails and is not started in CI: 1.67 M reads per second at full size with the nominal NAND
-       timings, against the 3.4 M target; the cause is not yet found.
-   * - ``dv/top/test_top_basic.py`` ``overwrite_while_program_awaits_status``,
-       ``handle_order_overlapping_writes``, ``handle_order_interleaved_writes``;
-       ``dv/top/test_top_random.py`` ``random_traffic``; ``dv/top/test_top_reset.py``
-       ``reset_idle``, ``reset_with_program_beats_half_sent``; ``dv/top/test_top_full.py``
-       ``lookup_rate``, ``read_latency``, ``write_read_trim_flush``
-     - not started in CI: they passed in an integration copy of the tree but have not been rerun on
-       this tree since its last changes, and a hang would hold CI until a watchdog of many
-       simulated milliseconds. Only ``write_read_trim_flush`` and ``immediate_errors`` of
-       ``dv/top/test_top_basic.py`` run at the top level in CI.
+     - runs and fails: it needs the health manager's holding table and re-drive, so the failed
+       slot's handle is never released and the progress watchdog ends the test
+   * - ``dv/top/test_top_reset.py`` ``reset_in_traffic``
+     - runs and fails: after a reset in random traffic with backpressure, the restart (a format,
+       since no root has committed) never reports MOUNTED, and the progress watchdog ends the test
+       after 19,136 cycles with nothing moving. Not yet traced. The other reset tests pass.
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell
    * - Mutant M20 (victim selector score tree)
-     - survives the victim selector's tests; a tie may never reach that compare, which is not
-       yet shown
+     - survives: generations differ in age, the low part of the compared key, so no tie reaches
+       this compare. An eqy run at a small geometry found the fault equivalent, and the table
+       already holds its two waivers.
+   * - Mutant M30 (victim selector place RAM enable)
+     - survives: the extra read of the place RAM falls in an idle cycle whose data no stage
+       uses, which is not yet shown equivalent
 
 Weaknesses found and not yet fixed
 ==================================
@@ -134,38 +128,48 @@ Weaknesses found and not yet fixed
 
    * - weakness
      - reason and effect
-   * - The victim selector drops list events when its 64-entry event queue is full.
-     - The valid tracker's event stream has no backpressure. A burst of more than about 80
-       list-changing events faster than one per 4 cycles (for example protection ending on many
-       superblocks at one checkpoint) loses events, and a superblock can stay on or off a list
-       until its next event. An assertion flags the overflow.
-   * - The victim selector's close epoch can be one epoch old for two closes within 2 cycles of an
-       epoch end.
-     - The tracker samples the epoch at close time.
-   * - The front end frees the entry of a command rejected for range, zero length or not-ready two
-       cycles after acceptance, before its completion transfers.
-     - A host that reuses that tag within that window gets it accepted instead of
-       ``DUPLICATE_TAG``.
+   * - A stream starts its next program only after every slot beat of its current program has
+       transferred.
+     - Slot beats wait on their die's ready bit, so a die that drops its ready bit in the middle
+       of a program holds up that stream's other programs. Other streams and erases go on.
+   * - A slot beat offered while its die was ready but passed over at the die port for a host
+       read is held until taken.
+     - Beats after the first must be held, so the allocator sends no other die command until
+       that die is ready again.
+   * - A GC victim request waits while the victim selector's event queue holds entries.
+     - A request is accepted only with the queue empty and the list engine idle, so list events
+       arriving at one per 4 cycles or faster hold it back for as long as they last.
+   * - The GC engine reads the victim bitmap directly from DRAM, not through the tracker's
+       coalescing buffer.
+     - A closed victim takes no set, and a set still buffered at close only leaves the victim
+       quarantined, so no slot is lost, but the victim is not erased.
+   * - A refresh starts once its superblock is ``CLOSED``, without a separate wait for the map
+       updates of its slots.
+     - ``CLOSED`` is set only after the last die word line is confirmed, and no unit reports
+       outstanding map updates per superblock.
+   * - A change of a GC candidate's state between the GC engine's read and its ``COLLECTING``
+       update is overwritten.
+     - The tracker's state update is unconditional. A compare-and-set update is needed once the
+       erase gate moves superblocks itself.
+   * - The GC grant counter is held at zero instead of going negative if both host streams take
+       more than it holds in one cycle.
+     - Each stream sees only the registered count. An assertion flags the case.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
-   * - The allocator offers one die command at a time.
-     - A program waiting for a busy die holds up the allocator's other programs and erases.
-   * - The DRAM port's registered AXI valid outputs can be high in the first cycle of a reset.
-     - The reset is synchronous, so they are low from the first clock edge in reset. No transfer
-       is accepted then only if the DRAM side is also in reset, as the interface specification
-       requires of the interconnect.
-   * - RAM wrappers can be written in the first cycle of a reset.
-     - Enables come from control state that is undefined until the first edge in reset. The
-       address checks are held off in reset. Units that read RAM contents after reset without a
-       valid flag in flops are exposed (see the reset test above).
    * - The map cache pipeline model grants a client at most every other slot.
      - The arbiter's two-request queue per client and the drop of a younger operation after a
        reject were added after the model and are checked only by the unit testbench.
    * - The journal reads back the first record of each summary slot to fill its header.
      - This costs one DRAM round trip per seal and no storage.
+   * - Outputs are not checked at the first clock edge of the power-up reset.
+     - The flops still hold their random initial state at that edge. Every valid and ready
+       output is gated with the reset, and the check runs from the first edge of every later
+       reset.
    * - Common FIFO assertions can fire at time 0 under random initial state.
      - They sample before the first reset edge when a testbench releases reset at time 0; every
        testbench holds reset from time 0.
+   * - The GC engine has not been synthesized or timed.
+     - No synthesis run has been made yet.
 
 Targets not yet measured
 ========================
@@ -177,17 +181,11 @@ Targets not yet measured
    * - target
      - reason
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - needs the GC engine; the model's own trace run exists but fails at the plan's geometry
-       (see above)
+     - needs the GC engine wired in. The model's own figure for the plan's run is 13.89 over the
+       last 2N blocks, with the free pool never below 3 (``make test``,
+       ``dv/tb/test_models.py``)
    * - Mount reads
-     - needs the mount sequencer, and deviates as listed above
+     - needs the mount sequencer, and deviates as listed above. The model already computes the
+       reads a mount may issue, and the test plan gives the checks.
    * - Read rate at full size with background writes
      - needs the GC engine
-   * - Read lookups at the top level (one every 8 cycles with every lookup missing, one every 2
-       on hits)
-     - measured by ``dv/top/test_top_full.py`` ``lookup_rate`` in an integration copy (6.94 and
-       2.00 cycles), not yet rerun on this tree; the map cache's own testbench measures both in
-       ``make test``
-   * - Read rate at full size, reads only
-     - missed: 1.67 M reads per second against 3.4 M (see above)
-

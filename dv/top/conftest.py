@@ -14,15 +14,13 @@ if str(DV) not in sys.path:
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
 # through the environment's progress watchdog.
-RETAIN_ORDER = "fails: with the buffer port held back, a read result names a write handle before its retain transfers"
 KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
         "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
-    ("test_top_random", "random_traffic_backpressure"): RETAIN_ORDER,
-    ("test_top_reset", "reset_in_traffic"): RETAIN_ORDER,
-    ("test_top_retain", "retain_before_result"): RETAIN_ORDER,
+    ("test_top_reset", "reset_in_traffic"):
+        "fails: the format that restarts the block after a reset in traffic never reports MOUNTED",
 }
 
 

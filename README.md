@@ -29,14 +29,15 @@ map and 256 host commands in flight. It is written in SystemVerilog for one 333 
 
 ## Status
 
-The main path is built: command front end, map arbiter and map cache, write allocator, valid tracker,
-journal, die port, DRAM port, registers (without statistics and interrupts) and format, wired in
-`dcf_top`, with the victim selector, which nothing uses until the GC engine exists. Two top-level
-tests (a directed write, read, trim and flush, and the immediate error completions) pass at reduced
-geometry; the other top-level tests are failing or not yet rerun and are listed. The GC engine, health
-manager, checkpoint unit and mount sequencer are not built, so the block has no garbage collection, no
-media-error recovery and no power-loss recovery yet. `doc/known_issues.rst` lists every missing
-feature, every failing or held test and every target not yet measured.
+The main path is built and wired in `dcf_top`: command front end, map arbiter and map cache, write
+allocator, valid tracker, journal, die port, DRAM port, registers (without statistics and interrupts)
+and format, with the victim selector. Write, read, trim and flush run end to end under the top-level
+tests at reduced geometry and at full size, with backpressure, busy dies, reset in mid-traffic and an
+access in the first cycle after reset. The GC engine is built and tested alone but not yet wired in,
+so the block has no garbage collection yet, and the health manager, checkpoint unit and mount
+sequencer are not built, so there is no media-error recovery and no power-loss recovery.
+`doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
+measured.
 
 | unit | RTL | own testbench | wired in `dcf_top` |
 |---|---|---|---|
@@ -48,7 +49,8 @@ feature, every failing or held test and every target not yet measured.
 | journal | `rtl/journal` | `dv/unit/journal` | yes |
 | die port, DRAM port | `rtl/port` | `dv/unit/port` | yes |
 | registers, format | `rtl/regs`, `rtl/mount` | `dv/unit/regs`, `dv/unit/mount` | yes |
-| victim selector | `rtl/gc` | `dv/unit/gc` | yes, unused until the GC engine exists |
+| victim selector | `rtl/gc` | `dv/unit/gc` | yes, unused until the GC engine is wired in |
+| GC engine | `rtl/gc` (`dcf_gc_*`) | `dv/unit/gc_engine` | no |
 
 ## Layout
 
@@ -73,6 +75,9 @@ feature, every failing or held test and every target not yet measured.
 | `make mutants` | each row of `dv/mutants.tsv` applied to a copy of the tree and run against its test |
 | `make model` | the Murphi models with rumur, each limited to five minutes (outside CI) |
 
+`make lint`, `make elab` and `make test` run `JOBS` builds or test processes at a time, by default
+the machine's core count.
+
 CI runs `.ci/run`, which installs rumur from Debian and the Python packages the tests use (cocotb
 2.1.0, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist) and runs
 `make lint test elab mutants`. Verilator, slang and Yosys come from the machine image.
@@ -81,9 +86,18 @@ CI runs `.ci/run`, which installs rumur from Debian and the Python packages the 
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| read lookups, every lookup a hit, front end alone | one every 2 cycles | one every 2.00 cycles | `make test` (`dv/unit/map`, `test_lookup_rate_hit_one_client`) |
-| read lookups, every lookup a miss, 200-cycle DRAM latency, front end alone | one every 8 cycles | one every 6.74 cycles | `make test` (`dv/unit/map`, `test_lookup_rate_miss_one_client`) |
+| read lookups at full size, every lookup a hit | one every 2 cycles | one every 2.00 cycles | `make test` (`dv/top/test_top_full.py`, `lookup_rate`) |
+| read lookups at full size, every lookup a miss, 200-cycle DRAM latency | one every 8 cycles | one every 6.94 cycles | `make test` (`dv/top/test_top_full.py`, `lookup_rate`) |
+| read rate at full size, reads only, capacity NAND timings (20 us array time) | 3.4 M reads/s | 5.35 M reads/s (NAND model alone under an ideal FTL: 5.35 M) | `make test` (`dv/top/test_top_full.py`, `read_rate_capacity`) |
+| read rate at full size, reads only, nominal NAND timings | 95% of the NAND model alone under an ideal FTL | 2.28 M reads/s against 2.29 M (99.4%) | `make test` (`dv/top/test_top_full.py`, `read_rate_nominal`) |
+| block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
+| write amplification, reference model alone, plan geometry | none for the model | 13.89 over the last 2N blocks, free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
 
-Both figures are from the map cache's own testbench. The same targets at the top level
-(`dv/top/test_top_full.py`, `lookup_rate`) are listed with their state in `doc/known_issues.rst`. Write
-amplification, the read rate and mount reads are not measured yet.
+The read rate is measured in two runs because the NAND alone cannot reach 3.4 M random reads per
+second at its nominal 50 us array time with 256 commands in flight. The capacity run shortens the
+array time until the NAND model alone, driven by an ideal FTL on the same trace, passes 4.5 M reads
+per second, and the block must then sustain 3.4 M. The nominal run keeps the nominal timings and
+compares the block with the NAND model alone. Both runs read 2,048 mapped LBAs on one fixed-seed
+trace and count a window of 1,024 reads (design specification, Read rate). Write amplification of
+the block against the model, the read rate with writes and GC underneath, and mount reads are not
+measured yet.
