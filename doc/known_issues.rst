@@ -104,10 +104,6 @@ Failing and held tests
    * - ``dv/top/test_top_program_fail.py`` ``overwrite_while_program_fails``
      - runs and fails: it needs the health manager's holding table and re-drive, so the failed
        slot's handle is never released and the progress watchdog ends the test
-   * - ``dv/top/test_top_reset.py`` ``reset_in_traffic``
-     - runs and fails: after a reset in random traffic with backpressure, the restart (a format,
-       since no root has committed) never reports MOUNTED, and the progress watchdog ends the test
-       after 19,136 cycles with nothing moving. Not yet traced. The other reset tests pass.
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

@@ -110,14 +110,17 @@ class DramModel:
             while True:
                 yield self.rng.random() >= probability
 
+        # clearing a pause generator leaves the channel's last pause value in place
         for channel in (self.aw, self.w, self.ar):
             if ready_probability >= 1.0:
                 channel.clear_pause_generator()
+                channel.pause = False
             else:
                 channel.set_pause_generator(gate(ready_probability))
         for channel in (self.b, self.r):
             if valid_probability >= 1.0:
                 channel.clear_pause_generator()
+                channel.pause = False
             else:
                 channel.set_pause_generator(gate(valid_probability))
 

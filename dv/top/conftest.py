@@ -19,8 +19,6 @@ KNOWN_FAILURES = {
         "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
-    ("test_top_reset", "reset_in_traffic"):
-        "fails: the format that restarts the block after a reset in traffic never reports MOUNTED",
 }
 
 
