@@ -41,9 +41,9 @@ Deviations
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
    * - CI takes well over the ten minutes aimed at.
-     - The top level builds at two geometries (about 4 and 6.5 minutes at two compile jobs), the
-       full-size read-rate runs take 5 to 15 minutes each, and the map cache's mutants take up to
-       15 minutes each. No compile cache is used.
+     - ``.ci/run`` took 34 minutes on an 8-core machine, 23.5 of them in ``make test``. The top
+       level builds at two geometries (about 4 and 6.5 minutes at two compile jobs), and the
+       full-size read-rate runs take 5 to 15 minutes each. No compile cache is used.
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
