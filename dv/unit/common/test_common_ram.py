@@ -133,6 +133,16 @@ async def write_through_reset(dut, write, contents, width):
     write(0, 0, 0)
 
 
+async def read_back(dut, read, contents):
+    for address, value in contents.items():
+        await FallingEdge(dut.i_clk)
+        read(address)
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        got = int(dut.o_rdata.value)
+        assert got == value, f"address {address:#x} holds {got:#x} after reset, expected {value:#x}"
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def sp_write_in_reset(dut):
     depth, width = shape(dut)
@@ -150,15 +160,12 @@ async def sp_write_in_reset(dut):
     contents = await fill(dut, write, random.sample(range(depth), min(depth, 8)), width)
     await write_through_reset(dut, write, contents, width)
 
-    for address, value in contents.items():
-        await FallingEdge(dut.i_clk)
+    def read(address):
         dut.i_en.value = 1
         dut.i_we.value = 0
         dut.i_addr.value = address
-        await RisingEdge(dut.i_clk)
-        await ReadOnly()
-        got = int(dut.o_rdata.value)
-        assert got == value, f"address {address:#x} holds {got:#x} after reset, expected {value:#x}"
+
+    await read_back(dut, read, contents)
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
@@ -177,14 +184,11 @@ async def r1w_write_in_reset(dut):
     contents = await fill(dut, write, random.sample(range(depth), min(depth, 8)), width)
     await write_through_reset(dut, write, contents, width)
 
-    for address, value in contents.items():
-        await FallingEdge(dut.i_clk)
+    def read(address):
         dut.i_re.value = 1
         dut.i_raddr.value = address
-        await RisingEdge(dut.i_clk)
-        await ReadOnly()
-        got = int(dut.o_rdata.value)
-        assert got == value, f"address {address:#x} holds {got:#x} after reset, expected {value:#x}"
+
+    await read_back(dut, read, contents)
 
 
 SP_SHAPES = [(256, 32), (48, 39), (2048, 39)]
