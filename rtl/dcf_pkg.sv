@@ -532,6 +532,16 @@ package dcf_pkg;
     sb_state_e       state;
   } sb_update_t;
 
+  // host slot grants of the GC engine to the two host streams
+  localparam int GRANT_W = 26;
+  localparam int HOST_STREAMS = 2;
+
+  // refresh request from the health manager to the GC engine
+  typedef struct packed {
+    logic [SB_W-1:0]            sb;
+    logic [SB_GENERATION_W-1:0] generation;
+  } refresh_req_t;
+
   // read-modify-write operations on the superblock record
   typedef enum logic [2:0] {
     SB_OP_READ      = 3'd0,

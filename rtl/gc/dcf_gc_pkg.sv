@@ -8,16 +8,8 @@ package dcf_gc_pkg;
   localparam int PAGE_WORD_W = 3;
   localparam int DIE_MASK_W = MAX_PLANES * SLOTS_PER_PAGE;
 
-  // host slot grants
-  localparam int GRANT_W = 26;
+  // member planes of a victim
   localparam int MEMBER_W = 9;
-  localparam int HOST_STREAMS = 2;
-
-  // refresh request from the health manager
-  typedef struct packed {
-    logic [SB_W-1:0]            sb;
-    logic [SB_GENERATION_W-1:0] generation;
-  } refresh_req_t;
 
   // what a victim slot read asks for next
   typedef enum logic [1:0] {
