@@ -28,6 +28,7 @@ BUILDS += frontend.dcf_cmd_frontend
 BUILDS += gc.dcf_victim_select
 BUILDS += gc.dcf_gc_engine
 BUILDS += journal.dcf_journal
+BUILDS += health.dcf_health
 
 # packages under rtl/ checked on their own
 PACKAGES := dcf_pkg
