@@ -1,4 +1,5 @@
 rtl/health/dcf_health_pkg.sv
+rtl/health/dcf_health_queue.sv
 rtl/health/dcf_health_counts.sv
 rtl/health/dcf_health_refresh.sv
 rtl/health/dcf_health_retire.sv

@@ -124,6 +124,7 @@ module dcf_health
   logic                             resp_mine;
   logic                             credit_return_r;
   logic                             lost_done_valid;
+  logic                             media_valid_r;
 
   // units
   logic                             retire_ar_valid;
@@ -414,7 +415,7 @@ module dcf_health
   end
 
   // each request holds a poison credit, given back when nothing changed
-  assign o_map_valid = request_valid_r && i_poison_credit != '0;
+  assign o_map_valid = request_valid_r && i_poison_credit != '0 && i_rst_n;
   assign o_map = request_r;
   assign o_poison_credit_take = o_map_valid && i_map_ready;
 
@@ -429,15 +430,14 @@ module dcf_health
     end
   end
 
-  assign o_poison_credit_return = credit_return_r;
+  assign o_poison_credit_return = credit_return_r && i_rst_n;
 
   // last media failure, one report per cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_media_error_valid <= 1'b0;
+      media_valid_r <= 1'b0;
     end else begin
-      o_media_error_valid <= retire_media_valid || lost_media_valid ||
-          (i_poison_valid && o_poison_ready);
+      media_valid_r <= retire_media_valid || lost_media_valid || (i_poison_valid && o_poison_ready);
     end
   end
 
@@ -450,6 +450,8 @@ module dcf_health
       o_media_error <= '{unit: DIE_UNIT_FRONTEND, result: DIE_UNCORRECTABLE, ppa: i_poison.ppa};
     end
   end
+
+  assign o_media_error_valid = media_valid_r && i_rst_n;
 
   // DRAM reads, one address register for the three users
   assign r_sub = i_dram_r.tag[DRAM_SUB_W-1:0];
@@ -529,6 +531,7 @@ module dcf_health
 
   assign o_dram_error = counts_dram_error || retire_dram_error || lost_dram_error;
   assign o_idle = counts_idle && refresh_idle && retire_idle && lost_idle && !request_valid_r &&
+      !event_valid_r && !corrected_valid_r && !credit_return_r &&
       !poison_head_valid && !ar_valid_r && !write_valid_r;
 
   /* verilator lint_on PINCONNECTEMPTY */

@@ -2,7 +2,7 @@ module dcf_health_counts
   import dcf_pkg::*;
   import dcf_health_pkg::*;
 #(
-    parameter int ENTRIES = 16,
+    parameter int ENTRIES = 32,
     parameter int EVENT_DEPTH = 16,
     parameter int WRITE_DEPTH = 8,
     parameter int ROOM_W = 4

@@ -3,7 +3,7 @@ module dcf_health_retire
   import dcf_health_pkg::*;
 #(
     parameter int NUM_PLANES = MAX_PLANES,
-    parameter int DEPTH = 16
+    parameter int DEPTH = 512
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -66,8 +66,7 @@ module dcf_health_retire
       '{erase: 1'b1, fail: i_erase_fail} :
       '{erase: 1'b0, fail: i_program_fail};
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  dcf_fifo #(
+  dcf_health_queue #(
       .WIDTH($bits(retire_job_t)),
       .DEPTH(DEPTH)
   ) u_jobs (
@@ -78,8 +77,7 @@ module dcf_health_retire
       .i_data (push_job),
       .o_valid(job_valid),
       .i_ready(pop),
-      .o_data (job),
-      .o_count()
+      .o_data (job)
   );
 
   // bad-block word read, set and written back, then one RETIRE per plane
@@ -195,8 +193,6 @@ module dcf_health_retire
   assign o_dram_error = i_rst_n && ((step_r == STEP_DATA && i_r_valid && i_r_error) ||
                                     (step_r == STEP_ANSWER && i_b_valid && i_b_error));
   assign o_idle = step_r == STEP_IDLE && !job_valid;
-
-  /* verilator lint_on PINCONNECTEMPTY */
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
