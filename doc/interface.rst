@@ -586,7 +586,7 @@ controller returns both unchanged and does not interpret them.
      - Victim and refresh page reads, summary reads after an uncorrectable victim read
    * - 3
      - Health manager
-     - None. The value is reserved for the health manager.
+     - Summary reads into DRAM after an uncorrectable or erased victim read
    * - 4
      - Journal
      - None. The value is reserved for the journal.
@@ -760,7 +760,8 @@ ID, relying on AXI ordering within an ID.
    * - ``1_001_xx``
      - Journal (staging, sort area)
    * - ``1_010_xx``
-     - Health manager (bad-block table, read counts)
+     - Health manager (bad-block updates on ``1_010_00``, read counts on ``1_010_01``, member masks and
+       summary reads on ``1_010_10``)
    * - ``1_011_xx``
      - Checkpoint (drain, superblock table)
    * - ``1_100_xx``
@@ -857,7 +858,8 @@ Scratch
    The superblock table is at offset 0, 8 bytes per superblock (``NUM_SBS`` x 8 bytes). The 64-bit word of
    superblock *b* at ``SCRATCH_BASE`` + 8\ *b* holds ``sb_info_t`` in bits 41:0 (``count`` [41:20],
    ``state`` [19:17], ``is_protected`` [16], ``generation`` [15:8], ``close_epoch`` [7:0]) and 0 in bits
-   63:42. Mount takes only the ``QUARANTINE`` state from it and rebuilds the rest. The remainder of the
+   63:42. Mount takes only the ``QUARANTINE`` state from it and rebuilds the rest. The last 4 KiB page
+   of the region, at offset 0x1F_F000, takes the health manager's summary reads. The remainder of the
    region is the block's own.
 
 Before it sets ``FORMAT``, firmware writes the factory bad blocks into the bad-block table. Format clears

@@ -1524,11 +1524,86 @@ Media errors
      - the read returns ``UNCORRECTABLE`` and the health manager poisons the LBA by
        compare-and-swap (expected = the entry the read looked up)
    * - uncorrectable GC read
-     - as in `Victim walk`_
+     - the health manager finds the LBA in the summaries of the slot's die word line and poisons
+       it (see `Lost GC slots`_)
    * - corrected-bit count above CORRECTED_LIMIT
      - the superblock is queued for refresh
    * - block read count reaches READ_DISTURB
      - the superblock is queued for refresh
+
+Health manager operation
+------------------------
+
+The health manager (``dcf_health``) owns the bad-block table and the read counts in DRAM. It
+watches every command beat on the die command port and every status on the die status port,
+takes failure reports from the allocator, poison requests from the front end and lost slots from
+the GC engine, and sends compare-and-swaps to the map, RETIRE records to the journal and refresh
+requests to the GC engine. Its four paths work independently and share only the map client and
+the DRAM client.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - channel
+     - direction
+     - content
+   * - ``poison``
+     - from front end
+     - ``poison_req_t`` {lba, ppa}, valid/ready, one per uncorrectable or erased host read
+   * - map client 3
+     - to arbiter
+     - compare-and-swap with expected = {0, ppa} and new = {1, ppa}, ID 0 for a host poison and 1
+       for a lost GC slot, response by client and ID
+   * - poison credits
+     - journal
+     - ``poison_credit`` in, ``poison_credit_take`` and ``poison_credit_return`` out
+   * - ``program_fail``, ``erase_fail``
+     - from allocator
+     - ``media_fail_t`` {die word line, failing planes}, a pulse with no backpressure
+   * - ``retire``
+     - to journal
+     - ``control_record_t`` of kind RETIRE, valid/ready
+   * - ``lost``
+     - from GC engine
+     - {ppa} of an uncorrectable or erased victim slot, valid/ready
+   * - ``refresh``
+     - to GC engine
+     - ``refresh_req_t`` {sb, generation}, valid/ready
+   * - superblock read
+     - valid tracker reader
+     - {sb} out, ``sb_report_t`` back with no backpressure
+   * - command and status watch
+     - die port, top level
+     - every beat that transfers on the die command port, and every status that transfers on the
+       die status port, with no backpressure
+   * - die reads
+     - to die port
+     - context unit health manager, one summary slot into DRAM, offered only for a ready die that
+       is not open, status back
+   * - bad-block table, read counts, summaries
+     - DRAM client health
+     - sub-ID 0 for failure updates, 1 for read counts, 2 for member masks and summary reads
+   * - lost report
+     - to registers
+     - ``lost_report_t`` {ppa, outcome}, a pulse
+   * - media error
+     - to registers
+     - ``media_error_t`` of every failure, uncorrectable host read and lost slot, a pulse
+   * - ``dram_error``, ``count_dropped``
+     - to registers
+     - a pulse per DRAM error response and per read count event dropped
+
+Poisoning
+---------
+
+A poison request from the front end waits in a queue of four. The manager issues it as a
+compare-and-swap only while the journal's poison credit count is nonzero, and takes one credit
+with the request. A response with ``changed`` = 0 (the LBA was written, trimmed or poisoned
+meanwhile) gives the credit back in the next cycle. A successful poison leaves its credit with
+its record, which the journal returns when the record leaves its side queue. The map client
+carries one request at a time in a register, and a lost GC slot is served ahead of a waiting
+host poison.
 
 Program failure
 ---------------
@@ -1556,6 +1631,9 @@ PPA are served from the handle and barriers wait for the copy. Replay clears bot
 PPA and the PPA the map holds (see `Replay`_), so the bit of the copy from before the failure is
 cleared then.
 
+Step 1 is done by the health manager as given in `Bad-block updates`_. The other steps belong to
+the allocator and the journal.
+
 A program failure of a checkpoint or root die word line retires the block and is handled in
 `Checkpoint`_ and `Roots`_.
 
@@ -1577,7 +1655,25 @@ Erase failure
 -------------
 
 The block is marked bad, a RETIRE record is journaled, and the superblock opens without it. The
-OPEN records carry the mask after the erase.
+OPEN records carry the mask after the erase. The health manager updates the table as for a
+program failure.
+
+Bad-block updates
+-----------------
+
+The allocator reports each program and erase failure in one cycle with the failing planes, and
+the manager queues the reports in a RAM of FAIL_DEPTH entries, one for every program and erase
+that can await its status. Reports are handled one at a time in arrival order. The manager
+reads the 16-byte table word that holds the die's planes, sets the bits of the failing planes
+below ``NUM_PLANES``, writes the word back and waits for its write response, so the next report
+always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
+first, with ``seq`` set to the newest sequence number given when the manager started on the report. Each
+report is also passed to the registers as the last media failure.
+
+A table read with an error response leaves the word unwritten, because writing it would clear
+the bits it could not read. A write with an error response is not retried. Both raise
+``DRAM_ERROR``, and the RETIRE records are journaled in every case, so mount marks the blocks bad
+from the journal.
 
 Refresh
 -------
@@ -1588,12 +1684,137 @@ open superblock closes it early (see `Opening and closing`_). A refresh starts o
 superblock is closed, every program in it is confirmed and every map operation for its slots has
 returned, and it then walks the superblock as a victim.
 
+The health manager queues a candidate superblock when a read count reaches READ_DISTURB or when
+a read status reports ``corrected`` above CORRECTED_LIMIT. It takes candidates in order, reads
+the superblock's generation from the valid tracker and sends the request. A superblock that has
+been requested is not requested again until an erase of one of its blocks is seen on the die
+command port, as long as it is among the last RECENT_REQUESTS requested. A candidate for such a
+superblock is dropped when it is queued and again when it reaches the head. The GC engine merges
+any repeat that passes.
+
+The corrected bits of a status are charged to the block of its read. For a host read the manager
+takes the block from the command with the same read-tracker index, which it keeps in a table of
+256 entries. For a GC read it takes the block of the latest GC read, because the GC engine has
+reads of one victim only in flight. Statuses of other units are not charged. A read count
+candidate always has a place in the candidate queue, because a read count read is issued only
+while the queue has room for a candidate from every read in flight. A corrected-bit candidate is
+dropped when the queue has no spare place beyond those, and the next high status of that block
+queues it again.
+
 Read counts
 -----------
 
 Each block has a 16-bit read count in DRAM, in the format of the interface specification (DRAM
 layout). It is increased by one for every read command to a page of that block (host or GC)
 through a small coalescing buffer.
+
+The manager counts every read command header with context unit front end or GC that transfers
+on the die command port, against the block of its plane. Every erase command header sets the
+counts of its planes' blocks to 0, whichever unit issues it. Other reads and the slot beats of
+programs are not counted. Events enter a queue of EVENT_DEPTH entries, and one event per cycle
+moves from its head into the coalescing buffer.
+
+The buffer has COUNT_ENTRIES entries, each holding one 16-byte word of the read count region
+(eight blocks, those of two dies of one superblock), an 8-bit increment and a restart flag per
+block. An event for a word already in the buffer adds to its entry in any state. An event for
+another word takes a free entry, and waits at the head of the queue while no entry is free. An
+entry with work is read from DRAM. When its data returns, each block's count becomes its DRAM
+value (or 0 if its restart flag is set) plus its increment, saturating at 65,535, and the
+increments and flags are cleared, so later events gather for the next read-modify-write. The
+word is written back, and when its write response returns the entry reads again if new work
+gathered, or else becomes free. One word therefore never has two read-modify-writes in
+flight, and an increment saturates at 255 between two of them.
+
+A block whose count goes from below READ_DISTURB to READ_DISTURB or above in one
+read-modify-write queues its superblock for refresh. With READ_DISTURB set to 0 no count
+queues a refresh.
+
+A read with an error response leaves the word unwritten and drops the increments it carried. A
+write with an error response loses them as well. Both raise ``DRAM_ERROR``. An event that finds
+the event queue full is dropped and reported on ``count_dropped``. At 200 cycles of DRAM latency
+COUNT_READS reads in flight keep up with one counted read to a new word every 25 cycles, above
+the host read rate of the performance target (one every 98 cycles), and a burst of GC reads over
+one superblock falls into at most 32 words.
+
+Lost GC slots
+-------------
+
+The GC engine reports an uncorrectable or erased victim slot on its lost-slot port, and the
+manager handles one lost slot at a time from a queue of four:
+
+#. It reads the table word of the slot's die and block, and takes the member planes of that die
+   (not bad and below ``NUM_PLANES``).
+#. It reads summary slot 0 of the slot's die word line, at the highest good position, with a die
+   read to the last 4 KiB page of the scratch region, and then reads that page from DRAM in one
+   burst of 256 beats.
+#. The header must carry ``SUMMARY_MAGIC``, the slot's superblock, word line and die, and the
+   summary index read. Summary 0 gives the number of summary slots.
+#. The first of the ``records`` records that is a map record, is not a poisoning and names the
+   slot in ``desired`` gives the LBA. If no record names it, the next summary slot (the next lower
+   good position) is read in the same way, until every summary of the die word line has been
+   read.
+#. The LBA is poisoned by compare-and-swap (expected = the slot's PPA, new = the PPA with the
+   poison flag) under a poison credit, as for a host poison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - outcome
+     - cause
+   * - ``POISONED`` (0)
+     - the compare-and-swap succeeded
+   * - ``STALE`` (1)
+     - the LBA no longer maps to the slot, so nothing changed
+   * - ``NO_RECORD`` (2)
+     - no summary of the die word line names the slot
+   * - ``UNREADABLE`` (3)
+     - the table word or a summary beat read with an error response, the die has no member
+       plane, a summary slot read ``UNCORRECTABLE`` or ``ERASED``, or a header did not match
+
+The outcome goes to the registers with the slot's PPA. The slot's bit stays set in every
+outcome but ``POISONED``, so the victim's count stays above zero and the GC engine quarantines
+the victim at the end of its walk. A successful poison clears the bit through the map's
+valid-tracker operation, and if the GC engine reads the victim's count before the poison has
+committed, the victim is quarantined as well. Member planes are read from the table when the
+slot is handled, so a die word line written before a later retirement of its highest plane
+gives ``UNREADABLE``.
+
+Health manager sizes
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - parameter
+     - value
+     - use
+   * - ``FAIL_DEPTH``
+     - 512
+     - failure reports waiting, in a RAM, at least the 3 x 64 programs and 3 x 64 erases that
+       can await a status
+   * - ``EVENT_DEPTH``
+     - 16
+     - read and erase events waiting for the coalescing buffer
+   * - ``COUNT_ENTRIES``
+     - 32
+     - read count words in the coalescing buffer
+   * - ``COUNT_READS``
+     - 8
+     - read count read-modify-writes with their DRAM read in flight or their write waiting
+   * - ``CANDIDATE_DEPTH``
+     - 8
+     - refresh candidates waiting for the generation read
+   * - ``RECENT_REQUESTS``
+     - 8
+     - superblocks requested since their last erase that suppress a repeat
+   * - ``POISON_DEPTH``
+     - 4
+     - host poison requests waiting for the map
+   * - ``LOST_DEPTH``
+     - 4
+     - lost GC slots waiting
 
 
 Journal and durability

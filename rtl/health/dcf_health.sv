@@ -2,11 +2,10 @@ module dcf_health
   import dcf_pkg::*;
   import dcf_health_pkg::*;
 #(
-    parameter int NUM_DIES = MAX_DIES,
+    parameter int NUM_DIES   = MAX_DIES,
     parameter int NUM_PLANES = MAX_PLANES,
-    parameter int CREDIT_W = 7,
-    parameter int HOST_READS = 256,
-    parameter int POISON_DEPTH = 4
+    parameter int CREDIT_W   = 7,
+    parameter int HOST_READS = 256
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -88,7 +87,7 @@ module dcf_health
     output logic                               o_idle
 );
 
-  localparam int ROOM_W = 4;
+  localparam int ROOM_W = CANDIDATE_ROOM_W;
   localparam int HOST_READ_W = $clog2(HOST_READS);
 
   // die command stream

@@ -2,10 +2,7 @@ module dcf_health_counts
   import dcf_pkg::*;
   import dcf_health_pkg::*;
 #(
-    parameter int ENTRIES = 32,
-    parameter int EVENT_DEPTH = 16,
-    parameter int WRITE_DEPTH = 8,
-    parameter int ROOM_W = 4
+    parameter int ROOM_W = CANDIDATE_ROOM_W
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -34,7 +31,7 @@ module dcf_health_counts
     output logic                            o_idle
 );
 
-  localparam int ENTRY_INDEX_W = $clog2(ENTRIES);
+  localparam int ENTRY_INDEX_W = $clog2(COUNT_ENTRIES);
 
   typedef enum logic [1:0] {
     PHASE_GATHER = 2'd0,
@@ -51,29 +48,29 @@ module dcf_health_counts
   } write_t;
 
   // entries
-  logic         [              ENTRIES-1:0]                   valid_r;
-  logic         [              ENTRIES-1:0]                   valid_nxt;
-  logic         [              ENTRIES-1:0][COUNT_WORD_W-1:0] word_r;
-  logic         [              ENTRIES-1:0][COUNT_WORD_W-1:0] word_nxt;
-  deltas_t      [              ENTRIES-1:0]                   delta_r;
-  deltas_t      [              ENTRIES-1:0]                   delta_nxt;
-  logic         [              ENTRIES-1:0][ COUNT_LANES-1:0] clear_r;
-  logic         [              ENTRIES-1:0][ COUNT_LANES-1:0] clear_nxt;
-  phase_e       [              ENTRIES-1:0]                   phase_r;
-  phase_e       [              ENTRIES-1:0]                   phase_nxt;
+  logic         [        COUNT_ENTRIES-1:0]                   valid_r;
+  logic         [        COUNT_ENTRIES-1:0]                   valid_nxt;
+  logic         [        COUNT_ENTRIES-1:0][COUNT_WORD_W-1:0] word_r;
+  logic         [        COUNT_ENTRIES-1:0][COUNT_WORD_W-1:0] word_nxt;
+  deltas_t      [        COUNT_ENTRIES-1:0]                   delta_r;
+  deltas_t      [        COUNT_ENTRIES-1:0]                   delta_nxt;
+  logic         [        COUNT_ENTRIES-1:0][ COUNT_LANES-1:0] clear_r;
+  logic         [        COUNT_ENTRIES-1:0][ COUNT_LANES-1:0] clear_nxt;
+  phase_e       [        COUNT_ENTRIES-1:0]                   phase_r;
+  phase_e       [        COUNT_ENTRIES-1:0]                   phase_nxt;
 
   // events
   logic                                                       event_valid;
   count_event_t                                               event_head;
   logic                                                       event_pop;
   logic                                                       event_push_ready;
-  logic         [              ENTRIES-1:0]                   hit;
-  logic         [              ENTRIES-1:0]                   free;
-  logic         [              ENTRIES-1:0]                   free_first;
-  logic         [              ENTRIES-1:0]                   target;
+  logic         [        COUNT_ENTRIES-1:0]                   hit;
+  logic         [        COUNT_ENTRIES-1:0]                   free;
+  logic         [        COUNT_ENTRIES-1:0]                   free_first;
+  logic         [        COUNT_ENTRIES-1:0]                   target;
 
   // reads
-  logic         [              ENTRIES-1:0]                   gather;
+  logic         [        COUNT_ENTRIES-1:0]                   gather;
   logic         [        ENTRY_INDEX_W-1:0]                   issue_index;
   logic                                                       issue;
   logic         [               ROOM_W-1:0]                   reads_r;
@@ -89,7 +86,7 @@ module dcf_health_counts
   logic                                                       write_valid;
   write_t                                                     write_head;
   write_t                                                     write_in;
-  logic         [$clog2(WRITE_DEPTH+1)-1:0]                   write_count;
+  logic         [$clog2(COUNT_READS+1)-1:0]                   write_count;
   logic                                                       write_pop;
   logic                                                       done_order_ready;
   logic                                                       done_order_valid;
@@ -122,7 +119,7 @@ module dcf_health_counts
 
   // entry lookup, one event per cycle
   always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
+    for (int entry = 0; entry < COUNT_ENTRIES; entry++) begin
       hit[entry] = valid_r[entry] && word_r[entry] == event_head.word;
     end
   end
@@ -134,13 +131,13 @@ module dcf_health_counts
 
   // read issue, only with room for its merged word and for a crossing
   always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
+    for (int entry = 0; entry < COUNT_ENTRIES; entry++) begin
       gather[entry] = valid_r[entry] && phase_r[entry] == PHASE_GATHER;
     end
   end
 
   dcf_rr_arb #(
-      .N(ENTRIES)
+      .N(COUNT_ENTRIES)
   ) u_issue_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -151,13 +148,13 @@ module dcf_health_counts
   );
 
   assign o_ar_valid = i_rst_n && gather != '0 && reads_r < i_cross_room &&
-      int'(reads_r) + int'(write_count) < WRITE_DEPTH && read_order_ready;
+      int'(reads_r) + int'(write_count) < COUNT_READS && read_order_ready;
   assign o_ar_addr = count_address(i_count_page, word_r[issue_index]);
   assign issue = o_ar_valid && i_ar_ready;
 
   dcf_fifo #(
       .WIDTH(ENTRY_INDEX_W),
-      .DEPTH(WRITE_DEPTH)
+      .DEPTH(COUNT_READS)
   ) u_read_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -211,7 +208,7 @@ module dcf_health_counts
 
   dcf_fifo #(
       .WIDTH($bits(write_t)),
-      .DEPTH(WRITE_DEPTH)
+      .DEPTH(COUNT_READS)
   ) u_writes (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -231,7 +228,7 @@ module dcf_health_counts
 
   dcf_fifo #(
       .WIDTH(ENTRY_INDEX_W),
-      .DEPTH(WRITE_DEPTH)
+      .DEPTH(COUNT_READS)
   ) u_done_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -256,7 +253,7 @@ module dcf_health_counts
     delta_nxt = delta_r;
     clear_nxt = clear_r;
     phase_nxt = phase_r;
-    for (int entry = 0; entry < ENTRIES; entry++) begin
+    for (int entry = 0; entry < COUNT_ENTRIES; entry++) begin
       settle = 1'b0;
 
       if (issue && issue_index == ENTRY_INDEX_W'(unsigned'(entry))) begin
@@ -330,8 +327,8 @@ module dcf_health_counts
 
   default disable iff (!i_rst_n);
 
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_checks
-    for (genvar other = entry + 1; other < ENTRIES; other++) begin : g_pairs
+  for (genvar entry = 0; entry < COUNT_ENTRIES; entry++) begin : g_checks
+    for (genvar other = entry + 1; other < COUNT_ENTRIES; other++) begin : g_pairs
       assert property (!(valid_r[entry] && valid_r[other] && word_r[entry] == word_r[other]))
       else $error("two count entries hold one word");
     end

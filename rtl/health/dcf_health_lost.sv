@@ -2,8 +2,7 @@ module dcf_health_lost
   import dcf_pkg::*;
   import dcf_health_pkg::*;
 #(
-    parameter int NUM_PLANES = MAX_PLANES,
-    parameter int DEPTH = 4
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -98,7 +97,7 @@ module dcf_health_lost
   /* verilator lint_off PINCONNECTEMPTY */
   dcf_fifo #(
       .WIDTH(PPA_W),
-      .DEPTH(DEPTH)
+      .DEPTH(LOST_DEPTH)
   ) u_lost (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

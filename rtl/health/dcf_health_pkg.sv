@@ -15,6 +15,17 @@ package dcf_health_pkg;
   localparam int READ_COUNT_W = 16;
   localparam int DELTA_W = 8;
 
+  // sizes
+  localparam int FAIL_DEPTH = 512;
+  localparam int EVENT_DEPTH = 16;
+  localparam int COUNT_ENTRIES = 32;
+  localparam int COUNT_READS = 8;
+  localparam int CANDIDATE_DEPTH = 8;
+  localparam int RECENT_REQUESTS = 8;
+  localparam int POISON_DEPTH = 4;
+  localparam int LOST_DEPTH = 4;
+  localparam int CANDIDATE_ROOM_W = $clog2(CANDIDATE_DEPTH + 1);
+
   // summary reads land in the last 4 KiB page of the scratch region
   localparam logic [DRAM_PAGE_W-1:0] SUMMARY_PAGE_OFFSET = DRAM_PAGE_W'(511);
   localparam int SUMMARY_BEATS = 256;

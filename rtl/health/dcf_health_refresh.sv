@@ -1,9 +1,8 @@
 module dcf_health_refresh
   import dcf_pkg::*;
+  import dcf_health_pkg::*;
 #(
-    parameter int DEPTH  = 8,
-    parameter int RECENT = 8,
-    parameter int ROOM_W = 4
+    parameter int ROOM_W = CANDIDATE_ROOM_W
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -26,7 +25,7 @@ module dcf_health_refresh
     output logic                      o_idle
 );
 
-  localparam int RECENT_W = $clog2(RECENT);
+  localparam int RECENT_W = $clog2(RECENT_REQUESTS);
 
   typedef enum logic [1:0] {
     STEP_IDLE = 2'd0,
@@ -35,29 +34,29 @@ module dcf_health_refresh
     STEP_SEND = 2'd3
   } step_e;
 
-  step_e                                 step_r;
-  step_e                                 step_nxt;
-  logic                                  push;
-  logic  [           SB_W-1:0]           push_sb;
-  logic                                  push_ready;
-  logic                                  head_valid;
-  logic  [           SB_W-1:0]           head_sb;
-  logic                                  pop;
-  logic  [$clog2(DEPTH+1)-1:0]           count;
-  logic                                  cross_take;
-  logic                                  corrected_take;
-  logic  [SB_GENERATION_W-1:0]           generation_r;
-  logic  [         RECENT-1:0]           recent_valid_r;
-  logic  [         RECENT-1:0][SB_W-1:0] recent_sb_r;
-  logic  [       RECENT_W-1:0]           recent_next_r;
-  logic                                  insert;
+  step_e                                           step_r;
+  step_e                                           step_nxt;
+  logic                                            push;
+  logic  [                     SB_W-1:0]           push_sb;
+  logic                                            push_ready;
+  logic                                            head_valid;
+  logic  [                     SB_W-1:0]           head_sb;
+  logic                                            pop;
+  logic  [$clog2(CANDIDATE_DEPTH+1)-1:0]           count;
+  logic                                            cross_take;
+  logic                                            corrected_take;
+  logic  [          SB_GENERATION_W-1:0]           generation_r;
+  logic  [          RECENT_REQUESTS-1:0]           recent_valid_r;
+  logic  [          RECENT_REQUESTS-1:0][SB_W-1:0] recent_sb_r;
+  logic  [                 RECENT_W-1:0]           recent_next_r;
+  logic                                            insert;
 
-  function automatic logic recent_hit(input logic [RECENT-1:0] valid,
-                                      input logic [RECENT-1:0][SB_W-1:0] sbs,
+  function automatic logic recent_hit(input logic [RECENT_REQUESTS-1:0] valid,
+                                      input logic [RECENT_REQUESTS-1:0][SB_W-1:0] sbs,
                                       input logic [SB_W-1:0] sb);
     logic found;
     found = 1'b0;
-    for (int entry = 0; entry < RECENT; entry++) begin
+    for (int entry = 0; entry < RECENT_REQUESTS; entry++) begin
       if (valid[entry] && sbs[entry] == sb) begin
         found = 1'b1;
       end
@@ -66,7 +65,7 @@ module dcf_health_refresh
   endfunction
 
   // candidates; a crossing always has its place, a corrected-bit event only spare room
-  assign o_room = ROOM_W'(unsigned'(DEPTH)) - ROOM_W'(count);
+  assign o_room = ROOM_W'(unsigned'(CANDIDATE_DEPTH)) - ROOM_W'(count);
   assign cross_take = i_cross_valid && !recent_hit(recent_valid_r, recent_sb_r, i_cross_sb);
   assign corrected_take = i_corrected_valid && !i_cross_valid && !recent_hit(
       recent_valid_r, recent_sb_r, i_corrected_sb
@@ -76,7 +75,7 @@ module dcf_health_refresh
 
   dcf_fifo #(
       .WIDTH(SB_W),
-      .DEPTH(DEPTH)
+      .DEPTH(CANDIDATE_DEPTH)
   ) u_candidates (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -152,7 +151,7 @@ module dcf_health_refresh
       recent_valid_r <= '0;
       recent_next_r  <= '0;
     end else begin
-      for (int entry = 0; entry < RECENT; entry++) begin
+      for (int entry = 0; entry < RECENT_REQUESTS; entry++) begin
         if (i_erase_valid && recent_sb_r[entry] == i_erase_sb) begin
           recent_valid_r[entry] <= 1'b0;
         end

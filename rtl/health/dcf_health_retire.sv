@@ -2,8 +2,7 @@ module dcf_health_retire
   import dcf_pkg::*;
   import dcf_health_pkg::*;
 #(
-    parameter int NUM_PLANES = MAX_PLANES,
-    parameter int DEPTH = 512
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -68,7 +67,7 @@ module dcf_health_retire
 
   dcf_health_queue #(
       .WIDTH($bits(retire_job_t)),
-      .DEPTH(DEPTH)
+      .DEPTH(FAIL_DEPTH)
   ) u_jobs (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
