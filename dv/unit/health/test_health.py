@@ -502,15 +502,16 @@ async def reset_in_traffic(dut):
         bench.host_read(index % 256, bench.rng.randrange(bench.dies), 0, bench.rng.randrange(2, 9))
     await bench.run(150)
     bench.commands, bench.poison_in, bench.fails = [], [], []
+    lba = 4242
+    bench.map[lba] = ppa(1, 0, 9, 4, 1)
+    bench.poison_in.append((lba, bench.map[lba]))
     await bench.reset(cycles=3)
+    assert not bench.poison_in, "the poison offered in the first cycle after reset was not taken"
 
     # fresh models after the reset; DRAM keeps what reached it
     bench.map_requests = []
     bench.retires = []
     bench.media_errors = []
-    lba = 4242
-    bench.map[lba] = ppa(1, 0, 9, 4, 1)
-    bench.poison_in.append((lba, bench.map[lba]))
     fail = {"stream": 0, "die": 0, "sb": 60, "wl": 2, "planes": 1}
     bench.fails.append((bench.cycle_index + 1, False, fail))
     words = dict(bench.bad_words())
