@@ -718,9 +718,10 @@ entry, and every one of them takes a sequence number, even when the new value eq
 (which the block never asks for, because an update and a compare-and-swap always name a fresh
 slot). A failed compare-and-swap and a trim of an unmapped entry change nothing, take no sequence number and
 produce no record and no valid-tracker operation. Every change other than replay takes the next
-sequence number and produces one map record (sequence, LBA, old entry, new entry) for the journal
-and one valid-tracker operation: clear the old PPA if the old entry was mapped, and set the new
-PPA if the new entry is mapped. Results return to the client with its own request ID.
+sequence number and produces one map record (sequence, LBA, old entry, new entry) for the journal.
+If the old or the new entry is mapped, it also produces one valid-tracker operation that clears the
+old PPA if the old entry was mapped and sets the new PPA if the new entry is mapped. A trim of a
+poisoned entry therefore makes a record and no valid-tracker operation. Results return to the client with its own request ID.
 
 Ordering
 --------

@@ -28,6 +28,7 @@ module dcf_map_commit
   logic                  record_sent_r;
   logic                  valid_op_sent_r;
   logic                  record_done;
+  logic                  valid_op_needed;
   logic                  valid_op_done;
   logic      [SEQ_W-1:0] seq_r;
   logic                  resp_valid_r;
@@ -44,14 +45,16 @@ module dcf_map_commit
   assign o_record.previous = i_c.previous;
   assign o_record.desired = i_c.entry;
 
-  assign o_valid_op_valid = change && !valid_op_sent_r;
+  // a change between two unmapped entries (a trim of a poisoned entry) has no bit to move
+  assign o_valid_op_valid = change && valid_op_needed && !valid_op_sent_r;
   assign o_valid_op.clear = mapped(i_c.previous);
   assign o_valid_op.clear_ppa = i_c.previous.ppa;
   assign o_valid_op.set = mapped(i_c.entry);
   assign o_valid_op.set_ppa = i_c.entry.ppa;
 
   assign record_done = record_sent_r || i_record_ready;
-  assign valid_op_done = valid_op_sent_r || i_valid_op_ready;
+  assign valid_op_needed = mapped(i_c.previous) || mapped(i_c.entry);
+  assign valid_op_done = valid_op_sent_r || i_valid_op_ready || !valid_op_needed;
   assign o_stall = change && !(record_done && valid_op_done);
   assign o_return = returns && !o_stall;
 

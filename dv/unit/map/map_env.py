@@ -451,7 +451,8 @@ class Harness:
             self.fail(f"record sequence {record['seq']}, expected {self.next_seq}")
         self.next_seq = (self.next_seq + 1) & 0xFFFFFFFF
         self.records[record["seq"]] = (record["lba"], record["previous"], record["new"])
-        self.unmatched_ops.append(record)
+        if mapped(record["previous"]) or mapped(record["new"]):
+            self.unmatched_ops.append(record)
         self.counts["records"] += 1
         self.match(record["seq"])
         self.pair_valid_ops()

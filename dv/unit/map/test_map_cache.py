@@ -189,6 +189,12 @@ async def test_map_dram_error(dut):
     harness.issue(1, UPDATE, lba_of(line, 5), desired=0x1234)
     await harness.wait_idle()
     assert harness.counts["dram_error"] == 2, f"{harness.counts['dram_error']} DRAM error pulses"
+
+    # a trim over poisoned entries changes them with no bit to clear, so they take records only
+    records = harness.counts["records"]
+    harness.issue(2, TRIM, lba_of(line, 12), last=14)
+    await harness.wait_idle()
+    assert harness.counts["records"] == records + 3, "a trim of poisoned entries made no records"
     await harness.clean()
     harness.check_dram()
 
