@@ -25,6 +25,7 @@ class ErrorRule:
     high: int
     resp: int
     count: int
+    beats: int | None = None
 
 
 @dataclass
@@ -72,6 +73,7 @@ class DramModel:
         self.tasks = []
         self.error_listeners = []
         self.write_listeners = []
+        self.read_listeners = []
 
     def fail(self, message):
         self.errors.append(message)
@@ -94,16 +96,24 @@ class DramModel:
         self.mem = SparseMemory(ADDRESS_SPACE)
 
     # injection
-    def inject_error(self, write, low, high, resp=AxiResp.SLVERR, count=1):
-        """The next count bursts touching [low, high) get resp on every beat (reads) or the response (writes)."""
-        self.rules.append(ErrorRule(write, low, high, int(resp), count))
+    def inject_error(self, write, low, high, resp=AxiResp.SLVERR, count=1, beats=None):
+        """The next count bursts touching [low, high) get resp on every beat (reads) or the response (writes).
+
+        beats, a mask of beat numbers within the burst, limits a read error to those beats.
+        """
+        if write and beats is not None:
+            raise ValueError("a write burst has one response, so a beat mask applies to reads only")
+        self.rules.append(ErrorRule(write, low, high, int(resp), count, beats))
 
     def _error_for(self, write, low, high):
+        return self._rule_for(write, low, high)[0]
+
+    def _rule_for(self, write, low, high):
         for rule in self.rules:
             if rule.write == write and rule.count and rule.low < high and low < rule.high:
                 rule.count -= 1
-                return rule.resp
-        return int(AxiResp.OKAY)
+                return rule.resp, rule.beats
+        return int(AxiResp.OKAY), None
 
     def set_backpressure(self, ready_probability, valid_probability):
         def gate(probability):
@@ -182,6 +192,8 @@ class DramModel:
                         f"id {write_id:#x} that has not had its response"
                     )
             self.reads += 1
+            for listener in self.read_listeners:
+                listener(address, beats, int(ar.arid))
             self.read_queue.append(ReadBurst(int(ar.arid), address, beats, self.cycle + self.read_latency))
             self.arrived.set()
 
@@ -196,15 +208,19 @@ class DramModel:
                 await ClockCycles(self.clock, wait)
                 continue
             burst = self.read_queue.popleft()
-            resp = self._error_for(False, burst.address, burst.address + burst.beats * BEAT_BYTES)
+            resp, mask = self._rule_for(False, burst.address, burst.address + burst.beats * BEAT_BYTES)
+            failing = []
             if resp != AxiResp.OKAY:
-                self.error_log.append(("read", burst.address, burst.beats, burst.arid, resp))
+                failing = [beat for beat in range(burst.beats) if mask is None or mask >> beat & 1]
+            spans = [(burst.address, burst.beats)] if mask is None else [(burst.address + BEAT_BYTES * beat, 1) for beat in failing]
+            for address, beats in spans if failing else ():
+                self.error_log.append(("read", address, beats, burst.arid, resp))
                 for listener in self.error_listeners:
-                    listener(False, burst.address, burst.beats, burst.arid)
+                    listener(False, address, beats, burst.arid)
             for beat in range(burst.beats):
                 r = self.r._transaction_obj()
                 r.rid = burst.arid
-                r.rresp = resp
+                r.rresp = resp if beat in failing else int(AxiResp.OKAY)
                 r.rlast = int(beat == burst.beats - 1)
                 r.rdata = self.read_word(burst.address + BEAT_BYTES * beat)
                 self.read_beats += 1
