@@ -100,6 +100,17 @@ Geometries
      - 682
      - 1,875,000,000
      - directed cases, lookup and read rates
+   * - ``map``
+     - 4
+     - 2
+     - 64
+     - 12
+     - 65,536
+     - map cache errors at the top level
+
+The map cache keeps 256 sets of 8 ways at every size, and the lines of one set lie 4,096 LBAs
+apart. At ``small`` a set holds only two lines, so nothing is ever evicted. ``map`` gives 16 lines
+per set, enough to evict any line by looking up the other 15 of its set one after another.
 
 For ``wa`` the data slots of superblocks 2 to B-1 with every plane good are
 (B - 2) x D x (12P - 1) x W = 93,840, and N = floor(93,840 / 1.07) gives 7% overprovisioning.
@@ -221,6 +232,53 @@ Map cache
    * - ``test_map_trim_line``
      - trim of a whole line with one entry unmapped; one sequence number per mapped entry and
        none for the unmapped one
+
+The same error paths run through the whole block in ``test_top_map_errors`` at ``map``. Errors are
+injected only from the testbench, as DRAM responses or as bits flipped in the cache's data RAM.
+Each case checks read results and DRAM contents against the model and ends with the end-of-test
+checks, in which the model accounts for every orphan and finds it still set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - stimulus and check
+   * - ``fill_error_poisons_beat``
+     - SLVERR on one beat and DECERR on another line's beat of a refill; exactly the four
+       entries of the failing beat read ``POISONED`` and the read completes ``POISONED``. The
+       line, touched only by reads, is written back on eviction with those entries poisoned at
+       PPA 0 and the rest unchanged. A later write of a poisoned LBA reads back its data
+   * - ``trim_of_poisoned_entries``
+     - a trim over one mapped and two poisoned entries takes three sequence numbers and leaves
+       all three unwritten
+   * - ``write_back_error_retried``
+     - one error response to a write-back is followed by exactly one retry that lands. Two
+       error responses lead to no third attempt and no change in DRAM, a later miss on the line
+       sends no AR and reads every entry from the kept slot, and the line's next eviction writes
+       it back
+   * - ``single_bit_corrected_and_scrubbed``
+     - single-bit errors in three entries of a clean line read back correctly with no refetch.
+       A second flip in an entry already corrected is again corrected, which shows that the
+       corrected word was written to the RAM. The line, touched only by reads, is written back
+       on eviction and matches DRAM as it was
+   * - ``double_bit_clean_refetched``
+     - a double-bit error in a clean line, with an update of the same line right behind; the
+       lookup reads the correct data after exactly one refetch, and the update is kept
+   * - ``double_bit_dirty_poisoned``
+     - a double-bit error in a dirty line reads ``POISONED`` with no refetch, the poison is
+       written back, and a new write of the LBA reads back its data
+   * - ``double_bit_dirty_victim``
+     - a double-bit error in a dirty line that is evicted before any operation meets it; the
+       entry is written back poisoned and then reads ``POISONED``
+   * - ``errors_reported``
+     - ``ERR_ECC_CORRECTED``, ``ERR_ECC_DOUBLE``, ``ERR_DRAM_READ`` and ``ERR_DRAM_WRITE`` after
+       each error, the ``ECC_CORRECTED``, ``ECC_DOUBLE`` and ``DRAM_ERROR`` interrupt bits and
+       ``o_irq``, clearing by writing 1, and a masked event that leaves ``o_irq`` low
+   * - ``orphans_cleared_by_gc``
+     - a fill error poisons a line whose slots lie in a closed superblock, every other LBA there
+       is overwritten, and after a checkpoint GC collects the superblock; its orphan bits are
+       cleared and the superblock leaves ``CLOSED``
 
 Streams, GC and the erase gate
 ------------------------------
