@@ -249,6 +249,10 @@ checks, in which the model accounts for every orphan and finds it still set.
        entries of the failing beat read ``POISONED`` and the read completes ``POISONED``. The
        line, touched only by reads, is written back on eviction with those entries poisoned at
        PPA 0 and the rest unchanged. A later write of a poisoned LBA reads back its data
+   * - ``fill_error_under_update``
+     - error response on one beat of a fill started by an update of an entry in that beat; the
+       update is replayed onto the poisoned entry and reads back, the other three entries of the
+       beat read ``POISONED``, and the updated entry's old slot is an orphan
    * - ``trim_of_poisoned_entries``
      - a trim over one mapped and two poisoned entries takes three sequence numbers and leaves
        all three unwritten

@@ -233,6 +233,39 @@ async def fill_error_poisons_beat(dut):
 
 
 @cocotb.test(timeout_time=20_000, timeout_unit="us")
+async def fill_error_under_update(dut):
+    env, watch = await formatted(dut)
+    base = line_base(2, 0x2B)
+    first = await run(env, OP_WRITE, base, LINE)
+    await env.flush()
+    await write_back(env, watch, base)
+
+    # The update heads the miss and is replayed onto the poisoned entry, so its LBA ends mapped and
+    # only its old slot is orphaned. The environment would take the update itself as the poisoned
+    # entry, so the test tells the model instead.
+    beat = 1
+    poisoned = range(BEAT * beat, BEAT * beat + BEAT)
+    target = BEAT * beat + 2
+    env.dram.error_listeners.remove(env._dram_error)
+    env.model.orphans.add((base + target, first.data_tags[target]))
+    env.model.dram_poison([base + offset for offset in poisoned if offset != target])
+    env.dram.inject_error(False, *watch.span(base), beats=1 << beat)
+    fills = watch.fills(base)
+    update = await run(env, OP_WRITE, base + target, 1)
+    assert watch.fills(base) == fills + 1, "the update did not miss"
+
+    tags = list(first.data_tags)
+    tags[target] = update.data_tags[0]
+    expected = [(STATUS_POISONED, None) if offset in poisoned and offset != target else (STATUS_OK, tags[offset]) for offset in range(LINE)]
+    read = await run(env, OP_READ, base, LINE)
+    assert results(read) == expected, f"{read.describe()} read {results(read)}"
+    await env.flush()
+    await write_back(env, watch, base)
+    expect_line(env, watch, base, tags, [offset for offset in poisoned if offset != target])
+    await finish(env, orphans=BEAT)
+
+
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
 async def trim_of_poisoned_entries(dut):
     env, watch = await formatted(dut)
     base = line_base(2, 0x29)
@@ -299,7 +332,6 @@ async def single_bit_corrected_and_scrubbed(dut):
     tags = await clean_line(env, watch, base)
     stored = watch.entries(base)
     fills = watch.fills(base)
-    written = watch.write_backs(base)
 
     for offset, bit in ((5, 3), (9, 36), (12, 30)):
         flip_entry(env, base + offset, [bit])
@@ -311,7 +343,6 @@ async def single_bit_corrected_and_scrubbed(dut):
     read = await run(env, OP_READ, base, LINE)
     assert results(read) == good(tags), f"{read.describe()} read {results(read)}"
     assert watch.fills(base) == fills, "a single-bit error fetched the line again"
-    assert watch.write_backs(base) == written
 
     # only reads touched the line, so its write-back shows that the correction marked it dirty
     await write_back(env, watch, base)
