@@ -19,9 +19,6 @@ KNOWN_FAILURES = {
         "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
-    ("test_top_map_errors", "trim_of_poisoned_entries"):
-        "the trim of a poisoned entry sends the valid tracker an operation with neither a clear nor a "
-        "set, which the tracker's assertion rejects, and the simulation stops",
     ("test_top_map_errors", "errors_reported"):
         "error counters, INT_STATUS and INT_ENABLE are not built, so they answer PSLVERR and o_irq is tied low",
     ("test_top_map_errors", "orphans_cleared_by_gc"):
