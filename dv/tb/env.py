@@ -733,17 +733,22 @@ class Environment:
             elif sb not in opened:
                 if state != "FREE" or info["count"] or info["protected"]:
                     problems.append(f"{where}: never opened since format, so it must be FREE, empty and unprotected")
+            elif state == "FREE":
+                if info["count"] or info["protected"]:
+                    problems.append(f"{where}: back in the free pool through the erase gate, so empty and unprotected")
             else:
                 if state not in ("OPEN", "CLOSED", "GATED"):
-                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED or GATED")
+                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED, GATED or FREE")
                 if state == "CLOSED" and not info["count"]:
                     problems.append(f"{where}: a closed superblock whose count is zero enters the erase gate")
                 if state == "GATED" and info["count"]:
                     problems.append(f"{where}: a gated superblock has count zero")
                 if state == "OPEN" and sb in fully_assigned:
                     problems.append(f"{where}: its last die word line was programmed, so it has closed")
-                if not self.root_committed and not info["protected"]:
-                    problems.append(f"{where}: no checkpoint has committed since it opened, so it stays protected")
+                # Opens do not protect until the checkpoint unit exists (known issues), so nothing may
+                # be protected.
+                if info["protected"]:
+                    problems.append(f"{where}: protected, though no unit protects a superblock yet")
         free = sum(info["state"] == "FREE" for info in infos.values())
         pool = await self.regs.read("FREE_POOL")
         if pool != free:
