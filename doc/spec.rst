@@ -113,7 +113,8 @@ Units
 =====
 
 The block is a set of units around one serialization point, the map arbiter. The top level,
-``dcf_top``, only instantiates and connects them.
+``dcf_top``, instantiates and connects them. Its only logic of its own is the count of quarantine
+reports shown in ``QUARANTINED``.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +649,18 @@ GC engine
    * - collecting
      - to registers
      - ``GC_ACTIVE`` status bit
+
+The engine has no map client of its own. Its compare-and-swap is issued by the allocator, which
+assigns the GC slot first, so arbiter client 2 stays idle. GC is enabled by ``MOUNTED``, and
+``GC_START`` and ``GC_STOP`` reach the engine straight from the registers.
+
+The buffer port carries the messages of three sources, merged by round robin one message at a
+time: the front end (0, releases of handles that no write expects), the allocator (1, retains and
+releases of slot handles) and the GC engine (2, releases of orphan read buffers). Each source
+keeps its own order. A buffer is held by one source at a time, because a GC read buffer passes to
+the allocator with its relocation and the GC engine sends nothing for it afterwards, so the retain
+before release rule of the interface specification (Where requests meet) is kept by the allocator
+alone.
 
 Die port
 --------

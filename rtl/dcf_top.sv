@@ -102,175 +102,207 @@ module dcf_top
   // buffer stream sources
   localparam int BUFFER_FRONTEND = 0;
   localparam int BUFFER_ALLOC = 1;
-  localparam int BUFFER_SOURCES = 2;
+  localparam int BUFFER_GC = 2;
+  localparam int BUFFER_SOURCES = 3;
 
   // registers
   /* verilator lint_off UNUSEDSIGNAL */
   // settings for units not in this build
-  regs_config_t                                                    config_bits;
+  regs_config_t                                                           config_bits;
   /* verilator lint_on UNUSEDSIGNAL */
-  regs_status_t                                                    status_bits;
-  logic                                                            mounted;
-  logic                                                            format_start;
-  logic                                                            format_precleared;
-  logic                                                            format_done;
-  logic                                                            format_fail;
-  fatal_cause_e                                                    format_cause;
-  dram_error_t                                                     map_dram_error;
-  logic                                                            map_dram_error_valid;
+  regs_status_t                                                           status_bits;
+  logic                                                                   mounted;
+  logic                                                                   format_start;
+  logic                                                                   format_precleared;
+  logic                                                                   format_done;
+  logic                                                                   format_fail;
+  fatal_cause_e                                                           format_cause;
+  dram_error_t                                                            map_dram_error;
+  logic                                                                   map_dram_error_valid;
 
   // map arbiter and cache
-  logic            [                    MAP_CLIENTS-1:0]           map_req_valid;
+  logic             [                    MAP_CLIENTS-1:0]                 map_req_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // ready bits of clients not in this build
-  logic            [                    MAP_CLIENTS-1:0]           map_req_ready;
+  logic             [                    MAP_CLIENTS-1:0]                 map_req_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  map_req_t        [                    MAP_CLIENTS-1:0]           map_req;
-  logic                                                            map_op_valid;
-  logic                                                            map_op_ready;
-  map_req_t                                                        map_op;
-  logic                                                            map_accept_valid;
-  logic                                                            map_reject_valid;
-  logic            [          dcf_map_pkg::CLIENT_W-1:0]           map_decided_client;
-  logic            [                   MAP_REQ_ID_W-1:0]           map_decided_id;
-  logic            [                    MAP_INDEX_W-1:0]           map_decided_lba;
-  logic                                                            map_resp_valid;
-  map_resp_t                                                       map_resp;
-  logic                                                            map_record_valid;
-  logic                                                            map_record_ready;
-  map_record_t                                                     map_record;
-  logic                                                            valid_op_valid;
-  logic                                                            valid_op_ready;
-  valid_op_t                                                       valid_op;
-  logic            [                          SEQ_W-1:0]           seq_next;
-  logic                                                            map_idle;
+  map_req_t         [                    MAP_CLIENTS-1:0]                 map_req;
+  logic                                                                   map_op_valid;
+  logic                                                                   map_op_ready;
+  map_req_t                                                               map_op;
+  logic                                                                   map_accept_valid;
+  logic                                                                   map_reject_valid;
+  logic             [          dcf_map_pkg::CLIENT_W-1:0]                 map_decided_client;
+  logic             [                   MAP_REQ_ID_W-1:0]                 map_decided_id;
+  logic             [                    MAP_INDEX_W-1:0]                 map_decided_lba;
+  logic                                                                   map_resp_valid;
+  map_resp_t                                                              map_resp;
+  logic                                                                   map_record_valid;
+  logic                                                                   map_record_ready;
+  map_record_t                                                            map_record;
+  logic                                                                   valid_op_valid;
+  logic                                                                   valid_op_ready;
+  valid_op_t                                                              valid_op;
+  logic             [                          SEQ_W-1:0]                 seq_next;
+  logic                                                                   map_idle;
 
   // front end and allocator
-  logic                                                            write_block_valid;
-  logic                                                            write_block_ready;
-  write_block_t                                                    write_block;
-  logic                                                            block_done_valid;
-  logic            [                          TAG_W-1:0]           block_done_tag;
-  logic                                                            query_valid;
-  logic                                                            query_ready;
-  ppa_t                                                            query_ppa;
-  logic                                                            answer_valid;
-  query_answer_t                                                   answer;
-  logic                                                            retain_sent;
-  logic            [dcf_journal_pkg::NOSLOT_COUNT_W-1:0]           trim_credit;
-  logic            [ dcf_journal_pkg::NOSLOT_TAKE_W-1:0]           trim_credit_take;
-  logic                                                            trim_credit_return;
-  logic                                                            barrier_req_valid;
-  logic                                                            barrier_req_ready;
-  logic            [                          SEQ_W-1:0]           barrier_req;
-  logic                                                            barrier_done;
-  logic                                                            read_epoch;
-  logic                                                            read_begin_valid;
-  logic                                                            read_begin_epoch;
-  logic            [                                1:0]           read_end_valid;
-  logic            [                                1:0]           read_end_epoch;
-  logic                                                            alloc_start;
-  logic                                                            seq_load;
-  logic            [                          SEQ_W-1:0]           seq_start;
-  logic                                                            alloc_running;
-  logic            [                        STREAMS-1:0][SB_W-1:0] stream_sb;
-  logic            [                        STREAMS-1:0]           successor_wait;
+  logic                                                                   write_block_valid;
+  logic                                                                   write_block_ready;
+  write_block_t                                                           write_block;
+  logic                                                                   block_done_valid;
+  logic             [                          TAG_W-1:0]                 block_done_tag;
+  logic                                                                   query_valid;
+  logic                                                                   query_ready;
+  ppa_t                                                                   query_ppa;
+  logic                                                                   answer_valid;
+  query_answer_t                                                          answer;
+  logic                                                                   retain_sent;
+  logic             [dcf_journal_pkg::NOSLOT_COUNT_W-1:0]                 trim_credit;
+  logic             [ dcf_journal_pkg::NOSLOT_TAKE_W-1:0]                 trim_credit_take;
+  logic                                                                   trim_credit_return;
+  logic                                                                   barrier_req_valid;
+  logic                                                                   barrier_req_ready;
+  logic             [                          SEQ_W-1:0]                 barrier_req;
+  logic                                                                   barrier_done;
+  logic                                                                   read_epoch;
+  logic                                                                   read_begin_valid;
+  logic                                                                   read_begin_epoch;
+  logic             [                                1:0]                 read_end_valid;
+  logic             [                                1:0]                 read_end_epoch;
+  logic                                                                   alloc_start;
+  logic                                                                   seq_load;
+  logic             [                          SEQ_W-1:0]                 seq_start;
+  logic                                                                   alloc_running;
+  logic             [                        STREAMS-1:0][      SB_W-1:0] stream_sb;
+  logic             [                        STREAMS-1:0]                 successor_wait;
 
   // buffer stream
-  logic            [                 BUFFER_SOURCES-1:0]           buffer_valid;
-  logic            [                 BUFFER_SOURCES-1:0]           buffer_ready;
-  buffer_msg_t     [                 BUFFER_SOURCES-1:0]           buffer;
+  logic             [                 BUFFER_SOURCES-1:0]                 buffer_valid;
+  logic             [                 BUFFER_SOURCES-1:0]                 buffer_ready;
+  buffer_msg_t      [                 BUFFER_SOURCES-1:0]                 buffer;
 
   // allocator, tracker and journal
-  logic                                                            pool_req_valid;
-  logic                                                            pool_req_ready;
-  stream_e                                                         pool_req_stream;
-  logic                                                            pool_grant_valid;
-  logic            [                           SB_W-1:0]           pool_grant_sb;
-  logic            [                             SB_W:0]           pool_count;
-  logic                                                            sb_closed_valid;
-  logic                                                            sb_closed_ready;
-  logic            [                           SB_W-1:0]           sb_closed_sb;
-  logic                                                            dwl_open_valid;
-  logic                                                            dwl_open_ready;
-  dwl_t                                                            dwl_open;
-  logic                                                            dwl_seal_valid;
-  logic                                                            dwl_seal_ready;
-  dwl_seal_t                                                       dwl_seal;
-  logic                                                            dwl_staged_valid;
-  dwl_staged_t                                                     dwl_staged;
-  logic                                                            journal_done_valid;
-  logic                                                            journal_done_ready;
-  dwl_done_t                                                       journal_done;
-  logic                                                            control_valid;
-  logic                                                            control_ready;
-  control_record_t                                                 control;
-  logic                                                            extra_valid;
-  logic                                                            extra_ready;
-  dwl_ref_t                                                        extra;
-  logic                                                            pad_valid;
-  logic                                                            pad_ready;
-  dwl_ref_t                                                        pad;
-  logic                                                            open_durable_valid;
-  stream_e                                                         open_durable_stream;
+  logic                                                                   pool_req_valid;
+  logic                                                                   pool_req_ready;
+  stream_e                                                                pool_req_stream;
+  logic                                                                   pool_grant_valid;
+  logic             [                           SB_W-1:0]                 pool_grant_sb;
+  logic             [                             SB_W:0]                 pool_count;
+  logic                                                                   sb_closed_valid;
+  logic                                                                   sb_closed_ready;
+  logic             [                           SB_W-1:0]                 sb_closed_sb;
+  logic                                                                   dwl_open_valid;
+  logic                                                                   dwl_open_ready;
+  dwl_t                                                                   dwl_open;
+  logic                                                                   dwl_seal_valid;
+  logic                                                                   dwl_seal_ready;
+  dwl_seal_t                                                              dwl_seal;
+  logic                                                                   dwl_staged_valid;
+  dwl_staged_t                                                            dwl_staged;
+  logic                                                                   journal_done_valid;
+  logic                                                                   journal_done_ready;
+  dwl_done_t                                                              journal_done;
+  logic                                                                   control_valid;
+  logic                                                                   control_ready;
+  control_record_t                                                        control;
+  logic                                                                   extra_valid;
+  logic                                                                   extra_ready;
+  dwl_ref_t                                                               extra;
+  logic                                                                   pad_valid;
+  logic                                                                   pad_ready;
+  dwl_ref_t                                                               pad;
+  logic                                                                   open_durable_valid;
+  stream_e                                                                open_durable_stream;
 
   // valid tracker table and format
-  logic            [                     SB_READERS-1:0]           sb_read_valid;
-  logic            [                     SB_READERS-1:0]           sb_read_ready;
-  logic            [                     SB_READERS-1:0][SB_W-1:0] sb_read_sb;
-  logic            [                     SB_READERS-1:0]           sb_report_valid;
-  sb_report_t                                                      sb_report;
-  logic                                                            tracker_idle;
-  logic                                                            sb_event_valid;
-  sb_op_t                                                          sb_event_op;
-  sb_info_t                                                        sb_event_previous;
-  sb_report_t                                                      sb_event;
-  logic                                                            sb_event_epoch_end;
-  logic                                                            sb_event_room;
-  logic                                                            format_clear;
-  logic                                                            format_valid;
-  logic                                                            format_ready;
-  logic            [                           SB_W-1:0]           format_sb;
-  logic                                                            format_usable;
+  logic             [                     SB_READERS-1:0]                 sb_read_valid;
+  logic             [                     SB_READERS-1:0]                 sb_read_ready;
+  logic             [                     SB_READERS-1:0][      SB_W-1:0] sb_read_sb;
+  logic             [                     SB_READERS-1:0]                 sb_report_valid;
+  sb_report_t                                                             sb_report;
+  logic                                                                   tracker_idle;
+  logic                                                                   sb_event_valid;
+  sb_op_t                                                                 sb_event_op;
+  sb_info_t                                                               sb_event_previous;
+  sb_report_t                                                             sb_event;
+  logic                                                                   sb_event_epoch_end;
+  logic                                                                   sb_event_room;
+  logic                                                                   format_clear;
+  logic                                                                   format_valid;
+  logic                                                                   format_ready;
+  logic             [                           SB_W-1:0]                 format_sb;
+  logic                                                                   format_usable;
 
   // die port
-  logic            [                    DIE_CLIENTS-1:0]           die_cmd_valid;
-  logic            [                       MAX_DIES-1:0]           die_open;
+  logic             [                    DIE_CLIENTS-1:0]                 die_cmd_valid;
+  logic             [                       MAX_DIES-1:0]                 die_open;
   /* verilator lint_off UNUSEDSIGNAL */
   // ready bits of clients not in this build
-  logic            [                    DIE_CLIENTS-1:0]           die_cmd_ready;
+  logic             [                    DIE_CLIENTS-1:0]                 die_cmd_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  die_beat_t       [                    DIE_CLIENTS-1:0]           die_cmd;
+  die_beat_t        [                    DIE_CLIENTS-1:0]                 die_cmd;
   /* verilator lint_off UNUSEDSIGNAL */
   // status of clients not in this build
-  logic            [                    DIE_CLIENTS-1:0]           die_status_valid;
+  logic             [                    DIE_CLIENTS-1:0]                 die_status_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [                    DIE_CLIENTS-1:0]           die_status_ready;
-  die_status_t                                                     die_status;
-  logic                                                            dies_idle;
+  logic             [                    DIE_CLIENTS-1:0]                 die_status_ready;
+  die_status_t                                                            die_status;
+  logic                                                                   dies_idle;
+  logic                                                                   epoch_flip;
+
+  // GC engine
+  logic                                                                   victim_req_valid;
+  logic                                                                   victim_req_ready;
+  logic                                                                   victim_valid;
+  logic                                                                   victim_found;
+  logic             [                           SB_W-1:0]                 victim_sb;
+  logic                                                                   no_victim;
+  logic                                                                   sb_update_valid;
+  logic                                                                   sb_update_ready;
+  sb_update_t                                                             sb_update;
+  logic                                                                   victim_clear_valid;
+  logic                                                                   victim_clear_ready;
+  ppa_t                                                                   victim_clear;
+  logic                                                                   reloc_valid;
+  logic                                                                   reloc_ready;
+  relocation_t                                                            reloc;
+  logic                                                                   reloc_done_valid;
+  relocation_done_t                                                       reloc_done;
+  logic             [                   HOST_STREAMS-1:0]                 grant_take_valid;
+  logic             [                   HOST_STREAMS-1:0][DWL_SLOT_W-1:0] grant_take_slots;
+  logic                                                                   quarantine_valid;
+  logic             [                             SB_W:0]                 quarantined_r;
+  logic                                                                   gc_collecting;
+
+  // erase gate
+  logic                                                                   gate_barrier_valid;
+  logic             [                          SEQ_W-1:0]                 gate_barrier_target;
 
   // DRAM port
-  logic            [                     DRAM_PORTS-1:0]           dram_ar_valid;
-  logic            [                     DRAM_PORTS-1:0]           dram_ar_ready;
-  dram_cmd_t       [                     DRAM_PORTS-1:0]           dram_ar;
-  logic            [                     DRAM_PORTS-1:0]           dram_aw_valid;
-  logic            [                     DRAM_PORTS-1:0]           dram_aw_ready;
-  dram_cmd_t       [                     DRAM_PORTS-1:0]           dram_aw;
-  logic            [                     DRAM_PORTS-1:0]           dram_w_valid;
-  logic            [                     DRAM_PORTS-1:0]           dram_w_ready;
-  dram_wbeat_t     [                     DRAM_PORTS-1:0]           dram_w;
-  logic            [                     DRAM_PORTS-1:0]           dram_r_valid;
-  logic            [                     DRAM_PORTS-1:0]           dram_r_ready;
-  dram_rbeat_t                                                     dram_r;
-  logic            [                     DRAM_PORTS-1:0]           dram_b_valid;
-  logic            [                     DRAM_PORTS-1:0]           dram_b_ready;
-  dram_bresp_t                                                     dram_b;
+  logic             [                     DRAM_PORTS-1:0]                 dram_ar_valid;
+  logic             [                     DRAM_PORTS-1:0]                 dram_ar_ready;
+  dram_cmd_t        [                     DRAM_PORTS-1:0]                 dram_ar;
+  logic             [                     DRAM_PORTS-1:0]                 dram_aw_valid;
+  logic             [                     DRAM_PORTS-1:0]                 dram_aw_ready;
+  dram_cmd_t        [                     DRAM_PORTS-1:0]                 dram_aw;
+  logic             [                     DRAM_PORTS-1:0]                 dram_w_valid;
+  logic             [                     DRAM_PORTS-1:0]                 dram_w_ready;
+  dram_wbeat_t      [                     DRAM_PORTS-1:0]                 dram_w;
+  logic             [                     DRAM_PORTS-1:0]                 dram_r_valid;
+  logic             [                     DRAM_PORTS-1:0]                 dram_r_ready;
+  dram_rbeat_t                                                            dram_r;
+  logic             [                     DRAM_PORTS-1:0]                 dram_b_valid;
+  logic             [                     DRAM_PORTS-1:0]                 dram_b_ready;
+  dram_bresp_t                                                            dram_b;
 
   // status for the registers
   always_comb begin
     status_bits = '0;
     status_bits.dies_idle = dies_idle;
+    status_bits.gc_active = gc_collecting;
     status_bits.free_pool = pool_count;
+    status_bits.quarantined = quarantined_r;
     status_bits.next_seq = seq_next;
     for (int stream = 0; stream < STREAMS; stream++) begin
       status_bits.streams[stream].open = alloc_running;
@@ -330,6 +362,15 @@ module dcf_top
 
   // interrupt status block
   assign o_irq = 1'b0;
+
+  // quarantined superblocks, rebuilt by mount once it exists
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quarantined_r <= '0;
+    end else if (quarantine_valid) begin
+      quarantined_r <= quarantined_r + 1'b1;
+    end
+  end
 
   dcf_cmd_frontend #(
       .NUM_LBAS(NUM_LBAS),
@@ -395,7 +436,7 @@ module dcf_top
       .o_buffer            (buffer[BUFFER_FRONTEND])
   );
 
-  // GC engine map client
+  // GC compare-and-swap goes through the allocator's map client
   assign map_req_valid[MAP_CLIENT_GC] = 1'b0;
   assign map_req[MAP_CLIENT_GC] = '0;
 
@@ -503,12 +544,11 @@ module dcf_top
       .o_answer_valid       (answer_valid),
       .o_answer             (answer),
       .o_retain_sent        (retain_sent),
-      // GC engine relocations
-      .i_reloc_valid        (1'b0),
-      .o_reloc_ready        (),
-      .i_reloc              ('0),
-      .o_reloc_done_valid   (),
-      .o_reloc_done         (),
+      .i_reloc_valid        (reloc_valid),
+      .o_reloc_ready        (reloc_ready),
+      .i_reloc              (reloc),
+      .o_reloc_done_valid   (reloc_done_valid),
+      .o_reloc_done         (reloc_done),
       .o_map_valid          (map_req_valid[MAP_CLIENT_ALLOC]),
       .i_map_ready          (map_req_ready[MAP_CLIENT_ALLOC]),
       .o_map                (map_req[MAP_CLIENT_ALLOC]),
@@ -655,10 +695,9 @@ module dcf_top
       .o_flush_ready         (barrier_req_ready),
       .i_flush_target        (barrier_req),
       .o_flush_done          (barrier_done),
-      // valid tracker erase gate
-      .i_gate_valid          (1'b0),
+      .i_gate_valid          (gate_barrier_valid),
       .o_gate_ready          (),
-      .i_gate_target         ('0),
+      .i_gate_target         (gate_barrier_target),
       .o_gate_done           (),
       // checkpoint
       .i_ckpt_valid          (1'b0),
@@ -693,11 +732,9 @@ module dcf_top
       .o_idle                ()
   );
 
-  // GC engine reader, and the victim selector's, which follows the events instead
+  // the victim selector follows the events and reads nothing
   assign sb_read_valid[READER_VICTIM] = 1'b0;
   assign sb_read_sb[READER_VICTIM] = '0;
-  assign sb_read_valid[READER_GC] = 1'b0;
-  assign sb_read_sb[READER_GC] = '0;
 
   dcf_victim_select #(
       .NUM_DIES  (NUM_DIES),
@@ -713,14 +750,101 @@ module dcf_top
       .i_sb_event          (sb_event),
       .i_sb_event_epoch_end(sb_event_epoch_end),
       .o_sb_event_room     (sb_event_room),
-      // GC engine
-      .i_victim_req_valid  (1'b0),
-      .o_victim_req_ready  (),
-      .o_victim_valid      (),
-      .o_victim_found      (),
-      .o_victim_sb         (),
-      .o_no_victim         ()
+      .i_victim_req_valid  (victim_req_valid),
+      .o_victim_req_ready  (victim_req_ready),
+      .o_victim_valid      (victim_valid),
+      .o_victim_found      (victim_found),
+      .o_victim_sb         (victim_sb),
+      .o_no_victim         (no_victim)
   );
+
+  // allocator grant takes, until the allocator takes pacing grants
+  assign grant_take_valid = '0;
+  assign grant_take_slots = '0;
+
+  dcf_gc_engine #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_gc (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_enable            (mounted),
+      .i_gc_start          (config_bits.gc_start),
+      .i_gc_stop           (config_bits.gc_stop),
+      .i_pool_count        (pool_count),
+      .i_bitmap_page       (config_bits.bitmap_base),
+      .i_bbt_page          (config_bits.bad_block_base),
+      .o_victim_req_valid  (victim_req_valid),
+      .i_victim_req_ready  (victim_req_ready),
+      .i_victim_valid      (victim_valid),
+      .i_victim_found      (victim_found),
+      .i_victim_sb         (victim_sb),
+      .i_no_victim         (no_victim),
+      // health manager refresh requests
+      .i_refresh_valid     (1'b0),
+      .o_refresh_ready     (),
+      .i_refresh           ('0),
+      .o_sb_read_valid     (sb_read_valid[READER_GC]),
+      .i_sb_read_ready     (sb_read_ready[READER_GC]),
+      .o_sb_read_sb        (sb_read_sb[READER_GC]),
+      .i_sb_report_valid   (sb_report_valid[READER_GC]),
+      .i_sb_report         (sb_report),
+      .i_sb_event_valid    (sb_event_valid),
+      .i_sb_event          (sb_event),
+      .o_sb_update_valid   (sb_update_valid),
+      .i_sb_update_ready   (sb_update_ready),
+      .o_sb_update         (sb_update),
+      .o_victim_clear_valid(victim_clear_valid),
+      .i_victim_clear_ready(victim_clear_ready),
+      .o_victim_clear      (victim_clear),
+      .i_tracker_idle      (tracker_idle),
+      .o_reloc_valid       (reloc_valid),
+      .i_reloc_ready       (reloc_ready),
+      .o_reloc             (reloc),
+      .i_reloc_done_valid  (reloc_done_valid),
+      .i_reloc_done        (reloc_done),
+      // allocator pacing inputs
+      .o_pacing            (),
+      .o_host_grant        (),
+      .i_grant_take_valid  (grant_take_valid),
+      .i_grant_take_slots  (grant_take_slots),
+      .o_buffer_valid      (buffer_valid[BUFFER_GC]),
+      .i_buffer_ready      (buffer_ready[BUFFER_GC]),
+      .o_buffer            (buffer[BUFFER_GC]),
+      .i_dies_ready        (i_die_ready),
+      .o_die_valid         (die_cmd_valid[DIE_UNIT_GC]),
+      .i_die_ready         (die_cmd_ready[DIE_UNIT_GC]),
+      .o_die               (die_cmd[DIE_UNIT_GC]),
+      .i_status_valid      (die_status_valid[DIE_UNIT_GC]),
+      .o_status_ready      (die_status_ready[DIE_UNIT_GC]),
+      .i_status            (die_status),
+      .o_dram_ar_valid     (dram_ar_valid[PORT_GC]),
+      .i_dram_ar_ready     (dram_ar_ready[PORT_GC]),
+      .o_dram_ar           (dram_ar[PORT_GC]),
+      .i_dram_r_valid      (dram_r_valid[PORT_GC]),
+      .o_dram_r_ready      (dram_r_ready[PORT_GC]),
+      .i_dram_r            (dram_r),
+      // health manager, lost slots dropped until it exists
+      .o_lost_valid        (),
+      .i_lost_ready        (1'b1),
+      .o_lost              (),
+      // counted for the registers, which keep no list of superblocks
+      .o_quarantine_valid  (quarantine_valid),
+      .i_quarantine_ready  (1'b1),
+      .o_quarantine_sb     (),
+      // checkpoint unit
+      .o_checkpoint_request(),
+      .o_collecting        (gc_collecting),
+      .o_dram_error        ()
+  );
+
+  // erase gate, until the valid tracker has one
+  assign gate_barrier_valid = 1'b0;
+  assign gate_barrier_target = '0;
+  assign epoch_flip = 1'b0;
 
   dcf_valid_tracker #(
       .NUM_DIES  (NUM_DIES),
@@ -735,10 +859,9 @@ module dcf_top
       .i_valid_op_valid    (valid_op_valid),
       .o_valid_op_ready    (valid_op_ready),
       .i_valid_op          (valid_op),
-      // GC engine victim clears
-      .i_victim_clear_valid(1'b0),
-      .o_victim_clear_ready(),
-      .i_victim_clear      ('0),
+      .i_victim_clear_valid(victim_clear_valid),
+      .o_victim_clear_ready(victim_clear_ready),
+      .i_victim_clear      (victim_clear),
       .i_pool_req_valid    (pool_req_valid),
       .o_pool_req_ready    (pool_req_ready),
       .i_pool_req_stream   (pool_req_stream),
@@ -748,10 +871,10 @@ module dcf_top
       .i_sb_closed_valid   (sb_closed_valid),
       .o_sb_closed_ready   (sb_closed_ready),
       .i_sb_closed_sb      (sb_closed_sb),
-      // GC engine, checkpoint and mount state changes
-      .i_sb_update_valid   (1'b0),
-      .o_sb_update_ready   (),
-      .i_sb_update         ('0),
+      // the GC engine is the only source until checkpoint and mount need a merge
+      .i_sb_update_valid   (sb_update_valid),
+      .o_sb_update_ready   (sb_update_ready),
+      .i_sb_update         (sb_update),
       .i_sb_read_valid     (sb_read_valid),
       .o_sb_read_ready     (sb_read_ready),
       .i_sb_read_sb        (sb_read_sb),
@@ -834,11 +957,6 @@ module dcf_top
       .o_dram_error      ()
   );
 
-  // GC engine die client
-  assign die_cmd_valid[DIE_UNIT_GC] = 1'b0;
-  assign die_cmd[DIE_UNIT_GC] = '0;
-  assign die_status_ready[DIE_UNIT_GC] = 1'b1;
-
   // health manager die client
   assign die_cmd_valid[DIE_UNIT_HEALTH] = 1'b0;
   assign die_cmd[DIE_UNIT_HEALTH] = '0;
@@ -881,8 +999,7 @@ module dcf_top
       .o_status_valid    (die_status_valid),
       .i_status_ready    (die_status_ready),
       .o_status          (die_status),
-      // valid tracker erase gate
-      .i_epoch_flip      (1'b0),
+      .i_epoch_flip      (epoch_flip),
       .o_epoch           (read_epoch),
       .i_read_begin_valid(read_begin_valid),
       .i_read_begin_epoch(read_begin_epoch),
@@ -912,14 +1029,11 @@ module dcf_top
   assign dram_r_ready[PORT_CKPT] = 1'b1;
   assign dram_b_ready[PORT_CKPT] = 1'b1;
 
-  // GC engine DRAM client
-  assign dram_ar_valid[PORT_GC] = 1'b0;
-  assign dram_ar[PORT_GC] = '0;
+  // GC engine DRAM port reads only
   assign dram_aw_valid[PORT_GC] = 1'b0;
   assign dram_aw[PORT_GC] = '0;
   assign dram_w_valid[PORT_GC] = 1'b0;
   assign dram_w[PORT_GC] = '0;
-  assign dram_r_ready[PORT_GC] = 1'b1;
   assign dram_b_ready[PORT_GC] = 1'b1;
 
   dcf_dram_port u_dram_port (
@@ -972,5 +1086,62 @@ module dcf_top
   );
 
   /* verilator lint_on PINCONNECTEMPTY */
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  logic                   victim_mark;
+  logic        [SB_W-1:0] marked_sb_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the header fields of a read are checked
+  die_header_t            gc_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign victim_mark = sb_update_valid && sb_update_ready && sb_update.kind == SB_UPDATE_STATE &&
+      sb_update.state == SB_COLLECTING;
+  assign gc_read = die_header_t'(die_cmd[DIE_UNIT_GC].data);
+
+  always_ff @(posedge i_clk) begin
+    if (victim_mark) begin
+      marked_sb_r <= sb_update.sb;
+    end
+  end
+
+  // victims and their slots
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_open_victim
+    assert property (victim_mark && alloc_running |-> sb_update.sb != stream_sb[stream])
+    else $error("GC victim is the open superblock of a stream");
+
+    assert property (victim_clear_valid && alloc_running |-> victim_clear.block != stream_sb[stream])
+    else $error("GC clear in the open superblock of a stream");
+  end
+
+  assert property (victim_valid && victim_found |-> int'(victim_sb) >= ROOT_SBS &&
+                   int'(victim_sb) < NUM_SBS)
+  else $error("victim outside the data superblocks");
+
+  assert property (victim_mark |-> mounted)
+  else $error("GC victim taken while unmounted");
+
+  assert property (reloc_valid |-> reloc.victim.block == marked_sb_r)
+  else $error("relocation from a superblock that is not the victim");
+
+  assert property (victim_clear_valid |-> victim_clear.block == marked_sb_r)
+  else $error("GC clear outside the victim");
+
+  // GC die reads and buffer messages
+  assert property (die_cmd_valid[DIE_UNIT_GC] |-> die_cmd[DIE_UNIT_GC].first &&
+                   die_cmd[DIE_UNIT_GC].last && gc_read.kind == DIE_READ &&
+                   gc_read.ctx.unit == DIE_UNIT_GC && !gc_read.priority_read &&
+                   gc_read.block == marked_sb_r)
+  else $error("GC die command is not a one-beat read of the victim");
+
+  assert property (buffer_valid[BUFFER_GC] |-> buffer[BUFFER_GC].op == BUFFER_RELEASE)
+  else $error("GC engine sent a retain");
+
+`endif
 
 endmodule
