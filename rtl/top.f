@@ -15,6 +15,7 @@ rtl/valid/dcf_free_pool.sv
 rtl/valid/dcf_sb_state.sv
 rtl/valid/dcf_bitmap_buffer.sv
 rtl/valid/dcf_valid_tracker.sv
+rtl/valid/dcf_erase_gate.sv
 rtl/gc/dcf_victim_tables_pkg.sv
 rtl/gc/dcf_victim_pkg.sv
 rtl/gc/dcf_victim_lists.sv

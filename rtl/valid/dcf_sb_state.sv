@@ -3,39 +3,47 @@ module dcf_sb_state
 #(
     parameter int NUM_SBS = MAX_SBS
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    output logic       o_ready,
-    input  logic       i_op_valid,
-    input  sb_op_t     i_op,
-    output logic       o_result_valid,
-    output sb_op_t     o_result_op,
-    output sb_info_t   o_result_previous,
-    output sb_report_t o_result
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    output logic                             o_ready,
+    input  logic                             i_op_valid,
+    input  sb_op_t                           i_op,
+    input  logic                             i_op_leave,
+    input  logic       [SB_GENERATION_W-1:0] i_op_generation,
+    output logic                             o_result_valid,
+    output sb_op_t                           o_result_op,
+    output sb_info_t                         o_result_previous,
+    output sb_report_t                       o_result,
+    output logic                             o_result_leave
 );
 
   localparam int ADDR_W = (NUM_SBS > 1) ? $clog2(NUM_SBS) : 1;
   localparam int INFO_W = $bits(sb_info_t);
   localparam logic [ADDR_W-1:0] LAST_SB = ADDR_W'(NUM_SBS - 1);
 
-  logic                   lookup_valid_r;
-  sb_op_t                 lookup_op_r;
-  logic                   write_valid_r;
-  sb_op_t                 write_op_r;
-  sb_info_t               write_info_r;
-  sb_info_t               write_previous_r;
-  logic                   written_valid_r;
-  logic     [   SB_W-1:0] written_sb_r;
-  sb_info_t               written_info_r;
-  logic     [ INFO_W-1:0] ram_rdata;
-  sb_info_t               current;
-  sb_info_t               updated;
-  logic     [COUNT_W-1:0] delta_wide;
-  logic                   clearing_r;
-  logic     [ ADDR_W-1:0] clear_sb_r;
-  logic                   ram_we;
-  logic     [ ADDR_W-1:0] ram_waddr;
-  sb_info_t               ram_wdata;
+  logic                           lookup_valid_r;
+  sb_op_t                         lookup_op_r;
+  logic                           lookup_leave_r;
+  logic     [SB_GENERATION_W-1:0] lookup_generation_r;
+  logic                           write_valid_r;
+  sb_op_t                         write_op_r;
+  logic                           write_leave_r;
+  sb_info_t                       write_info_r;
+  sb_info_t                       write_previous_r;
+  logic                           written_valid_r;
+  logic     [           SB_W-1:0] written_sb_r;
+  sb_info_t                       written_info_r;
+  logic     [         INFO_W-1:0] ram_rdata;
+  sb_info_t                       current;
+  sb_info_t                       updated;
+  logic     [        COUNT_W-1:0] delta_wide;
+  logic                           clearing_r;
+  logic     [         ADDR_W-1:0] clear_sb_r;
+  logic                           leave_allowed;
+  logic                           state_allowed;
+  logic                           ram_we;
+  logic     [         ADDR_W-1:0] ram_waddr;
+  sb_info_t                       ram_wdata;
 
   // Every record is written with zeros after reset, one a cycle, and no operation is taken until
   // then, so no record read after a reset is left over from before it.
@@ -83,6 +91,14 @@ module dcf_sb_state
   // apply the operation
   assign delta_wide = unsigned'(COUNT_W'(lookup_op_r.delta));
 
+  // A gated superblock leaves only by the gate's own operation, and no state update puts a
+  // superblock in the free pool. GATED is taken only by a superblock that holds data.
+  assign leave_allowed = current.state == SB_GATED && !current.is_protected &&
+      current.generation == lookup_generation_r;
+  assign state_allowed = current.state != SB_GATED && lookup_op_r.state != SB_FREE &&
+      (lookup_op_r.state != SB_GATED ||
+       current.state inside {SB_CLOSED, SB_COLLECTING, SB_CHECKPOINT});
+
   always_comb begin
     updated = current;
     unique case (lookup_op_r.kind)
@@ -90,12 +106,21 @@ module dcf_sb_state
       end
       SB_OP_COUNT: begin
         updated.count = current.count + delta_wide;
+        if (updated.count == '0 && current.state inside {SB_CLOSED, SB_COLLECTING}) begin
+          updated.state = SB_GATED;
+        end
       end
       SB_OP_STATE: begin
-        updated.state = lookup_op_r.state;
+        if (lookup_leave_r) begin
+          if (leave_allowed) begin
+            updated.state = SB_FREE;
+          end
+        end else if (state_allowed) begin
+          updated.state = lookup_op_r.state;
+        end
       end
       SB_OP_CLOSE: begin
-        updated.state = SB_CLOSED;
+        updated.state = (current.count == '0) ? SB_GATED : SB_CLOSED;
         updated.close_epoch = lookup_op_r.epoch;
       end
       SB_OP_PROTECT: begin
@@ -130,12 +155,15 @@ module dcf_sb_state
   end
 
   always_ff @(posedge i_clk) begin
-    lookup_op_r      <= i_op;
-    write_op_r       <= lookup_op_r;
-    write_info_r     <= updated;
-    write_previous_r <= current;
-    written_sb_r     <= write_op_r.sb;
-    written_info_r   <= write_info_r;
+    lookup_op_r         <= i_op;
+    lookup_leave_r      <= i_op_leave;
+    lookup_generation_r <= i_op_generation;
+    write_op_r          <= lookup_op_r;
+    write_leave_r       <= lookup_leave_r;
+    write_info_r        <= updated;
+    write_previous_r    <= current;
+    written_sb_r        <= write_op_r.sb;
+    written_info_r      <= write_info_r;
   end
 
   assign o_result_valid = write_valid_r;
@@ -143,6 +171,7 @@ module dcf_sb_state
   assign o_result_previous = write_previous_r;
   assign o_result.sb = write_op_r.sb;
   assign o_result.info = write_info_r;
+  assign o_result_leave = write_valid_r && write_leave_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -165,7 +194,13 @@ module dcf_sb_state
       updated.count >= current.count)
   else $error("valid count of superblock %0d would wrap", lookup_op_r.sb);
 
+  assert property (i_op_valid && i_op_leave |-> i_op.kind == SB_OP_STATE && i_op.state == SB_FREE)
+  else $error("gate leave that is not a state change to FREE");
+
   cover property (lookup_valid_r && write_valid_r && write_op_r.sb == lookup_op_r.sb);
+  cover property (lookup_valid_r && lookup_op_r.kind == SB_OP_COUNT && updated.state == SB_GATED &&
+                  current.state == SB_COLLECTING);
+  cover property (lookup_valid_r && lookup_leave_r && !leave_allowed);
   cover property (lookup_valid_r && written_valid_r && written_sb_r == lookup_op_r.sb);
   cover property (i_op_valid && $past(clearing_r));
 `endif

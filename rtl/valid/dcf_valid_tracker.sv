@@ -45,6 +45,16 @@ module dcf_valid_tracker
     output logic                                    o_format_ready,
     input  logic        [       SB_W-1:0]           i_format_sb,
     input  logic                                    i_format_usable,
+    input  logic        [      SEQ_W-1:0]           i_seq_next,
+    input  logic        [      SEQ_W-1:0]           i_durable_seq,
+    input  logic        [           31:0]           i_gate_timeout,
+    output logic                                    o_gate_barrier_valid,
+    input  logic                                    i_gate_barrier_ready,
+    output logic        [      SEQ_W-1:0]           o_gate_barrier_target,
+    input  logic                                    i_gate_barrier_done,
+    output logic                                    o_epoch_flip,
+    input  logic                                    i_epoch_drained,
+    output logic        [         SB_W:0]           o_gated_count,
     output logic                                    o_dram_ar_valid,
     input  logic                                    i_dram_ar_ready,
     output dram_cmd_t                               o_dram_ar,
@@ -71,11 +81,11 @@ module dcf_valid_tracker
     SOURCE_CLOSED = 3'd1,
     SOURCE_UPDATE = 3'd2,
     SOURCE_READ   = 3'd3,
-    SOURCE_FORMAT = 3'd4
+    SOURCE_FORMAT = 3'd4,
+    SOURCE_GATE   = 3'd5
   } sb_source_e;
 
-
-  localparam int SOURCES = 5;
+  localparam int SOURCES = 6;
 
   // map operation in progress
   logic                              clear_pending_r;
@@ -110,6 +120,14 @@ module dcf_valid_tracker
   logic        [           SB_W-1:0] pool_grant_sb;
   logic                              pool_hold;
 
+  // erase gate
+  logic                              leave_valid;
+  logic                              leave_ready;
+  logic        [           SB_W-1:0] leave_sb;
+  logic        [SB_GENERATION_W-1:0] leave_generation;
+  logic                              gate_busy;
+  logic                              leave_freed;
+
   // close epochs
   logic        [               15:0] closes_r;
   logic        [  CLOSE_EPOCH_W-1:0] epoch_r;
@@ -133,6 +151,7 @@ module dcf_valid_tracker
   sb_op_t                            result_op;
   sb_info_t                          result_previous;
   sb_report_t                        result;
+  logic                              result_leave;
 
   // map operation split into a clear and a set
   assign map_bit_valid = clear_pending_r || set_pending_r;
@@ -246,17 +265,14 @@ module dcf_valid_tracker
     end
   end
 
-  // free pool
-  always_comb begin
-    pool_push = 1'b0;
-    pool_push_sb = i_sb_update.sb;
-    if (source_issue && source_grant[SOURCE_FORMAT]) begin
-      pool_push = (format_state == SB_FREE);
-      pool_push_sb = i_format_sb;
-    end else if (source_issue && source_grant[SOURCE_UPDATE]) begin
-      pool_push = (i_sb_update.kind == SB_UPDATE_STATE) && (i_sb_update.state == SB_FREE);
-    end
-  end
+  // Superblocks enter the pool from the record results, so only a record that was written FREE
+  // is pushed. The only state change to FREE is a leave from the gate.
+  assign leave_freed = result_leave && result_previous.state == SB_GATED &&
+      result.info.state == SB_FREE;
+  assign pool_push = leave_freed ||
+      (result_valid && result_op.kind == SB_OP_FORMAT && result.info.state == SB_FREE);
+
+  assign pool_push_sb = result.sb;
 
   dcf_free_pool #(
       .NUM_SBS(NUM_SBS)
@@ -287,6 +303,7 @@ module dcf_valid_tracker
 
   // a grant opens its superblock in the same cycle, so the other sources wait
   assign source_request = (pool_grant_valid || !i_rst_n || !state_ready) ? '0 : {
+    leave_valid && event_room,
     i_format_valid && event_room,
     |i_sb_read_valid,
     i_sb_update_valid && event_room,
@@ -322,6 +339,7 @@ module dcf_valid_tracker
   assign o_sb_update_ready = source_issue && source_grant[SOURCE_UPDATE];
   assign o_sb_read_ready = (source_issue && source_grant[SOURCE_READ]) ? read_grant : '0;
   assign o_format_ready = source_issue && source_grant[SOURCE_FORMAT];
+  assign leave_ready = source_issue && source_grant[SOURCE_GATE];
 
   // epoch counter
   // a register value of zero is outside the firmware limits and acts as one
@@ -375,6 +393,10 @@ module dcf_valid_tracker
         sb_op.kind  = SB_OP_FORMAT;
         sb_op.sb    = i_format_sb;
         sb_op.state = format_state;
+      end else if (source_grant[SOURCE_GATE]) begin
+        sb_op.kind  = SB_OP_STATE;
+        sb_op.sb    = leave_sb;
+        sb_op.state = SB_FREE;
       end
     end
   end
@@ -389,10 +411,45 @@ module dcf_valid_tracker
       .o_ready          (state_ready),
       .i_op_valid       (sb_op_valid),
       .i_op             (sb_op),
+      .i_op_leave       (source_grant[SOURCE_GATE]),
+      .i_op_generation  (leave_generation),
       .o_result_valid   (result_valid),
       .o_result_op      (result_op),
       .o_result_previous(result_previous),
-      .o_result         (result)
+      .o_result         (result),
+      .o_result_leave   (result_leave)
+  );
+
+  dcf_erase_gate #(
+      .NUM_SBS(NUM_SBS)
+  ) u_gate (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_clear             (i_format_clear),
+      .i_change_valid      (o_sb_event_valid),
+      .i_previous_state    (result_previous.state),
+      .i_previous_protected(result_previous.is_protected),
+      .i_change_sb         (result.sb),
+      .i_change_state      (result.info.state),
+      .i_change_protected  (result.info.is_protected),
+      .i_change_generation (result.info.generation),
+      .i_leave_result      (result_leave),
+      .i_leave_freed       (leave_freed),
+      .i_seq_next          (i_seq_next),
+      .i_durable_seq       (i_durable_seq),
+      .i_timeout           (i_gate_timeout),
+      .o_leave_valid       (leave_valid),
+      .i_leave_ready       (leave_ready),
+      .o_leave_sb          (leave_sb),
+      .o_leave_generation  (leave_generation),
+      .o_barrier_valid     (o_gate_barrier_valid),
+      .i_barrier_ready     (i_gate_barrier_ready),
+      .o_barrier_target    (o_gate_barrier_target),
+      .i_barrier_done      (i_gate_barrier_done),
+      .o_epoch_flip        (o_epoch_flip),
+      .i_epoch_drained     (i_epoch_drained),
+      .o_gated_count       (o_gated_count),
+      .o_busy              (gate_busy)
   );
 
   // results
@@ -462,7 +519,7 @@ module dcf_valid_tracker
   else $error("close changed while stalled");
 
   assert property (i_format_clear |-> buffer_idle && !map_bit_valid && !victim_pending_r &&
-                   !i_format_valid)
+                   !i_format_valid && !gate_busy)
   else $error("format started with bitmap work outstanding");
 
   assert property (source_issue |-> source_grant[source_index])
@@ -480,6 +537,14 @@ module dcf_valid_tracker
 
   assert property (i_sb_closed_valid |-> int'(i_sb_closed_sb) < NUM_SBS)
   else $error("close of an unknown superblock");
+
+  assert property (i_sb_update_valid && i_sb_update.kind == SB_UPDATE_STATE |-> i_sb_update.state != SB_FREE)
+  else $error("state update to FREE would pass the erase gate by");
+
+  assert property (pool_push && result_op.kind != SB_OP_FORMAT
+                   |-> result_op.kind == SB_OP_STATE && result_previous.state == SB_GATED &&
+                       !result_previous.is_protected)
+  else $error("superblock %0d reached the pool without leaving the gate", result.sb);
 
   for (genvar reader = 0; reader < SB_READERS; reader++) begin : g_reader
     assert property (i_sb_read_valid[reader] |-> int'(i_sb_read_sb[reader]) < NUM_SBS)
@@ -501,7 +566,8 @@ module dcf_valid_tracker
   assert property (disable iff (1'b0) !i_rst_n |-> !o_valid_op_ready && !o_victim_clear_ready &&
                    !o_pool_req_ready && !o_sb_closed_ready && !o_sb_update_ready &&
                    o_sb_read_ready == '0 && !o_format_ready && !o_sb_event_valid &&
-                   o_sb_report_valid == '0 && !o_pool_grant_valid)
+                   o_sb_report_valid == '0 && !o_pool_grant_valid && !o_gate_barrier_valid &&
+                   !o_epoch_flip)
   else $error("tracker port open during reset");
 
   cover property (map_bit_issue && victim_pending_r);

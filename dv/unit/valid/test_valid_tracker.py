@@ -21,6 +21,7 @@ BITMAP_PAGE = 0x140
 WORD_BITS = 128
 
 SB_FREE, SB_OPEN, SB_CLOSED, SB_COLLECTING, SB_GATED = 0, 1, 2, 3, 4
+SB_CHECKPOINT = 5
 SB_ROOT = 6
 SB_QUARANTINE = 7
 STREAM_HOT, STREAM_COLD, STREAM_GC = 0, 1, 2
@@ -29,6 +30,24 @@ OP_COUNT, OP_STATE, OP_CLOSE, OP_PROTECT, OP_UNPROTECT, OP_OPEN, OP_FORMAT = 1, 
 EPOCH_CLOSES = 16
 # an event reaches the victim selector at most this many cycles after a cycle with room
 EVENT_LATENCY = 3
+# erase gate figures of the specification (Erase gate)
+GATE_LEAVE_LATENCY = 8
+GATE_BARRIER_LATENCY = 8
+FLIP_LATENCY = 2
+# the gate takes the drained level from this many cycles after its flip
+FLIP_SETTLE = 2
+# from an open gate to a queued superblock in the pool: its flip, the settle and the leave, and
+# one cycle of sampling in the testbench
+GATE_OPEN_LIMIT = FLIP_LATENCY + FLIP_SETTLE + GATE_LEAVE_LATENCY + 1
+# sequence numbers around the tests, far from zero so that the modular compare is exercised
+SEQ_BASE = 0xFFFF_FF00
+# no barrier in tests that do not set a timeout
+NO_TIMEOUT = 0xFFFF_FFFF
+
+
+def seq_reached(durable, bound):
+    """Durable sequence at or past a bound, modulo 2^32."""
+    return ((durable - bound) & 0xFFFF_FFFF) < 0x8000_0000
 
 
 def ppa(die, plane, block, page, slot):
@@ -64,6 +83,76 @@ class BitmapModel:
             self.counts[index >> 21] -= 1
 
 
+class GateModel:
+    """The erase gate rules of the specification, checked on every superblock that leaves.
+
+    Cycle k pairs the registered outputs of the cycle with the inputs that the unit takes at its
+    end, so both are sampled after the falling edge."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.cycle = 0
+        self.queued = {}
+        self.flips = []
+        self.drained = []
+        self.freed = []
+        self.entered = []
+        self.gated = set()
+        self.barriers = []
+        self.dones = []
+        self.leave_attempts = []
+
+    def flip_drained(self, flip, until):
+        """True when the drained level was seen from the settle point of this flip to until."""
+        later = [other for other in self.flips if other > flip]
+        end = min([until] + later)
+        return any(self.drained[cycle] for cycle in range(flip + FLIP_SETTLE, end) if cycle < len(self.drained))
+
+    def step(self, event, seq_next, durable, drained, flip):
+        cycle = self.cycle
+        self.drained.append(drained)
+        if flip:
+            # the die port only takes a flip while the previous one has drained
+            assert drained, f"flip in cycle {cycle} while the read epoch is not drained"
+            previous = self.flips[-1] if self.flips else None
+            if previous is not None:
+                assert self.flip_drained(previous, cycle), f"flip in cycle {cycle} before the flip of {previous} drained"
+            waiting = [sb for sb, (queued, _) in self.queued.items() if previous is None or queued > previous]
+            assert waiting, f"flip in cycle {cycle} with no superblock queued since the last flip"
+            self.flips.append(cycle)
+        if event is None:
+            self.cycle += 1
+            return
+        sb, previous_state, previous_protected, state, protected, kind = event
+        if state == SB_GATED and previous_state != SB_GATED:
+            self.entered.append((cycle, sb))
+        if state == SB_GATED:
+            self.gated.add(sb)
+        else:
+            self.gated.discard(sb)
+        was_queued = previous_state == SB_GATED and not previous_protected
+        now_queued = state == SB_GATED and not protected
+        if now_queued and not was_queued:
+            self.queued[sb] = (cycle, seq_next)
+        if kind == OP_STATE and previous_state == SB_GATED and state == SB_FREE:
+            assert not previous_protected, f"protected superblock {sb} left the gate"
+            assert sb in self.queued, f"superblock {sb} left the gate without being queued"
+            queued, bound = self.queued.pop(sb)
+            assert seq_reached(durable, bound), (
+                f"superblock {sb} left in cycle {cycle} with durable {durable:#x} short of its bound {bound:#x}"
+            )
+            flips = [flip_cycle for flip_cycle in self.flips if flip_cycle > queued]
+            assert any(self.flip_drained(flip_cycle, cycle) for flip_cycle in flips), (
+                f"superblock {sb} left in cycle {cycle} with no drained flip since it was queued in cycle {queued}"
+            )
+            self.freed.append((cycle, sb))
+        elif not now_queued:
+            self.queued.pop(sb, None)
+        self.cycle += 1
+
+
 class Harness:
     def __init__(self, dut):
         self.dut = dut
@@ -83,6 +172,7 @@ class Harness:
         self.errors = 0
         self.events = []
         self.room_history = []
+        self.gate = GateModel()
 
     def latency(self, busy):
         for channel in (
@@ -117,6 +207,14 @@ class Harness:
         dut.reserve.value = self.reserve
         dut.epoch_closes.value = EPOCH_CLOSES
         dut.event_room.value = 1
+        # the gate stays shut unless a test opens it: nothing durable and the read epoch not drained
+        dut.seq_next.value = SEQ_BASE
+        dut.durable_seq.value = (SEQ_BASE - 1) & 0xFFFF_FFFF
+        dut.gate_timeout.value = NO_TIMEOUT
+        dut.gate_barrier_ready.value = 0
+        dut.gate_barrier_done.value = 0
+        dut.epoch_drained.value = 0
+        self.gate.reset()
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -133,6 +231,8 @@ class Harness:
                 "axi_arvalid",
                 "axi_awvalid",
                 "axi_wvalid",
+                "gate_barrier_valid",
+                "epoch_flip",
             ):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
             assert int(dut.read_ready.value) == 0, "read_ready high in reset"
@@ -203,6 +303,86 @@ class Harness:
             await ReadOnly()
             if int(dut.rst_n.value):
                 self.room_history.append(int(dut.event_room.value))
+
+    async def gate_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst_n.value) == 0:
+                continue
+            event = None
+            if int(dut.event_valid.value):
+                event = (
+                    int(dut.event_sb.value),
+                    int(dut.event_previous_state.value),
+                    int(dut.event_previous_protected.value),
+                    int(dut.event_state.value),
+                    int(dut.event_protected.value),
+                    int(dut.event_kind.value),
+                )
+            if int(dut.gate_barrier_valid.value) and int(dut.gate_barrier_ready.value):
+                self.gate.barriers.append((self.gate.cycle, int(dut.gate_barrier_target.value)))
+            if int(dut.gate_barrier_done.value):
+                self.gate.dones.append(self.gate.cycle)
+            self.gate.step(
+                event,
+                int(dut.seq_next.value),
+                int(dut.durable_seq.value),
+                int(dut.epoch_drained.value),
+                int(dut.epoch_flip.value),
+            )
+
+    async def close(self, sb):
+        dut = self.dut
+
+        def drive():
+            dut.closed_sb.value = sb
+
+        await self.handshake(dut.closed_valid, dut.closed_ready, drive)
+
+    async def update(self, kind, sb, state=0):
+        dut = self.dut
+
+        def drive():
+            dut.update_kind.value = kind
+            dut.update_sb.value = sb
+            dut.update_state.value = state
+
+        await self.handshake(dut.update_valid, dut.update_ready, drive)
+
+    async def open_sbs(self, count):
+        dut = self.dut
+        before = len(self.grants)
+        for _ in range(count):
+
+            def drive():
+                dut.pool_req_stream.value = STREAM_GC
+
+            await self.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+        await ClockCycles(dut.clk, 4)
+        return self.grants[before : before + count]
+
+    async def open_gate(self):
+        """Everything so far durable and the read epoch drained, as an idle block would have it."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.durable_seq.value = int(dut.seq_next.value)
+        dut.epoch_drained.value = 1
+
+    async def wait_freed(self, sbs, limit, since):
+        """Wait until every superblock in sbs has left the gate after the first since leaves, at
+        most limit cycles."""
+        dut = self.dut
+        for _ in range(limit):
+            if set(sbs) <= set(self.freed_order(since)):
+                return
+            await RisingEdge(dut.clk)
+        missing = set(sbs) - set(self.freed_order(since))
+        raise AssertionError(f"superblocks {sorted(missing)} never left the gate")
+
+    def freed_order(self, since=0):
+        return [sb for _, sb in self.gate.freed[since:]]
 
     async def handshake(self, valid, ready, drive, mask=None):
         """Hold one transfer until it is taken."""
@@ -310,6 +490,7 @@ async def start(dut, seed, dead=()):
     await harness.reset()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.room_monitor())
+    cocotb.start_soon(harness.gate_monitor())
     await harness.format(dead)
     return harness
 
@@ -508,32 +689,36 @@ async def pool_grants_and_reserve(dut):
         assert report["state"] == SB_OPEN and report["generation"] == 1, report
         assert report["protected"] == 1, "an opened superblock must stay protected until a checkpoint"
 
-    # close, protect, collect and free one superblock
+    # Close, protect, collect and free one superblock. Closed with a count of zero, it goes to
+    # the gate at once, and only the gate's own leave takes it out of GATED.
     sb = granted[0]
-    await FallingEdge(dut.clk)
-    dut.closed_sb.value = sb
-    await harness.handshake(dut.closed_valid, dut.closed_ready, lambda: None)
+    await harness.close(sb)
     report = await harness.read_sb(sb, reader=2)
     # the first close after reset is in epoch 0
-    assert report["state"] == SB_CLOSED and report["epoch"] == 0, report
+    assert report["state"] == SB_GATED and report["epoch"] == 0, report
     await update(UPDATE_UNPROTECT, sb)
     assert (await harness.read_sb(sb))["protected"] == 0
     await update(UPDATE_PROTECT, sb)
     assert (await harness.read_sb(sb))["protected"] == 1
     await update(UPDATE_STATE, sb, SB_COLLECTING)
-    await update(UPDATE_STATE, sb, SB_GATED)
     await update(UPDATE_UNPROTECT, sb)
     report = await harness.read_sb(sb)
     assert report["state"] == SB_GATED and report["protected"] == 0, report
-    await update(UPDATE_STATE, sb, SB_FREE)
+    assert int(dut.pool_count.value) == reserve, "a superblock passed a shut gate"
+    await harness.open_gate()
+    await harness.wait_freed([sb], GATE_OPEN_LIMIT, since=0)
     pool.append(sb)
     await ClockCycles(dut.clk, 2)
     assert int(dut.pool_count.value) == reserve + 1
 
-    # freed superblocks queue behind the ones already there
+    # freed superblocks queue behind the ones already there, in the order they reached the gate
+    mark = len(harness.gate.freed)
     for sb in granted[1:4]:
-        await update(UPDATE_STATE, sb, SB_FREE)
-        pool.append(sb)
+        await harness.close(sb)
+        await update(UPDATE_UNPROTECT, sb)
+    await harness.wait_freed(granted[1:4], 3 * GATE_OPEN_LIMIT, since=mark)
+    assert harness.freed_order(mark) == granted[1:4], f"gate order {harness.freed_order(mark)}"
+    pool += granted[1:4]
     harness.grants.clear()
     expected = []
     while len(pool) > reserve + 1:
@@ -547,8 +732,11 @@ async def pool_grants_and_reserve(dut):
     assert report["state"] == SB_OPEN and report["generation"] == 2, report
 
     # the rule follows the reserve register
+    mark = len(harness.gate.freed)
     for sb in expected:
-        await update(UPDATE_STATE, sb, SB_FREE)
+        await harness.close(sb)
+        await update(UPDATE_UNPROTECT, sb)
+    await harness.wait_freed(expected, len(expected) * GATE_OPEN_LIMIT, since=mark)
     await ClockCycles(dut.clk, 2)
     count = int(dut.pool_count.value)
     assert count == len(expected) + reserve
@@ -612,6 +800,7 @@ class RecordModel:
         self.closes = 0
         self.checked = 0
         self.accepted = []
+        self.leaves = []
 
     def after_format(self, dead=()):
         for sb in range(NUM_SBS):
@@ -622,7 +811,6 @@ class RecordModel:
     def check(self):
         """Walk the new events in order: each must start from the record the last one left."""
         events = self.harness.events
-        seen = []
         for event in events[self.checked :]:
             sb = event["sb"]
             assert event["previous"] == self.records[sb], (
@@ -631,8 +819,19 @@ class RecordModel:
             count, state, protected, epoch = event["previous"]
             kind = event["kind"]
             epoch_end = 0
+            if kind != OP_COUNT:
+                accepted = self.accepted[0] if self.accepted else None
+                if accepted is not None and accepted[:2] == (kind, sb):
+                    self.accepted.pop(0)
+                else:
+                    # the only operation the unit issues itself is a leave from the gate
+                    assert kind == OP_STATE, f"event {event} differs from the operations accepted {self.accepted}"
+                    accepted = (OP_STATE, sb, None)
+                    self.leaves.append(sb)
             if kind == OP_CLOSE:
-                state, epoch = SB_CLOSED, (self.closes // self.epoch_closes) % 256
+                # a superblock closed with no valid slot goes to the gate at once
+                state = SB_GATED if count == 0 else SB_CLOSED
+                epoch = (self.closes // self.epoch_closes) % 256
                 self.closes += 1
                 epoch_end = int(self.closes % self.epoch_closes == 0)
             elif kind == OP_UNPROTECT:
@@ -642,19 +841,25 @@ class RecordModel:
             elif kind == OP_OPEN:
                 state, protected = SB_OPEN, 1
             elif kind == OP_STATE:
-                state = event["info"][1]
+                requested = accepted[2]
+                if requested is None:
+                    if state == SB_GATED and not protected:
+                        state = SB_FREE
+                elif state == SB_GATED or requested == SB_FREE:
+                    pass
+                elif requested != SB_GATED or state in (SB_CLOSED, SB_COLLECTING, SB_CHECKPOINT):
+                    state = requested
             elif kind == OP_COUNT:
                 count = event["info"][0]
+                if count == 0 and state in (SB_CLOSED, SB_COLLECTING):
+                    state = SB_GATED
             else:
                 raise AssertionError(f"unexpected event {event}")
             assert event["info"] == (count, state, protected, epoch), f"event {event}, expected {(count, state, protected, epoch)}"
             assert event["epoch_end"] == epoch_end, f"epoch end {event['epoch_end']} on {event}"
             self.records[sb] = event["info"]
-            if kind != OP_COUNT:
-                seen.append((kind, sb))
         self.checked = len(events)
-        assert seen == self.accepted, f"events {seen} differ from the operations accepted {self.accepted}"
-        self.accepted.clear()
+        assert not self.accepted, f"operations accepted with no event {self.accepted}"
 
 
 async def accept_monitor(harness, model):
@@ -667,11 +872,13 @@ async def accept_monitor(harness, model):
         if int(dut.rst_n.value) == 0:
             continue
         if int(dut.closed_valid.value) and int(dut.closed_ready.value):
-            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value)))
+            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value), None))
         if int(dut.update_valid.value) and int(dut.update_ready.value):
-            model.accepted.append((kinds[int(dut.update_kind.value)], int(dut.update_sb.value)))
+            model.accepted.append(
+                (kinds[int(dut.update_kind.value)], int(dut.update_sb.value), int(dut.update_state.value))
+            )
         if int(dut.pool_grant_valid.value):
-            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value)))
+            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value), None))
 
 
 async def stream(harness, valid, ready, items, drive, gap=0.0):
@@ -736,9 +943,10 @@ async def close_epochs(dut):
     model.check()
     assert model.closes == len(opened)
     # the record, as a later enrolment reads it, holds the epoch of the close's own issue
+    # each was closed with a count of zero, so it waits at the gate, protected since its open
     for index, sb in enumerate(opened):
         report = await harness.read_sb(sb, reader=index % 3)
-        assert report["state"] == SB_CLOSED and report["epoch"] == index // 2, (
+        assert report["state"] == SB_GATED and report["epoch"] == index // 2, (
             f"close {index} of superblock {sb}: {report}"
         )
 
