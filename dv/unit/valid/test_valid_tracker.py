@@ -34,6 +34,8 @@ EVENT_LATENCY = 3
 GATE_LEAVE_LATENCY = 8
 GATE_BARRIER_LATENCY = 8
 FLIP_LATENCY = 2
+# the next queued superblock is examined at most this many cycles after the one before left
+GATE_NEXT_LATENCY = 4
 # the gate takes the drained level from this many cycles after its flip
 FLIP_SETTLE = 2
 # from an open gate to a queued superblock in the pool: its flip, the settle and the leave, and
@@ -101,8 +103,9 @@ class GateModel:
         self.entered = []
         self.gated = set()
         self.barriers = []
+        self.requests = []
         self.dones = []
-        self.leave_attempts = []
+        self.queue_log = []
 
     def flip_drained(self, flip, until):
         """True when the drained level was seen from the settle point of this flip to until."""
@@ -119,8 +122,12 @@ class GateModel:
             previous = self.flips[-1] if self.flips else None
             if previous is not None:
                 assert self.flip_drained(previous, cycle), f"flip in cycle {cycle} before the flip of {previous} drained"
-            waiting = [sb for sb, (queued, _) in self.queued.items() if previous is None or queued > previous]
-            assert waiting, f"flip in cycle {cycle} with no superblock queued since the last flip"
+            # a superblock queued in the cycle of a flip is not served by that flip
+            waiting = [sb for sb, (queued, _) in self.queued.items() if previous is None or queued >= previous]
+            assert waiting, (
+                f"flip in cycle {cycle} with no superblock queued since the last flip "
+                f"(flips {self.flips}, queued {self.queue_log}, freed {self.freed})"
+            )
             self.flips.append(cycle)
         if event is None:
             self.cycle += 1
@@ -136,6 +143,7 @@ class GateModel:
         now_queued = state == SB_GATED and not protected
         if now_queued and not was_queued:
             self.queued[sb] = (cycle, seq_next)
+            self.queue_log.append((cycle, sb, seq_next))
         if kind == OP_STATE and previous_state == SB_GATED and state == SB_FREE:
             assert not previous_protected, f"protected superblock {sb} left the gate"
             assert sb in self.queued, f"superblock {sb} left the gate without being queued"
@@ -287,6 +295,7 @@ class Harness:
                             int(dut.event_epoch.value),
                         ),
                         "epoch_end": int(dut.event_epoch_end.value),
+                        "time": get_sim_time("ns"),
                     }
                 )
             if int(dut.dram_error.value):
@@ -321,8 +330,15 @@ class Harness:
                     int(dut.event_protected.value),
                     int(dut.event_kind.value),
                 )
-            if int(dut.gate_barrier_valid.value) and int(dut.gate_barrier_ready.value):
-                self.gate.barriers.append((self.gate.cycle, int(dut.gate_barrier_target.value)))
+            if int(dut.gate_barrier_valid.value):
+                target = int(dut.gate_barrier_target.value)
+                if not self.gate.requests or self.gate.requests[-1][1] is not None:
+                    self.gate.requests.append([self.gate.cycle, None, target])
+                request = self.gate.requests[-1]
+                assert request[2] == target, f"barrier target moved from {request[2]:#x} to {target:#x}"
+                if int(dut.gate_barrier_ready.value):
+                    request[1] = self.gate.cycle
+                    self.gate.barriers.append((self.gate.cycle, target))
             if int(dut.gate_barrier_done.value):
                 self.gate.dones.append(self.gate.cycle)
             self.gate.step(
@@ -821,7 +837,7 @@ class RecordModel:
             epoch_end = 0
             if kind != OP_COUNT:
                 accepted = self.accepted[0] if self.accepted else None
-                if accepted is not None and accepted[:2] == (kind, sb):
+                if accepted is not None and accepted[:2] == (kind, sb) and accepted[3] < event["time"]:
                     self.accepted.pop(0)
                 else:
                     # the only operation the unit issues itself is a leave from the gate
@@ -855,7 +871,8 @@ class RecordModel:
                     state = SB_GATED
             else:
                 raise AssertionError(f"unexpected event {event}")
-            assert event["info"] == (count, state, protected, epoch), f"event {event}, expected {(count, state, protected, epoch)}"
+            info = event["info"]
+            assert info == (count, state, protected, epoch), f"event {event}, expected {(count, state, protected, epoch)}"
             assert event["epoch_end"] == epoch_end, f"epoch end {event['epoch_end']} on {event}"
             self.records[sb] = event["info"]
         self.checked = len(events)
@@ -872,13 +889,18 @@ async def accept_monitor(harness, model):
         if int(dut.rst_n.value) == 0:
             continue
         if int(dut.closed_valid.value) and int(dut.closed_ready.value):
-            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value), None))
+            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value), None, get_sim_time("ns")))
         if int(dut.update_valid.value) and int(dut.update_ready.value):
             model.accepted.append(
-                (kinds[int(dut.update_kind.value)], int(dut.update_sb.value), int(dut.update_state.value))
+                (
+                    kinds[int(dut.update_kind.value)],
+                    int(dut.update_sb.value),
+                    int(dut.update_state.value),
+                    get_sim_time("ns"),
+                )
             )
         if int(dut.pool_grant_valid.value):
-            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value), None))
+            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value), None, get_sim_time("ns")))
 
 
 async def stream(harness, valid, ready, items, drive, gap=0.0):
@@ -1051,6 +1073,303 @@ async def event_room_burst(dut):
         assert report["count"] == bitmap.counts[sb], f"superblock {sb} count {report['count']}"
 
 
+
+async def queued_at(harness, sb, since=0):
+    """Cycle and bound of the one queueing of sb after the first since, waiting for its event."""
+    for _ in range(EVENT_LATENCY + 2):
+        entries = [(cycle, bound) for cycle, queued, bound in harness.gate.queue_log[since:] if queued == sb]
+        if entries:
+            break
+        await RisingEdge(harness.dut.clk)
+    assert len(entries) == 1, f"superblock {sb} queued {len(entries)} times"
+    return entries[0]
+
+
+async def gate_harness(dut, seed):
+    harness = await start(dut, seed)
+    model = RecordModel(harness, EPOCH_CLOSES)
+    model.after_format()
+    cocotb.start_soon(accept_monitor(harness, model))
+    return harness, model
+
+
+async def die_epochs(harness, hold):
+    """The die port's drained level: low for hold cycles after each flip, as reads of the old
+    epoch finish. The level follows a flip one cycle late, as through a register stage."""
+    dut = harness.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.epoch_flip.value):
+            await FallingEdge(dut.clk)
+            dut.epoch_drained.value = 0
+            await ClockCycles(dut.clk, hold)
+            await FallingEdge(dut.clk)
+            dut.epoch_drained.value = 1
+
+
+async def journal_barrier(harness, delay):
+    """Take the next gate barrier after holding ready low for delay cycles."""
+    dut = harness.dut
+    count = len(harness.gate.barriers)
+    while not harness.gate.requests or harness.gate.requests[-1][1] is not None:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, delay)
+    await FallingEdge(dut.clk)
+    dut.gate_barrier_ready.value = 1
+    while len(harness.gate.barriers) == count:
+        await FallingEdge(dut.clk)
+    dut.gate_barrier_ready.value = 0
+    return harness.gate.barriers[-1]
+
+
+async def journal_durable(harness, target):
+    """Durability reaches target, and the barrier done pulse follows a cycle later."""
+    dut = harness.dut
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = target
+    await FallingEdge(dut.clk)
+    dut.gate_barrier_done.value = 1
+    await FallingEdge(dut.clk)
+    dut.gate_barrier_done.value = 0
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def gate_count_to_zero(dut):
+    """A closed superblock whose last valid slot is cleared enters the gate and reaches the pool only
+    once its clearing records are durable and a flip made after it entered has drained."""
+    harness, model = await gate_harness(dut, 81)
+    [sb] = await harness.open_sbs(1)
+    slots = [ppa(die, 1, sb, 7, slot) for die in range(2) for slot in range(2)]
+    for value in slots:
+        await harness.send_op(None, value)
+    await harness.wait_idle()
+    await harness.close(sb)
+    await harness.update(UPDATE_UNPROTECT, sb)
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_CLOSED and report["count"] == len(slots), report
+
+    # the bound crosses zero, so only a modular compare takes it as newer than the durable sequence
+    bound = (SEQ_BASE + 0x140) & 0xFFFF_FFFF
+    await FallingEdge(dut.clk)
+    dut.seq_next.value = bound
+    for value in slots:
+        await harness.send_op(value, None)
+    await harness.wait_idle()
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_GATED and report["count"] == 0, report
+    assert [entered for _, entered in harness.gate.entered] == [sb]
+    assert (await queued_at(harness, sb))[1] == bound
+    assert int(dut.gated_count.value) == 1
+    pool = int(dut.pool_count.value)
+
+    # no drained epoch and nothing durable: no flip and no leave
+    await ClockCycles(dut.clk, 200)
+    assert harness.gate.flips == [] and harness.gate.freed == []
+
+    # the epoch drains: one flip, and the superblock still waits for durability
+    await FallingEdge(dut.clk)
+    dut.epoch_drained.value = 1
+    await ClockCycles(dut.clk, 200)
+    assert len(harness.gate.flips) == 1, f"flips in cycles {harness.gate.flips}"
+    assert harness.gate.freed == []
+
+    # one short of the bound is not durable, whatever the distance from zero
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = (bound - 1) & 0xFFFF_FFFF
+    await ClockCycles(dut.clk, 100)
+    assert harness.gate.freed == [] and int(dut.pool_count.value) == pool
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = bound
+    await harness.wait_freed([sb], GATE_LEAVE_LATENCY + 1, since=0)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.pool_count.value) == pool + 1
+    assert int(dut.gated_count.value) == 0
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_FREE and report["protected"] == 0, report
+    assert len(harness.gate.flips) == 1, "a flip with nothing waiting for it"
+    model.check()
+    assert model.leaves == [sb]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def gate_entries_and_protection(dut):
+    """Close with a count of zero, a victim emptied by GC clears, the GC engine's GATED and a
+    superseded checkpoint superblock all enter the gate. A protected superblock waits there without
+    holding up the others, and one protected again while queued is skipped."""
+    harness, model = await gate_harness(dut, 82)
+    closed_zero, victim, checkpoint, skipped, behind = await harness.open_sbs(5)
+    await harness.open_gate()
+    pool = int(dut.pool_count.value)
+
+    # closed with no valid slot while still protected from its open: it enters and waits
+    await harness.close(closed_zero)
+    report = await harness.read_sb(closed_zero)
+    assert report["state"] == SB_GATED and report["protected"] == 1, report
+
+    # a victim whose last valid slot GC clears goes to the gate at once, and the engine's own
+    # GATED at the end of its walk finds it already gone
+    slot = ppa(1, 2, victim, 11, 3)
+    await harness.send_op(None, slot)
+    await harness.wait_idle()
+    await harness.close(victim)
+    await harness.update(UPDATE_UNPROTECT, victim)
+    await harness.update(UPDATE_STATE, victim, SB_COLLECTING)
+    await harness.send_victim(slot)
+    await harness.wait_idle()
+    await harness.wait_freed([victim], GATE_OPEN_LIMIT, since=0)
+    await harness.update(UPDATE_STATE, victim, SB_GATED)
+    await ClockCycles(dut.clk, 20)
+    report = await harness.read_sb(victim)
+    assert report["state"] == SB_FREE, report
+    assert int(dut.pool_count.value) == pool + 1, "superblock pushed to the pool twice"
+
+    # a superseded checkpoint superblock
+    mark = len(harness.gate.freed)
+    await harness.update(UPDATE_STATE, checkpoint, SB_CHECKPOINT)
+    await harness.update(UPDATE_UNPROTECT, checkpoint)
+    await harness.update(UPDATE_STATE, checkpoint, SB_GATED)
+    await harness.wait_freed([checkpoint], GATE_OPEN_LIMIT, since=mark)
+    report = await harness.read_sb(closed_zero)
+    assert report["state"] == SB_GATED and report["protected"] == 1, "a protected superblock left the gate"
+
+    # one superblock is queued and protected again while records are not yet durable, and another
+    # is queued behind it. Once durable, the first is skipped and the second leaves.
+    durable = int(dut.durable_seq.value)
+    await FallingEdge(dut.clk)
+    dut.seq_next.value = (durable + 0x10) & 0xFFFF_FFFF
+    mark = len(harness.gate.freed)
+    await harness.close(skipped)
+    await harness.update(UPDATE_UNPROTECT, skipped)
+    await harness.update(UPDATE_PROTECT, skipped)
+    await harness.close(behind)
+    await harness.update(UPDATE_UNPROTECT, behind)
+    await ClockCycles(dut.clk, 100)
+    assert harness.freed_order(mark) == []
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = int(dut.seq_next.value)
+    await harness.wait_freed([behind], 2 * GATE_OPEN_LIMIT, since=mark)
+    await ClockCycles(dut.clk, 50)
+    assert harness.freed_order(mark) == [behind]
+    report = await harness.read_sb(skipped)
+    assert report["state"] == SB_GATED and report["protected"] == 1, report
+    assert int(dut.gated_count.value) == 2
+
+    # both protected ones leave once unprotected, in that order
+    mark = len(harness.gate.freed)
+    await harness.update(UPDATE_UNPROTECT, closed_zero)
+    await harness.update(UPDATE_UNPROTECT, skipped)
+    await harness.wait_freed([closed_zero, skipped], 2 * GATE_OPEN_LIMIT, since=mark)
+    assert harness.freed_order(mark) == [closed_zero, skipped]
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.gated_count.value) == 0
+    assert int(dut.pool_count.value) == pool + 5
+    model.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def gate_timeout_barrier(dut):
+    """A superblock that waits for durability longer than the timeout asks the journal for one
+    barrier with its bound as the target, and the next waits for that barrier's done."""
+    harness, model = await gate_harness(dut, 83)
+    first, second, third = await harness.open_sbs(3)
+    timeout = 40
+    await FallingEdge(dut.clk)
+    dut.gate_timeout.value = timeout
+    dut.epoch_drained.value = 1
+    bounds = [(SEQ_BASE + offset) & 0xFFFF_FFFF for offset in (0x80, 0x120, 0x200)]
+
+    dut.seq_next.value = bounds[0]
+    await harness.close(first)
+    await harness.update(UPDATE_UNPROTECT, first)
+    queued, _ = await queued_at(harness, first)
+    dut.seq_next.value = bounds[1]
+    await harness.close(second)
+    await harness.update(UPDATE_UNPROTECT, second)
+    cycle, target = await journal_barrier(harness, 10)
+    requested = harness.gate.requests[-1][0]
+    assert timeout < requested - queued <= timeout + GATE_BARRIER_LATENCY, (
+        f"barrier asked {requested - queued} cycles after the superblock was queued"
+    )
+    assert target == bounds[0]
+    assert cycle - requested >= 10, "barrier taken before ready"
+
+    # one barrier at a time: the second superblock has timed out too, but waits behind the first
+    await ClockCycles(dut.clk, 3 * timeout)
+    assert len(harness.gate.requests) == 1 and harness.gate.freed == []
+    await journal_durable(harness, bounds[0])
+    await harness.wait_freed([first], GATE_LEAVE_LATENCY + 2, since=0)
+    left = harness.gate.freed[-1][0]
+    cycle, target = await journal_barrier(harness, 0)
+    requested = harness.gate.requests[-1][0]
+    assert target == bounds[1]
+    assert requested > harness.gate.dones[-1], "second barrier before the first one's done"
+    assert requested - left <= GATE_NEXT_LATENCY + GATE_BARRIER_LATENCY, (
+        f"second barrier {requested - left} cycles after the first superblock left"
+    )
+    await journal_durable(harness, bounds[1])
+    await harness.wait_freed([second], GATE_LEAVE_LATENCY + 2, since=0)
+
+    # a timeout of zero acts as one
+    await FallingEdge(dut.clk)
+    dut.gate_timeout.value = 0
+    dut.seq_next.value = bounds[2]
+    mark = len(harness.gate.queue_log)
+    await harness.close(third)
+    await harness.update(UPDATE_UNPROTECT, third)
+    queued, _ = await queued_at(harness, third, since=mark)
+    cycle, target = await journal_barrier(harness, 0)
+    requested = harness.gate.requests[-1][0]
+    assert 1 < requested - queued <= 1 + GATE_BARRIER_LATENCY, f"barrier {requested - queued} cycles after queueing"
+    assert target == bounds[2]
+    await journal_durable(harness, bounds[2])
+    await harness.wait_freed([third], GATE_LEAVE_LATENCY + 2, since=0)
+    assert len(harness.gate.barriers) == 3
+    model.check()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def gate_read_epochs(dut):
+    """One flip serves every superblock queued before it, and a flip that has not drained holds
+    the gate, while a superblock queued after it waits for the next flip."""
+    harness, model = await gate_harness(dut, 84)
+    sbs = await harness.open_sbs(5)
+    early, late = sbs[:3], sbs[3]
+    hold = 300
+    cocotb.start_soon(die_epochs(harness, hold))
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = int(dut.seq_next.value)
+
+    # reads of the epoch before are still out, so nothing flips
+    for sb in early:
+        await harness.close(sb)
+        await harness.update(UPDATE_UNPROTECT, sb)
+    await ClockCycles(dut.clk, 100)
+    assert harness.gate.flips == [] and harness.gate.freed == []
+
+    await FallingEdge(dut.clk)
+    dut.epoch_drained.value = 1
+    await ClockCycles(dut.clk, FLIP_LATENCY + 2)
+    assert len(harness.gate.flips) == 1
+    flip = harness.gate.flips[0]
+
+    # queued after the flip: it needs a flip of its own
+    await harness.close(late)
+    await harness.update(UPDATE_UNPROTECT, late)
+    await ClockCycles(dut.clk, hold - 100)
+    assert harness.gate.freed == [], "superblock left before its flip drained"
+    assert len(harness.gate.flips) == 1, "second flip before the first drained"
+
+    await harness.wait_freed(early, 3 * GATE_OPEN_LIMIT + hold, since=0)
+    assert harness.freed_order()[:3] == early
+    assert all(cycle > flip + hold for cycle, _ in harness.gate.freed)
+    await harness.wait_freed([late], 2 * GATE_OPEN_LIMIT + hold, since=0)
+    assert len(harness.gate.flips) == 2, f"flips in cycles {harness.gate.flips}"
+    assert harness.gate.freed[-1][0] > harness.gate.flips[1] + hold
+    model.check()
+    assert model.leaves == early + [late]
+
+
 def test_valid_tracker():
     runner = get_runner("verilator")
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
@@ -1075,5 +1394,5 @@ def test_valid_tracker():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 7, f"{num_tests} cocotb tests ran"
+    assert num_tests == 11, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
