@@ -277,7 +277,11 @@ module dcf_top
 
   // erase gate
   logic                                                                   gate_barrier_valid;
+  logic                                                                   gate_barrier_ready;
   logic             [                          SEQ_W-1:0]                 gate_barrier_target;
+  logic                                                                   gate_barrier_done;
+  logic             [                          SEQ_W-1:0]                 durable_seq;
+  logic                                                                   epoch_drained;
 
   // DRAM port
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_valid;
@@ -653,7 +657,7 @@ module dcf_top
       .i_s0                  ('0),
       .i_span_mark           (config_bits.seq_span_mark),
       .o_span_ok             (),
-      .o_durable_seq         (),
+      .o_durable_seq         (durable_seq),
       .i_record_valid        (map_record_valid),
       .o_record_ready        (map_record_ready),
       .i_record              (map_record),
@@ -696,9 +700,9 @@ module dcf_top
       .i_flush_target        (barrier_req),
       .o_flush_done          (barrier_done),
       .i_gate_valid          (gate_barrier_valid),
-      .o_gate_ready          (),
+      .o_gate_ready          (gate_barrier_ready),
       .i_gate_target         (gate_barrier_target),
-      .o_gate_done           (),
+      .o_gate_done           (gate_barrier_done),
       // checkpoint
       .i_ckpt_valid          (1'b0),
       .o_ckpt_ready          (),
@@ -841,73 +845,79 @@ module dcf_top
       .o_dram_error        ()
   );
 
-  // erase gate, until the valid tracker has one
-  assign gate_barrier_valid = 1'b0;
-  assign gate_barrier_target = '0;
-  assign epoch_flip = 1'b0;
-
   dcf_valid_tracker #(
       .NUM_DIES  (NUM_DIES),
       .NUM_PLANES(NUM_PLANES),
       .NUM_SBS   (NUM_SBS)
   ) u_valid (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_bitmap_page       (config_bits.bitmap_base),
-      .i_reserve           (config_bits.reserve),
-      .i_epoch_closes      (config_bits.epoch_closes),
-      .i_valid_op_valid    (valid_op_valid),
-      .o_valid_op_ready    (valid_op_ready),
-      .i_valid_op          (valid_op),
-      .i_victim_clear_valid(victim_clear_valid),
-      .o_victim_clear_ready(victim_clear_ready),
-      .i_victim_clear      (victim_clear),
-      .i_pool_req_valid    (pool_req_valid),
-      .o_pool_req_ready    (pool_req_ready),
-      .i_pool_req_stream   (pool_req_stream),
-      .o_pool_grant_valid  (pool_grant_valid),
-      .o_pool_grant_sb     (pool_grant_sb),
-      .o_pool_count        (pool_count),
-      .i_sb_closed_valid   (sb_closed_valid),
-      .o_sb_closed_ready   (sb_closed_ready),
-      .i_sb_closed_sb      (sb_closed_sb),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_bitmap_page        (config_bits.bitmap_base),
+      .i_reserve            (config_bits.reserve),
+      .i_epoch_closes       (config_bits.epoch_closes),
+      .i_valid_op_valid     (valid_op_valid),
+      .o_valid_op_ready     (valid_op_ready),
+      .i_valid_op           (valid_op),
+      .i_victim_clear_valid (victim_clear_valid),
+      .o_victim_clear_ready (victim_clear_ready),
+      .i_victim_clear       (victim_clear),
+      .i_pool_req_valid     (pool_req_valid),
+      .o_pool_req_ready     (pool_req_ready),
+      .i_pool_req_stream    (pool_req_stream),
+      .o_pool_grant_valid   (pool_grant_valid),
+      .o_pool_grant_sb      (pool_grant_sb),
+      .o_pool_count         (pool_count),
+      .i_sb_closed_valid    (sb_closed_valid),
+      .o_sb_closed_ready    (sb_closed_ready),
+      .i_sb_closed_sb       (sb_closed_sb),
       // the GC engine is the only source until checkpoint and mount need a merge
-      .i_sb_update_valid   (sb_update_valid),
-      .o_sb_update_ready   (sb_update_ready),
-      .i_sb_update         (sb_update),
-      .i_sb_read_valid     (sb_read_valid),
-      .o_sb_read_ready     (sb_read_ready),
-      .i_sb_read_sb        (sb_read_sb),
-      .o_sb_report_valid   (sb_report_valid),
-      .o_sb_report         (sb_report),
-      .o_sb_event_valid    (sb_event_valid),
-      .o_sb_event_op       (sb_event_op),
-      .o_sb_event_previous (sb_event_previous),
-      .o_sb_event          (sb_event),
-      .o_sb_event_epoch_end(sb_event_epoch_end),
-      .i_sb_event_room     (sb_event_room),
-      .i_format_clear      (format_clear),
-      .i_format_valid      (format_valid),
-      .o_format_ready      (format_ready),
-      .i_format_sb         (format_sb),
-      .i_format_usable     (format_usable),
-      .o_dram_ar_valid     (dram_ar_valid[PORT_VALID]),
-      .i_dram_ar_ready     (dram_ar_ready[PORT_VALID]),
-      .o_dram_ar           (dram_ar[PORT_VALID]),
-      .i_dram_r_valid      (dram_r_valid[PORT_VALID]),
-      .o_dram_r_ready      (dram_r_ready[PORT_VALID]),
-      .i_dram_r            (dram_r),
-      .o_dram_aw_valid     (dram_aw_valid[PORT_VALID]),
-      .i_dram_aw_ready     (dram_aw_ready[PORT_VALID]),
-      .o_dram_aw           (dram_aw[PORT_VALID]),
-      .o_dram_w_valid      (dram_w_valid[PORT_VALID]),
-      .i_dram_w_ready      (dram_w_ready[PORT_VALID]),
-      .o_dram_w            (dram_w[PORT_VALID]),
-      .i_dram_b_valid      (dram_b_valid[PORT_VALID]),
-      .o_dram_b_ready      (dram_b_ready[PORT_VALID]),
-      .i_dram_b            (dram_b),
-      .o_idle              (tracker_idle),
-      .o_dram_error        ()
+      .i_sb_update_valid    (sb_update_valid),
+      .o_sb_update_ready    (sb_update_ready),
+      .i_sb_update          (sb_update),
+      .i_sb_read_valid      (sb_read_valid),
+      .o_sb_read_ready      (sb_read_ready),
+      .i_sb_read_sb         (sb_read_sb),
+      .o_sb_report_valid    (sb_report_valid),
+      .o_sb_report          (sb_report),
+      .o_sb_event_valid     (sb_event_valid),
+      .o_sb_event_op        (sb_event_op),
+      .o_sb_event_previous  (sb_event_previous),
+      .o_sb_event           (sb_event),
+      .o_sb_event_epoch_end (sb_event_epoch_end),
+      .i_sb_event_room      (sb_event_room),
+      .i_format_clear       (format_clear),
+      .i_format_valid       (format_valid),
+      .o_format_ready       (format_ready),
+      .i_format_sb          (format_sb),
+      .i_format_usable      (format_usable),
+      .i_seq_next           (seq_next),
+      .i_durable_seq        (durable_seq),
+      .i_gate_timeout       (config_bits.erase_gate_timeout),
+      .o_gate_barrier_valid (gate_barrier_valid),
+      .i_gate_barrier_ready (gate_barrier_ready),
+      .o_gate_barrier_target(gate_barrier_target),
+      .i_gate_barrier_done  (gate_barrier_done),
+      .o_epoch_flip         (epoch_flip),
+      .i_epoch_drained      (epoch_drained),
+      // no status field for the gated count
+      .o_gated_count        (),
+      .o_dram_ar_valid      (dram_ar_valid[PORT_VALID]),
+      .i_dram_ar_ready      (dram_ar_ready[PORT_VALID]),
+      .o_dram_ar            (dram_ar[PORT_VALID]),
+      .i_dram_r_valid       (dram_r_valid[PORT_VALID]),
+      .o_dram_r_ready       (dram_r_ready[PORT_VALID]),
+      .i_dram_r             (dram_r),
+      .o_dram_aw_valid      (dram_aw_valid[PORT_VALID]),
+      .i_dram_aw_ready      (dram_aw_ready[PORT_VALID]),
+      .o_dram_aw            (dram_aw[PORT_VALID]),
+      .o_dram_w_valid       (dram_w_valid[PORT_VALID]),
+      .i_dram_w_ready       (dram_w_ready[PORT_VALID]),
+      .o_dram_w             (dram_w[PORT_VALID]),
+      .i_dram_b_valid       (dram_b_valid[PORT_VALID]),
+      .o_dram_b_ready       (dram_b_ready[PORT_VALID]),
+      .i_dram_b             (dram_b),
+      .o_idle               (tracker_idle),
+      .o_dram_error         ()
   );
 
   dcf_format #(
@@ -1005,7 +1015,7 @@ module dcf_top
       .i_read_begin_epoch(read_begin_epoch),
       .i_read_end_valid  (read_end_valid),
       .i_read_end_epoch  (read_end_epoch),
-      .o_epoch_drained   (),
+      .o_epoch_drained   (epoch_drained),
       .o_dies_idle       (dies_idle)
   );
 
