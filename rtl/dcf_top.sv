@@ -96,7 +96,7 @@ module dcf_top
 
   // readers of the superblock table
   localparam int READER_REGS = 0;
-  localparam int READER_VICTIM = 1;
+  localparam int READER_HEALTH = 1;
   localparam int READER_GC = 2;
 
   // buffer stream sources
@@ -283,6 +283,29 @@ module dcf_top
   logic             [                          SEQ_W-1:0]                 durable_seq;
   logic                                                                   epoch_drained;
 
+  // health manager
+  logic                                                                   poison_valid;
+  logic                                                                   poison_ready;
+  poison_req_t                                                            poison;
+  logic             [dcf_journal_pkg::NOSLOT_COUNT_W-1:0]                 poison_credit;
+  logic                                                                   poison_credit_take;
+  logic                                                                   poison_credit_return;
+  logic                                                                   program_fail_valid;
+  media_fail_t                                                            program_fail;
+  logic                                                                   erase_fail_valid;
+  media_fail_t                                                            erase_fail;
+  logic                                                                   retire_valid;
+  logic                                                                   retire_ready;
+  control_record_t                                                        retire;
+  logic                                                                   lost_valid;
+  logic                                                                   lost_ready;
+  ppa_t                                                                   lost;
+  logic                                                                   refresh_valid;
+  logic                                                                   refresh_ready;
+  refresh_req_t                                                           refresh;
+  logic                                                                   media_error_valid;
+  media_error_t                                                           media_error;
+
   // DRAM port
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_valid;
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_ready;
@@ -353,9 +376,8 @@ module dcf_top
       .i_stop_cause       (FATAL_NONE),
       .i_dram_error_valid (map_dram_error_valid),
       .i_dram_error       (map_dram_error),
-      // health manager
-      .i_media_error_valid(1'b0),
-      .i_media_error      ('0),
+      .i_media_error_valid(media_error_valid),
+      .i_media_error      (media_error),
       .o_command_error    (),
       .o_sb_read_valid    (sb_read_valid[READER_REGS]),
       .i_sb_read_ready    (sb_read_ready[READER_REGS]),
@@ -431,10 +453,9 @@ module dcf_top
       .o_read_begin_epoch  (read_begin_epoch),
       .o_read_end_valid    (read_end_valid),
       .o_read_end_epoch    (read_end_epoch),
-      .o_poison_req_valid  (),
-      // health manager, poisoning dropped until it exists
-      .i_poison_req_ready  (1'b1),
-      .o_poison_req        (),
+      .o_poison_req_valid  (poison_valid),
+      .i_poison_req_ready  (poison_ready),
+      .o_poison_req        (poison),
       .o_buffer_valid      (buffer_valid[BUFFER_FRONTEND]),
       .i_buffer_ready      (buffer_ready[BUFFER_FRONTEND]),
       .o_buffer            (buffer[BUFFER_FRONTEND])
@@ -443,10 +464,6 @@ module dcf_top
   // GC compare-and-swap goes through the allocator's map client
   assign map_req_valid[MAP_CLIENT_GC] = 1'b0;
   assign map_req[MAP_CLIENT_GC] = '0;
-
-  // health manager map client
-  assign map_req_valid[MAP_CLIENT_HEALTH] = 1'b0;
-  assign map_req[MAP_CLIENT_HEALTH] = '0;
 
   // mount sequencer map client
   assign map_req_valid[MAP_CLIENT_MOUNT] = 1'b0;
@@ -609,10 +626,10 @@ module dcf_top
       .i_pad                (pad),
       .i_open_durable_valid (open_durable_valid),
       .i_open_durable_stream(open_durable_stream),
-      .o_program_fail_valid (),
-      .o_program_fail       (),
-      .o_erase_fail_valid   (),
-      .o_erase_fail         (),
+      .o_program_fail_valid (program_fail_valid),
+      .o_program_fail       (program_fail),
+      .o_erase_fail_valid   (erase_fail_valid),
+      .o_erase_fail         (erase_fail),
       .o_dram_error         (),
       .o_fatal              ()
   );
@@ -664,17 +681,15 @@ module dcf_top
       .i_control_valid       (control_valid),
       .o_control_ready       (control_ready),
       .i_control             (control),
-      // health manager retire records
-      .i_retire_valid        (1'b0),
-      .o_retire_ready        (),
-      .i_retire              ('0),
+      .i_retire_valid        (retire_valid),
+      .o_retire_ready        (retire_ready),
+      .i_retire              (retire),
       .o_trim_credit         (trim_credit),
       .i_trim_credit_take    (trim_credit_take),
       .i_trim_credit_return  (trim_credit_return),
-      // health manager poison credits
-      .o_poison_credit       (),
-      .i_poison_credit_take  (1'b0),
-      .i_poison_credit_return(1'b0),
+      .o_poison_credit       (poison_credit),
+      .i_poison_credit_take  (poison_credit_take),
+      .i_poison_credit_return(poison_credit_return),
       .i_dwl_open_valid      (dwl_open_valid),
       .o_dwl_open_ready      (dwl_open_ready),
       .i_dwl_open            (dwl_open),
@@ -736,10 +751,6 @@ module dcf_top
       .o_idle                ()
   );
 
-  // the victim selector follows the events and reads nothing
-  assign sb_read_valid[READER_VICTIM] = 1'b0;
-  assign sb_read_sb[READER_VICTIM] = '0;
-
   dcf_victim_select #(
       .NUM_DIES  (NUM_DIES),
       .NUM_PLANES(NUM_PLANES),
@@ -787,10 +798,9 @@ module dcf_top
       .i_victim_found      (victim_found),
       .i_victim_sb         (victim_sb),
       .i_no_victim         (no_victim),
-      // health manager refresh requests
-      .i_refresh_valid     (1'b0),
-      .o_refresh_ready     (),
-      .i_refresh           ('0),
+      .i_refresh_valid     (refresh_valid),
+      .o_refresh_ready     (refresh_ready),
+      .i_refresh           (refresh),
       .o_sb_read_valid     (sb_read_valid[READER_GC]),
       .i_sb_read_ready     (sb_read_ready[READER_GC]),
       .o_sb_read_sb        (sb_read_sb[READER_GC]),
@@ -831,10 +841,9 @@ module dcf_top
       .i_dram_r_valid      (dram_r_valid[PORT_GC]),
       .o_dram_r_ready      (dram_r_ready[PORT_GC]),
       .i_dram_r            (dram_r),
-      // health manager, lost slots dropped until it exists
-      .o_lost_valid        (),
-      .i_lost_ready        (1'b1),
-      .o_lost              (),
+      .o_lost_valid        (lost_valid),
+      .i_lost_ready        (lost_ready),
+      .o_lost              (lost),
       // counted for the registers, which keep no list of superblocks
       .o_quarantine_valid  (quarantine_valid),
       .i_quarantine_ready  (1'b1),
@@ -967,10 +976,86 @@ module dcf_top
       .o_dram_error      ()
   );
 
-  // health manager die client
-  assign die_cmd_valid[DIE_UNIT_HEALTH] = 1'b0;
-  assign die_cmd[DIE_UNIT_HEALTH] = '0;
-  assign die_status_ready[DIE_UNIT_HEALTH] = 1'b1;
+  dcf_health #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .CREDIT_W  (dcf_journal_pkg::NOSLOT_COUNT_W)
+  ) u_health (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_bbt_page            (config_bits.bad_block_base),
+      .i_count_page          (config_bits.read_count_base),
+      .i_scratch_page        (config_bits.scratch_base),
+      .i_read_disturb        (config_bits.read_disturb),
+      .i_corrected_limit     (config_bits.corrected_limit),
+      .i_seq_next            (seq_next),
+      .i_poison_valid        (poison_valid),
+      .o_poison_ready        (poison_ready),
+      .i_poison              (poison),
+      .i_poison_credit       (poison_credit),
+      .o_poison_credit_take  (poison_credit_take),
+      .o_poison_credit_return(poison_credit_return),
+      .o_map_valid           (map_req_valid[MAP_CLIENT_HEALTH]),
+      .i_map_ready           (map_req_ready[MAP_CLIENT_HEALTH]),
+      .o_map                 (map_req[MAP_CLIENT_HEALTH]),
+      .i_map_resp_valid      (map_resp_valid),
+      .i_map_resp            (map_resp),
+      .i_program_fail_valid  (program_fail_valid),
+      .i_program_fail        (program_fail),
+      .i_erase_fail_valid    (erase_fail_valid),
+      .i_erase_fail          (erase_fail),
+      .o_retire_valid        (retire_valid),
+      .i_retire_ready        (retire_ready),
+      .o_retire              (retire),
+      .i_lost_valid          (lost_valid),
+      .o_lost_ready          (lost_ready),
+      .i_lost                (lost),
+      .o_refresh_valid       (refresh_valid),
+      .i_refresh_ready       (refresh_ready),
+      .o_refresh             (refresh),
+      .o_sb_read_valid       (sb_read_valid[READER_HEALTH]),
+      .i_sb_read_ready       (sb_read_ready[READER_HEALTH]),
+      .o_sb_read_sb          (sb_read_sb[READER_HEALTH]),
+      .i_sb_report_valid     (sb_report_valid[READER_HEALTH]),
+      .i_sb_report           (sb_report),
+      // every die command beat and every status taken from the channel controllers
+      .i_snoop_cmd_valid     (o_die_valid),
+      .i_snoop_cmd_first     (o_die_first),
+      .i_snoop_cmd_beat      (o_die_beat),
+      .i_snoop_status_valid  (i_status_valid && o_status_ready),
+      .i_snoop_status        (i_status),
+      .i_dies_ready          (i_die_ready),
+      .i_dies_open           (die_open),
+      .o_die_valid           (die_cmd_valid[DIE_UNIT_HEALTH]),
+      .i_die_ready           (die_cmd_ready[DIE_UNIT_HEALTH]),
+      .o_die                 (die_cmd[DIE_UNIT_HEALTH]),
+      .i_status_valid        (die_status_valid[DIE_UNIT_HEALTH]),
+      .o_status_ready        (die_status_ready[DIE_UNIT_HEALTH]),
+      .i_status              (die_status),
+      .o_dram_ar_valid       (dram_ar_valid[PORT_HEALTH]),
+      .i_dram_ar_ready       (dram_ar_ready[PORT_HEALTH]),
+      .o_dram_ar             (dram_ar[PORT_HEALTH]),
+      .i_dram_r_valid        (dram_r_valid[PORT_HEALTH]),
+      .o_dram_r_ready        (dram_r_ready[PORT_HEALTH]),
+      .i_dram_r              (dram_r),
+      .o_dram_aw_valid       (dram_aw_valid[PORT_HEALTH]),
+      .i_dram_aw_ready       (dram_aw_ready[PORT_HEALTH]),
+      .o_dram_aw             (dram_aw[PORT_HEALTH]),
+      .o_dram_w_valid        (dram_w_valid[PORT_HEALTH]),
+      .i_dram_w_ready        (dram_w_ready[PORT_HEALTH]),
+      .o_dram_w              (dram_w[PORT_HEALTH]),
+      .i_dram_b_valid        (dram_b_valid[PORT_HEALTH]),
+      .o_dram_b_ready        (dram_b_ready[PORT_HEALTH]),
+      .i_dram_b              (dram_b),
+      // no statistics or interrupt block yet
+      .o_lost_report_valid   (),
+      .o_lost_report         (),
+      .o_media_error_valid   (media_error_valid),
+      .o_media_error         (media_error),
+      .o_count_dropped       (),
+      .o_dram_error          (),
+      .o_idle                ()
+  );
 
   // journal die client, reserved
   assign die_cmd_valid[DIE_UNIT_JOURNAL] = 1'b0;
@@ -1018,16 +1103,6 @@ module dcf_top
       .o_epoch_drained   (epoch_drained),
       .o_dies_idle       (dies_idle)
   );
-
-  // health manager DRAM client
-  assign dram_ar_valid[PORT_HEALTH] = 1'b0;
-  assign dram_ar[PORT_HEALTH] = '0;
-  assign dram_aw_valid[PORT_HEALTH] = 1'b0;
-  assign dram_aw[PORT_HEALTH] = '0;
-  assign dram_w_valid[PORT_HEALTH] = 1'b0;
-  assign dram_w[PORT_HEALTH] = '0;
-  assign dram_r_ready[PORT_HEALTH] = 1'b1;
-  assign dram_b_ready[PORT_HEALTH] = 1'b1;
 
   // checkpoint DRAM client
   assign dram_ar_valid[PORT_CKPT] = 1'b0;

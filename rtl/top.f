@@ -24,6 +24,13 @@ rtl/gc/dcf_gc_pkg.sv
 rtl/gc/dcf_gc_walk.sv
 rtl/gc/dcf_gc_move.sv
 rtl/gc/dcf_gc_engine.sv
+rtl/health/dcf_health_pkg.sv
+rtl/health/dcf_health_queue.sv
+rtl/health/dcf_health_counts.sv
+rtl/health/dcf_health_refresh.sv
+rtl/health/dcf_health_retire.sv
+rtl/health/dcf_health_lost.sv
+rtl/health/dcf_health.sv
 rtl/port/dcf_dram_port.sv
 rtl/port/dcf_die_port.sv
 rtl/regs/dcf_apb_regs.sv
