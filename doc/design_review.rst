@@ -106,14 +106,15 @@ First review
      - data loss
      - A refresh of an open superblock closes it at once, padding its filling die word line.
        (Opening and closing)
-     - not yet written: ``test_refresh_idle_open``
+     - top level: ``dv/top/test_top_health.py`` ``refresh_idle_open`` (state in the known issues)
    * - DR-10
      - A read-disturb threshold per superblock low enough to protect one hot block makes uniform
        random reads relocate about 62 million slots a second at 3.4 million reads a second.
      - write path overrun
      - Read counts are kept per block in DRAM, and a refresh is queued when one block reaches
        READ_DISTURB. (Read counts)
-     - not yet written: ``test_read_disturb_uniform``, ``test_read_disturb_hot_block``
+     - unit level: ``dv/unit/health/test_health.py`` ``read_counts``; top level:
+       ``dv/top/test_top_health.py`` ``read_disturb_uniform``, ``read_disturb_hot_block``
    * - DR-11
      - Full checkpoints rewrite superblocks 0 and 1, so one of them is erased every second
        checkpoint, hundreds of times the wear of a data superblock, and its bad blocks soon leave

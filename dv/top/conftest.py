@@ -18,7 +18,11 @@ KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
         "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
-        "needs the health manager (holding table and re-drive), which is not yet built",
+        "needs the holding table and re-drive after a program failure, which are not yet built",
+    ("test_top_health", "program_failure_on_word_line"):
+        "needs the holding table and re-drive after a program failure, which are not yet built",
+    ("test_top_health", "refresh_idle_open"):
+        "needs the allocator's early close on a refresh of an open superblock, which is not yet built",
 }
 
 
