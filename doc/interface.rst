@@ -1771,7 +1771,8 @@ the order is free, the testbench must accept every order.
        LBA
      - Compare-and-swap, as for GC. A re-drive or poisoning whose expected PPA is no longer mapped changes
        nothing.
-   * - Trim or poisoning while the host hot stream waits for a successor superblock
+   * - Trim or poisoning while the host hot stream waits for a successor superblock or for a pacing
+       grant
      - The records go to the GC stream's current die word line instead of the host hot stream's, and the GC
        stream may take a reserved superblock for them, so the trim completes and a later flush covers it.
        A trim or poisoning is accepted at the map only once the journal has reserved a place for each of

@@ -488,6 +488,17 @@ Write allocator
    * - ``pool_req``, ``pool_grant``
      - valid tracker
      - {stream} and {sb}. The tracker enforces the reserve rules for the stream named.
+   * - ``pacing``, ``host_grant``
+     - from GC engine
+     - GC active and the 26-bit grant count, both registered
+   * - ``grant_take``
+     - to GC engine
+     - one per host stream, index 0 host hot and 1 host cold, {valid, S_d} in the cycle the
+       stream assigns a die word line while ``pacing`` is asserted, no backpressure
+   * - ``successor_wait``
+     - to journal
+     - one per stream, set while the stream waits for an erased successor or, for a host
+       stream, for a pacing grant
    * - member mask
      - DRAM
      - read from the bad-block table as DRAM client allocator, ``id[4:2]`` = 6
@@ -1090,13 +1101,56 @@ A refresh of an open superblock closes it early: the stream pads its filling die
 acquires a successor if it has none, journals the OPEN records in the next die word line it
 assigns in S, and moves to T once they are durable. The rest of S stays erased.
 
+Host slot grants
+----------------
+
+While the GC engine asserts ``pacing``, the host hot and host cold streams pay for every die
+word line they assign with host slot grants (see `Pacing`_). A stream assigns a die word line in
+the cycle in which it first offers the ``dwl_open`` notice for it, and the offer is then held
+until the journal takes it. In that cycle a host stream may assign the die word line only while
+the grant count covers its S_d, the good-plane slots of that die whatever they end up holding,
+and it takes S_d from the count in the same cycle on its own take port (index 0 for host hot,
+1 for host cold).
+
+The count is a register of the GC engine that already holds every take of earlier cycles, so
+only the takes of the current cycle are combined, with host hot checked first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - stream
+     - may assign and take while
+   * - host hot
+     - count >= S_hot
+   * - host cold
+     - count >= S_cold when host hot takes nothing in the cycle, else count >= S_hot + S_cold
+
+The takes of one cycle therefore never exceed the count. The check compares the count with S_d
+values held in registers, with no register stage after the count, so no take is in flight
+when the next check is made. A stream's S_d register is loaded a cycle after its cursor or
+member mask last changed, so a host stream offers an open no earlier than one cycle after its
+cursor moves.
+
+While ``pacing`` is deasserted nothing is checked or taken, whatever the count holds. An open
+first offered in such a cycle is not paid for later, even if ``pacing`` is asserted before the
+journal takes it. The GC stream takes nothing and never waits for a grant.
+
+When the count is short, the host stream waits before its next die word line. Its write blocks
+then wait at the allocator's write port and back up to the front end. The die word line it is
+filling, which has been paid for, still takes slots, and seals, programs and releases go on, as
+does every activity of the GC stream. From the cycle after a host stream finds the count
+short it asserts its ``successor_wait`` flag until it assigns, so that records that set no slot
+go to the GC stream (see `Record routing`_).
+
 Record routing
 --------------
 
 The record of a change that sets a slot goes to the summary of that slot's die word line. OPEN
 records go to the stream concerned as above. Every other record (a trim, a poison, a RETIRE, a
 record journaled again after a program failure) goes to the filling die word line of the host hot
-stream, or to that of the GC stream while the host hot stream is waiting for a successor. The GC
+stream, or to that of the GC stream while the host hot stream is waiting for a successor or for
+a pacing grant. The GC
 stream may open a superblock from the reserve to hold them, because the superblocks that could be
 erased may be waiting at the gate for exactly those records.
 
@@ -1467,12 +1521,11 @@ with F taken at selection. The member planes are those not marked bad in the bad
 when the walk starts, so C_V = 12W x (member planes). A selection made while GC is not active
 adds nothing.
 
-A host stream that assigns a die word line takes S_d from the counter (every slot of that die
-word line on member planes, whatever it ends up holding), and may assign it only while the
-counter holds at least S_d. GC-stream die word lines take nothing. When the counter is short,
-host slot assignment waits. Both host streams may take in one cycle, so each must check the
-counter less what the other takes in that cycle. The counter saturates at 2^26 - 1 and is held at
-zero rather than wrapping below it, which an assertion reports.
+A host stream that assigns a die word line takes S_d from the counter, and may assign it only
+while the counter covers S_d and the other host stream's take of the same cycle (see
+`Host slot grants`_). GC-stream die word lines take nothing. The counter saturates at
+2^26 - 1. Should the takes of one cycle ever exceed it, it is held at zero rather than wrapping
+below it, and an assertion reports the case.
 
 Together with the opening rules, this keeps F at or above RESERVE except while a re-drive takes a
 destination from the reserve.

@@ -57,6 +57,9 @@ module dcf_stream
     output logic                                              o_open_valid,
     input  logic                                              i_open_ready,
     output dwl_t                                              o_open,
+    output logic                                              o_open_request,
+    output logic            [ DWL_SLOT_W-1:0]                 o_open_slots,
+    input  logic                                              i_open_allowed,
     output logic                                              o_seal_valid,
     input  logic                                              i_seal_ready,
     output dwl_seal_t                                         o_seal,
@@ -88,6 +91,7 @@ module dcf_stream
   localparam int MASK_BITS = MAX_DIES * MAX_PLANES;
   localparam int CHUNK_BITS = 64;
   localparam logic [DIE_W:0] NO_DIE = (DIE_W + 1)'(NUM_DIES);
+  localparam bit PACED = STREAM != STREAM_GC;
 
   typedef enum logic [3:0] {
     WL_IDLE      = 4'd0,
@@ -171,6 +175,12 @@ module dcf_stream
   logic      [ DWL_SLOT_W-1:0]                 summary_boost;
   logic                                        room_data;
   logic                                        open_due;
+  logic                                        open_possible;
+  logic                                        offered_r;
+  logic      [ DWL_SLOT_W-1:0]                 open_slots_r;
+  logic                                        slots_current_r;
+  logic                                        mask_change;
+  logic                                        grant_wait_r;
   logic                                        near_end;
   logic                                        open_fire;
   logic                                        seal_now;
@@ -255,14 +265,45 @@ module dcf_stream
   // cursor movement; the last two word lines need an erased successor
   assign near_end = (WL_W + 1)'(cursor_wl_r) + (WL_W + 1)'(2'd2) >= (WL_W + 1)'(unsigned'(NUM_WLS));
   assign open_due = cursor_wl_r == OPEN_RECORD_WL && !open_sent_r;
-  assign o_open_valid = i_rst_n && running_r && !cursor_open_r && !sb_end_r &&
-      die_good[cursor_index] && die_state_r[cursor_index] == WL_IDLE &&
-      (!near_end || i_held_valid) && !(open_due && durable_pending_r);
+  assign open_possible = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
+      die_state_r[cursor_index] == WL_IDLE && (!near_end || i_held_valid) &&
+      !(open_due && durable_pending_r);
+
+  // A host stream assigns its die word line in the cycle it first offers the open, which is when
+  // the pacing grant is checked and taken. The offer is then held until the journal takes it.
+  assign o_open_request = i_rst_n && open_possible && !offered_r && (!PACED || slots_current_r);
+  assign o_open_slots = open_slots_r;
+  assign o_open_valid = i_rst_n && open_possible && (offered_r || (o_open_request && i_open_allowed));
   assign o_open.stream = STREAM;
   assign o_open.die = cursor_die_r;
   assign o_open.sb = sb_r[current_index_r];
   assign o_open.wl = cursor_wl_r;
   assign open_fire = o_open_valid && i_open_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= 1'b0;
+      grant_wait_r <= 1'b0;
+    end else begin
+      offered_r <= o_open_valid && !i_open_ready;
+      grant_wait_r <= PACED && o_open_request && !i_open_allowed;
+    end
+  end
+
+  // good-plane slots at the cursor, valid a cycle after the cursor or the mask last moved
+  assign mask_change = status_fail && die_index_r[status_die] == current_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_current_r <= 1'b0;
+    end else begin
+      slots_current_r <= !(switch_now || advance || mask_change);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    open_slots_r <= good_slots(mask_r[cursor_index]);
+  end
 
   assign seal_now = cursor_open_r && !sending_open_r && (pad_pending_r || !room_data);
   assign skip_now = running_r && !cursor_open_r && !sb_end_r && !die_good[cursor_index];
@@ -743,7 +784,11 @@ module dcf_stream
   assign o_closed_sb = sb_r[!current_index_r];
 
   assign o_running = running_r;
-  assign o_successor_wait = running_r && !cursor_open_r && !sb_end_r && near_end && !i_held_valid;
+  // A host stream short of a pacing grant is reported as waiting too, so records that set no slot
+  // go to the GC stream instead of waiting for the grant. That part is a cycle late, which keeps
+  // the grant compare off the journal's paths.
+  assign o_successor_wait = (running_r && !cursor_open_r && !sb_end_r && near_end && !i_held_valid) ||
+      (grant_wait_r && !cursor_open_r);
   assign o_current_sb = sb_r[current_index_r];
 
 `ifndef SYNTHESIS
@@ -766,6 +811,19 @@ module dcf_stream
 
   assert property (o_map_valid && !i_map_ready |=> o_map_valid && $stable(o_map))
   else $error("map request changed while stalled");
+
+  assert property (offered_r |-> o_open_valid)
+  else $error("die word line open withdrawn");
+
+  if (PACED) begin : g_paced
+    assert property (o_open_request |-> o_open_slots == good_slots(
+        mask_r[cursor_index]
+    ) && o_open_slots != '0)
+    else $error("grant check with a stale slot count");
+  end else begin : g_unpaced
+    assert property (o_open_request |-> i_open_allowed)
+    else $error("GC stream held by the pacing grant");
+  end
 
   // one die word line per die: a die opens only from idle
   assert property (open_fire |-> die_state_r[cursor_index] == WL_IDLE)

@@ -6,91 +6,95 @@ module dcf_write_alloc
     parameter int NUM_SBS    = MAX_SBS,
     parameter int NUM_WLS    = MAX_WLS
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_start,
-    input  logic             [DRAM_PAGE_W-1:0]           i_bbt_page,
-    input  logic             [      SEQ_W-1:0]           i_seq_next,
-    output logic                                         o_running,
-    output logic             [    STREAMS-1:0][SB_W-1:0] o_stream_sb,
-    output logic             [    STREAMS-1:0]           o_successor_wait,
-    input  logic                                         i_write_valid,
-    output logic                                         o_write_ready,
-    input  write_block_t                                 i_write,
-    output logic                                         o_block_done_valid,
-    output logic             [      TAG_W-1:0]           o_block_done_tag,
-    input  logic                                         i_query_valid,
-    output logic                                         o_query_ready,
-    input  ppa_t                                         i_query_ppa,
-    output logic                                         o_answer_valid,
-    output query_answer_t                                o_answer,
-    output logic                                         o_retain_sent,
-    input  logic                                         i_reloc_valid,
-    output logic                                         o_reloc_ready,
-    input  relocation_t                                  i_reloc,
-    output logic                                         o_reloc_done_valid,
-    output relocation_done_t                             o_reloc_done,
-    output logic                                         o_map_valid,
-    input  logic                                         i_map_ready,
-    output map_req_t                                     o_map,
-    input  logic                                         i_map_resp_valid,
-    input  map_resp_t                                    i_map_resp,
-    output logic                                         o_buffer_valid,
-    input  logic                                         i_buffer_ready,
-    output buffer_msg_t                                  o_buffer,
-    input  logic             [   MAX_DIES-1:0]           i_dies_ready,
-    input  logic             [   MAX_DIES-1:0]           i_dies_open,
-    output logic                                         o_die_valid,
-    input  logic                                         i_die_ready,
-    output die_beat_t                                    o_die,
-    input  logic                                         i_status_valid,
-    output logic                                         o_status_ready,
-    input  die_status_t                                  i_status,
-    output logic                                         o_dram_ar_valid,
-    input  logic                                         i_dram_ar_ready,
-    output dram_cmd_t                                    o_dram_ar,
-    input  logic                                         i_dram_r_valid,
-    output logic                                         o_dram_r_ready,
-    input  dram_rbeat_t                                  i_dram_r,
-    output logic                                         o_pool_req_valid,
-    input  logic                                         i_pool_req_ready,
-    output stream_e                                      o_pool_req_stream,
-    input  logic                                         i_pool_grant_valid,
-    input  logic             [       SB_W-1:0]           i_pool_grant_sb,
-    output logic                                         o_sb_closed_valid,
-    input  logic                                         i_sb_closed_ready,
-    output logic             [       SB_W-1:0]           o_sb_closed_sb,
-    output logic                                         o_tracker_done_valid,
-    input  logic                                         i_tracker_done_ready,
-    output dwl_done_t                                    o_tracker_done,
-    output logic                                         o_dwl_open_valid,
-    input  logic                                         i_dwl_open_ready,
-    output dwl_t                                         o_dwl_open,
-    output logic                                         o_dwl_seal_valid,
-    input  logic                                         i_dwl_seal_ready,
-    output dwl_seal_t                                    o_dwl_seal,
-    input  logic                                         i_dwl_staged_valid,
-    input  dwl_staged_t                                  i_dwl_staged,
-    output logic                                         o_journal_done_valid,
-    input  logic                                         i_journal_done_ready,
-    output dwl_done_t                                    o_journal_done,
-    output logic                                         o_control_valid,
-    input  logic                                         i_control_ready,
-    output control_record_t                              o_control,
-    input  logic                                         i_extra_valid,
-    output logic                                         o_extra_ready,
-    input  dwl_ref_t                                     i_extra,
-    input  logic                                         i_pad_valid,
-    output logic                                         o_pad_ready,
-    input  dwl_ref_t                                     i_pad,
-    input  logic                                         i_open_durable_valid,
-    input  stream_e                                      i_open_durable_stream,
-    output logic                                         o_program_fail_valid,
-    output media_fail_t                                  o_program_fail,
-    output logic                                         o_erase_fail_valid,
-    output media_fail_t                                  o_erase_fail,
-    output logic                                         o_dram_error,
-    output logic                                         o_fatal
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_start,
+    input  logic             [ DRAM_PAGE_W-1:0]                 i_bbt_page,
+    input  logic             [       SEQ_W-1:0]                 i_seq_next,
+    output logic                                                o_running,
+    output logic             [     STREAMS-1:0][      SB_W-1:0] o_stream_sb,
+    output logic             [     STREAMS-1:0]                 o_successor_wait,
+    input  logic                                                i_write_valid,
+    output logic                                                o_write_ready,
+    input  write_block_t                                        i_write,
+    output logic                                                o_block_done_valid,
+    output logic             [       TAG_W-1:0]                 o_block_done_tag,
+    input  logic                                                i_query_valid,
+    output logic                                                o_query_ready,
+    input  ppa_t                                                i_query_ppa,
+    output logic                                                o_answer_valid,
+    output query_answer_t                                       o_answer,
+    output logic                                                o_retain_sent,
+    input  logic                                                i_reloc_valid,
+    output logic                                                o_reloc_ready,
+    input  relocation_t                                         i_reloc,
+    output logic                                                o_reloc_done_valid,
+    output relocation_done_t                                    o_reloc_done,
+    output logic                                                o_map_valid,
+    input  logic                                                i_map_ready,
+    output map_req_t                                            o_map,
+    input  logic                                                i_map_resp_valid,
+    input  map_resp_t                                           i_map_resp,
+    output logic                                                o_buffer_valid,
+    input  logic                                                i_buffer_ready,
+    output buffer_msg_t                                         o_buffer,
+    input  logic             [    MAX_DIES-1:0]                 i_dies_ready,
+    input  logic             [    MAX_DIES-1:0]                 i_dies_open,
+    output logic                                                o_die_valid,
+    input  logic                                                i_die_ready,
+    output die_beat_t                                           o_die,
+    input  logic                                                i_status_valid,
+    output logic                                                o_status_ready,
+    input  die_status_t                                         i_status,
+    output logic                                                o_dram_ar_valid,
+    input  logic                                                i_dram_ar_ready,
+    output dram_cmd_t                                           o_dram_ar,
+    input  logic                                                i_dram_r_valid,
+    output logic                                                o_dram_r_ready,
+    input  dram_rbeat_t                                         i_dram_r,
+    output logic                                                o_pool_req_valid,
+    input  logic                                                i_pool_req_ready,
+    output stream_e                                             o_pool_req_stream,
+    input  logic                                                i_pool_grant_valid,
+    input  logic             [        SB_W-1:0]                 i_pool_grant_sb,
+    input  logic                                                i_pacing,
+    input  logic             [     GRANT_W-1:0]                 i_host_grant,
+    output logic             [HOST_STREAMS-1:0]                 o_grant_take_valid,
+    output logic             [HOST_STREAMS-1:0][DWL_SLOT_W-1:0] o_grant_take_slots,
+    output logic                                                o_sb_closed_valid,
+    input  logic                                                i_sb_closed_ready,
+    output logic             [        SB_W-1:0]                 o_sb_closed_sb,
+    output logic                                                o_tracker_done_valid,
+    input  logic                                                i_tracker_done_ready,
+    output dwl_done_t                                           o_tracker_done,
+    output logic                                                o_dwl_open_valid,
+    input  logic                                                i_dwl_open_ready,
+    output dwl_t                                                o_dwl_open,
+    output logic                                                o_dwl_seal_valid,
+    input  logic                                                i_dwl_seal_ready,
+    output dwl_seal_t                                           o_dwl_seal,
+    input  logic                                                i_dwl_staged_valid,
+    input  dwl_staged_t                                         i_dwl_staged,
+    output logic                                                o_journal_done_valid,
+    input  logic                                                i_journal_done_ready,
+    output dwl_done_t                                           o_journal_done,
+    output logic                                                o_control_valid,
+    input  logic                                                i_control_ready,
+    output control_record_t                                     o_control,
+    input  logic                                                i_extra_valid,
+    output logic                                                o_extra_ready,
+    input  dwl_ref_t                                            i_extra,
+    input  logic                                                i_pad_valid,
+    output logic                                                o_pad_ready,
+    input  dwl_ref_t                                            i_pad,
+    input  logic                                                i_open_durable_valid,
+    input  stream_e                                             i_open_durable_stream,
+    output logic                                                o_program_fail_valid,
+    output media_fail_t                                         o_program_fail,
+    output logic                                                o_erase_fail_valid,
+    output media_fail_t                                         o_erase_fail,
+    output logic                                                o_dram_error,
+    output logic                                                o_fatal
 );
 
   localparam int RESP_DEPTH = 16;
@@ -104,6 +108,8 @@ module dcf_write_alloc
   localparam int BEAT_SOURCES = 2 * STREAMS;
   localparam int BEAT_INDEX_W = $clog2(BEAT_SOURCES);
   localparam int STREAM_INDEX_W = $clog2(STREAMS);
+  localparam int TAKE_HOT = 0;
+  localparam int TAKE_COLD = 1;
 
   // per-stream wiring
   logic            [       STREAMS-1:0]                                  held_valid;
@@ -141,6 +147,12 @@ module dcf_write_alloc
   logic            [       STREAMS-1:0]                                  open_valid;
   logic            [       STREAMS-1:0]                                  open_ready;
   dwl_t            [       STREAMS-1:0]                                  open_notice;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the GC stream takes no grant
+  logic            [       STREAMS-1:0]                                  open_request;
+  logic            [       STREAMS-1:0][ DWL_SLOT_W-1:0]                 open_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [       STREAMS-1:0]                                  open_allowed;
   logic            [       STREAMS-1:0]                                  seal_valid;
   logic            [       STREAMS-1:0]                                  seal_ready;
   dwl_seal_t       [       STREAMS-1:0]                                  seal_notice;
@@ -228,6 +240,15 @@ module dcf_write_alloc
   logic                                                                  tracker_sent_r;
   logic                                                                  journal_take;
   logic                                                                  tracker_take;
+
+  // pacing grants
+  logic            [      DWL_SLOT_W:0]                                  both_slots;
+  logic                                                                  hot_covered;
+  logic                                                                  cold_covered;
+  logic                                                                  both_covered;
+  logic                                                                  hot_take;
+  logic                                                                  cold_fits;
+  logic                                                                  cold_take;
 
   // pool grants return in request order
   stream_e                                                               pool_pick;
@@ -353,6 +374,9 @@ module dcf_write_alloc
         .o_open_valid    (open_valid[stream]),
         .i_open_ready    (open_ready[stream]),
         .o_open          (open_notice[stream]),
+        .o_open_request  (open_request[stream]),
+        .o_open_slots    (open_slots[stream]),
+        .i_open_allowed  (open_allowed[stream]),
         .o_seal_valid    (seal_valid[stream]),
         .i_seal_ready    (seal_ready[stream]),
         .o_seal          (seal_notice[stream]),
@@ -401,6 +425,27 @@ module dcf_write_alloc
   assign o_reloc_done.victim = gc_victim;
   assign o_reloc_done.lba = done_lba[STREAM_GC];
   assign o_reloc_done.success = done_success[STREAM_GC];
+
+  // Pacing grants. The counter is a register that already holds every earlier take, so only the
+  // takes of this cycle are combined, with the hot stream checked first.
+  assign both_slots = (DWL_SLOT_W + 1)'(open_slots[STREAM_HOT]) +
+      (DWL_SLOT_W + 1)'(open_slots[STREAM_COLD]);
+  assign hot_covered = i_host_grant >= GRANT_W'(open_slots[STREAM_HOT]);
+  assign cold_covered = i_host_grant >= GRANT_W'(open_slots[STREAM_COLD]);
+  assign both_covered = i_host_grant >= GRANT_W'(both_slots);
+
+  assign hot_take = i_pacing && open_request[STREAM_HOT] && hot_covered;
+  assign cold_fits = hot_take ? both_covered : cold_covered;
+  assign cold_take = i_pacing && open_request[STREAM_COLD] && cold_fits;
+
+  assign open_allowed[STREAM_HOT] = !i_pacing || hot_covered;
+  assign open_allowed[STREAM_COLD] = !i_pacing || cold_fits;
+  assign open_allowed[STREAM_GC] = 1'b1;
+
+  assign o_grant_take_valid[TAKE_HOT] = i_rst_n && hot_take;
+  assign o_grant_take_valid[TAKE_COLD] = i_rst_n && cold_take;
+  assign o_grant_take_slots[TAKE_HOT] = open_slots[STREAM_HOT];
+  assign o_grant_take_slots[TAKE_COLD] = open_slots[STREAM_COLD];
 
   // map requests, limited to the room in the response queue
   assign credit = outstanding_r < RESP_COUNT_W'(unsigned'(RESP_DEPTH));
@@ -797,6 +842,20 @@ module dcf_write_alloc
   assert property (i_reloc_valid && !o_reloc_ready |=> i_reloc_valid && $stable(i_reloc))
   else $error("relocation changed while stalled");
 
+  assert property (!i_pacing |-> o_grant_take_valid == '0)
+  else $error("pacing grant taken while GC is not pacing");
+
+  assert property (GRANT_W'(o_grant_take_valid[TAKE_HOT] ? o_grant_take_slots[TAKE_HOT] : '0) +
+                   GRANT_W'(o_grant_take_valid[TAKE_COLD] ? o_grant_take_slots[TAKE_COLD] : '0)
+                   <= i_host_grant)
+  else $error("host streams took more than the pacing grant");
+
+  assert property (o_grant_take_valid[TAKE_HOT] |-> open_valid[STREAM_HOT])
+  else $error("hot grant taken without an open");
+
+  assert property (o_grant_take_valid[TAKE_COLD] |-> open_valid[STREAM_COLD])
+  else $error("cold grant taken without an open");
+
   assert property (i_write_valid |-> i_write.stream inside {STREAM_HOT, STREAM_COLD})
   else $error("write block for the GC stream");
 
@@ -849,7 +908,8 @@ module dcf_write_alloc
                    !o_sb_closed_valid && !o_dwl_open_valid && !o_dwl_seal_valid &&
                    !o_control_valid && !o_extra_ready && !o_pad_ready && !o_answer_valid &&
                    !o_block_done_valid && !o_reloc_done_valid && !o_journal_done_valid &&
-                   !o_tracker_done_valid && !o_dram_r_ready && !o_retain_sent)
+                   !o_tracker_done_valid && !o_dram_r_ready && !o_retain_sent &&
+                   o_grant_take_valid == '0)
   else $error("allocator handshake open during reset");
 
   initial begin
