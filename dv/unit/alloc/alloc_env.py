@@ -34,6 +34,15 @@ class Config:
     map_delay: int = 40
     program_delay: int = 80
     staging_delay: int = 30
+    pacing_rate: float = 0.0
+    pacing_change_rate: float = 0.0
+    grant_rate: float = 0.0
+    grant_max: int = 200
+    idle_grant: bool = False
+    reserve: int = None
+    cold_rate: float = 0.3
+    lba_range: int = 1 << 12
+    ordered_map: bool = False
 
 
 @dataclass
@@ -94,12 +103,14 @@ class Stream:
         self.durable_sbs = set()
         self.gated_sbs = set()
         self.inflight = {}
+        self.paid = None
+        self.unpaced = True
 
 
 class AllocEnv:
     INPUT_VALIDS = ("i_write_valid", "i_reloc_valid", "i_query_valid", "i_map_resp_valid",
                     "i_status_valid", "i_dram_r_valid", "i_pool_grant_valid", "i_dwl_staged_valid",
-                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start")
+                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start", "i_pacing")
 
     def __init__(self, dut, config, seed):
         self.dut = dut
@@ -116,7 +127,10 @@ class AllocEnv:
                       "hits": 0, "misses": 0, "closed": 0, "cas_fail": 0, "extras": 0,
                       "pads": 0, "program_fail": 0, "erase_fail": 0, "dram_error": 0,
                       "multi_summary": 0, "switches": 0, "retains": 0, "interleaved": 0,
-                      "withdrawn": 0, "held": 0}
+                      "withdrawn": 0, "held": 0, "takes": 0, "reduced_takes": 0,
+                      "double_takes": 0, "paced_opens": 0, "unpaced_opens": 0, "grant_waits": 0,
+                      "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
+                      "host_over_gc": 0}
         self.traffic = True
         self.blocked_dies = set()
         self.hold_buffer = False
@@ -125,6 +139,10 @@ class AllocEnv:
         self.retains_sent = []
         self.starts = []
         self.programs = []
+        self.opens = []
+        self.pacing = False
+        self.counter = 0
+        self.recycle_hold = False
         self.reset_state()
 
     # model state that a reset forfeits
@@ -141,6 +159,8 @@ class AllocEnv:
         self.statuses = []
         self.status_held = None
         self.map = {}
+        self.lba_due = {}
+        self.fresh_relocs = set()
         self.seq_next = 1
         self.responses = []
         self.map_outstanding = 0
@@ -167,6 +187,7 @@ class AllocEnv:
         self.recycle = []
         self.start_pulse = False
         self.first_access = False
+        self.counter = 0
 
     # ---------------------------------------------------------------- drive
     def ready(self):
@@ -192,9 +213,9 @@ class AllocEnv:
         first_access = self.first_access
         self.first_access = False
         if self.write is None and (first_access or self.traffic and rng.random() < cfg.write_rate):
-            stream = m.STREAM_COLD if rng.random() < 0.3 else m.STREAM_HOT
+            stream = m.STREAM_COLD if rng.random() < cfg.cold_rate else m.STREAM_HOT
             self.write = {"tag": rng.randrange(256), "offset": rng.randrange(8),
-                          "lba": rng.randrange(1 << 12), "handle": self.new_handle(),
+                          "lba": rng.randrange(cfg.lba_range), "handle": self.new_handle(),
                           "stream": stream}
         dut.i_write_valid.value = int(self.write is not None)
         dut.i_write.value = m.pack(m.WRITE_BLOCK, self.write or {})
@@ -203,9 +224,12 @@ class AllocEnv:
         if self.reloc is None and self.traffic and rng.random() < cfg.reloc_rate and self.map:
             lba = rng.choice(list(self.map))
             victim = self.map[lba]
-            if rng.random() < cfg.stale_rate:
+            fresh = victim != 0 and rng.random() >= cfg.stale_rate
+            if not fresh:
                 victim = rng.randrange(1, 1 << 31)
             self.reloc = {"lba": lba, "victim": victim, "handle": self.new_handle()}
+            if fresh:
+                self.fresh_relocs.add(self.reloc["handle"])
         dut.i_reloc_valid.value = int(self.reloc is not None)
         dut.i_reloc.value = m.pack(m.RELOCATION, self.reloc or {})
 
@@ -241,6 +265,19 @@ class AllocEnv:
                 self.pad = {"stream": stream, "die": current.die}
         dut.i_pad_valid.value = int(self.pad is not None)
         dut.i_pad.value = m.pack(m.DWL_REF, self.pad or {})
+
+        # GC pacing: the counter is a register that already holds the takes of earlier cycles
+        if rng.random() < cfg.pacing_change_rate:
+            self.pacing = rng.random() < cfg.pacing_rate
+        if self.pacing:
+            if rng.random() < cfg.grant_rate:
+                self.counter += rng.randint(1, cfg.grant_max)
+        elif cfg.idle_grant:
+            self.counter = rng.randrange(1 << 26)
+        else:
+            self.counter = 0
+        dut.i_pacing.value = int(self.pacing)
+        dut.i_host_grant.value = self.counter
 
         durable = [entry for entry in self.durable_queue if entry[0] <= self.cycle]
         dut.i_open_durable_valid.value = int(bool(durable))
@@ -282,7 +319,8 @@ class AllocEnv:
             self.grant_now = self.grants.popleft()
         dut.i_pool_grant_valid.value = int(self.grant_now is not None)
         dut.i_pool_grant_sb.value = self.grant_now[1] if self.grant_now else 0
-        dut.i_pool_req_ready.value = int(self.ready() and bool(self.free))
+        self.pool_ready = self.ready() and bool(self.free)
+        dut.i_pool_req_ready.value = int(self.pool_ready)
 
         # bad-block table reads
         self.r_now = None
@@ -328,6 +366,18 @@ class AllocEnv:
         take = die is not None and (self.dies_ready >> die) & 1 and self.rng.random() < self.cfg.port_rate
         self.dut.i_die_ready.value = int(bool(take))
 
+        # The free pool hands a host stream a superblock only above RESERVE + 1, and the GC
+        # stream only above RESERVE.
+        if self.cfg.reserve is not None and self.value("o_pool_req_valid"):
+            stream = self.value("o_pool_req_stream")
+            floor = self.cfg.reserve + (0 if stream == m.STREAM_GC else 1)
+            if len(self.free) <= floor:
+                self.dut.i_pool_req_ready.value = 0
+                if stream != m.STREAM_GC and len(self.free) == self.cfg.reserve + 1:
+                    self.stats["host_refused_at_floor"] += 1
+            else:
+                self.dut.i_pool_req_ready.value = int(self.pool_ready)
+
     def apply_map(self, request):
         """The map cache's commit stage for one allocator request."""
         slot = request["slot"]
@@ -336,9 +386,16 @@ class AllocEnv:
             self.map[request["lba"]] = request["desired"]
             changed, seq = 1, self.seq_next
             self.seq_next += 1
+            moved = self.slots.get(previous)
+            if request["op"] == m.MAP_UPDATE and moved is not None and moved.stream == m.STREAM_GC:
+                self.stats["host_over_gc"] += 1
         else:
             changed, seq = 0, self.rng.randrange(1 << 32)
             self.stats["cas_fail"] += 1
+            if slot.handle in self.fresh_relocs:
+                # the entry named the victim when the relocation was made, so a host write or a
+                # relocation of the same LBA changed it since
+                self.stats["raced_cas"] += 1
         slot.changed, slot.seq = changed, seq
         slot.dwl.responses += 1
         slot.dwl.changed += changed
@@ -412,6 +469,7 @@ class AllocEnv:
 
         self.check_map_request(where)
         self.check_done(where)
+        self.check_grants(where)
         self.check_journal(where)
         self.check_pool(where)
         self.check_die(where)
@@ -424,7 +482,8 @@ class AllocEnv:
             self.stats["dram_error"] += 1
         assert not value("o_fatal"), f"{where}: allocator stopped"
 
-        for entry in [entry for entry in self.recycle if entry[0] <= self.cycle]:
+        for entry in [entry for entry in self.recycle
+                      if entry[0] <= self.cycle and not self.recycle_hold]:
             self.recycle.remove(entry)
             self.free.append(entry[1])
 
@@ -437,6 +496,32 @@ class AllocEnv:
         if slot.released:
             return ("miss", None)
         return ("either", slot)
+
+    def check_grants(self, where):
+        """Host grant takes against the pacing counter, each paid for one die word line."""
+        valid = self.value("o_grant_take_valid")
+        slots = self.value("o_grant_take_slots")
+        takes = {}
+        for stream in (m.STREAM_HOT, m.STREAM_COLD):
+            if valid >> stream & 1:
+                takes[stream] = slots >> (6 * stream) & 0x3F
+        if not self.pacing:
+            assert not takes, f"{where}: grant taken while not pacing: {takes}"
+        total = sum(takes.values())
+        assert total <= self.counter, f"{where}: takes {takes} overdraw the counter {self.counter}"
+        if self.pacing:
+            self.counter -= total
+        for stream, count in takes.items():
+            host = self.streams[stream]
+            assert host.paid is None, f"{where}: stream {stream} took twice for one die word line"
+            host.paid = count
+            self.stats["takes"] += 1
+        self.stats["double_takes"] += int(len(takes) == 2)
+        if self.pacing and (self.value("o_successor_wait") & 3):
+            self.stats["grant_waits"] += 1
+        for stream in (m.STREAM_HOT, m.STREAM_COLD):
+            if not self.pacing:
+                self.streams[stream].unpaced = True
 
     def check_answer(self, where):
         valid = self.value("o_answer_valid")
@@ -489,6 +574,10 @@ class AllocEnv:
         assert self.map_outstanding <= 16, f"{where}: map requests beyond the response room"
         request["slot"] = slot
         delay = self.cycle + self.rng.randint(2, self.cfg.map_delay)
+        if self.cfg.ordered_map:
+            # the map cache applies operations on one LBA in acceptance order
+            delay = max(delay, self.lba_due.get(slot.lba, 0) + 1)
+            self.lba_due[slot.lba] = delay
         self.responses.append((delay, self.rng.random(), request))
 
     def check_done(self, where):
@@ -552,24 +641,33 @@ class AllocEnv:
     def good_dies(self, sb):
         return [die for die, planes in enumerate(self.sb_mask[sb]) if planes]
 
+    def next_open(self, stream):
+        """Superblock, word line and die of the stream's next die word line, and whether it
+        starts the next superblock."""
+        if stream.last_open is None:
+            sb = stream.sbs[0]
+            return sb, 0, self.good_dies(sb)[0], False
+        last_die, last_wl, last_sb = stream.last_open
+        after = [die for die in self.good_dies(last_sb) if die > last_die]
+        if after:
+            return last_sb, last_wl, after[0], False
+        if last_wl + 1 < self.wls and self.good_dies(last_sb):
+            return last_sb, last_wl + 1, self.good_dies(last_sb)[0], False
+        sb = stream.sbs[stream.position + 1]
+        return sb, 0, self.good_dies(sb)[0], True
+
+    def next_slots(self, stream_index):
+        """S_d of the stream's next die word line, from the model's member masks."""
+        sb, _, die, _ = self.next_open(self.streams[stream_index])
+        return bin(self.sb_mask[sb][die]).count("1") * m.PLANE_SLOTS
+
     def take_open(self, notice, where):
         stream = self.streams[notice["stream"]]
         assert stream.open_records_left == 0, f"{where}: open before the OPEN records went out"
-        if stream.last_open is None:
-            sb, wl = stream.sbs[0], 0
-            die = self.good_dies(sb)[0]
-        else:
-            last_die, last_wl, last_sb = stream.last_open
-            after = [die for die in self.good_dies(last_sb) if die > last_die]
-            if after:
-                sb, wl, die = last_sb, last_wl, after[0]
-            elif last_wl + 1 < self.wls and self.good_dies(last_sb):
-                sb, wl, die = last_sb, last_wl + 1, self.good_dies(last_sb)[0]
-            else:
-                stream.position += 1
-                sb = stream.sbs[stream.position]
-                wl, die = 0, self.good_dies(sb)[0]
-                self.stats["switches"] += 1
+        sb, wl, die, switch = self.next_open(stream)
+        if switch:
+            stream.position += 1
+            self.stats["switches"] += 1
         expected = {"stream": stream.index, "die": die, "sb": sb, "wl": wl}
         assert notice == expected, f"{where}: die word line open {notice}, expected {expected}"
         previous = stream.inflight.get(die)
@@ -591,6 +689,21 @@ class AllocEnv:
         stream.last_open = (die, wl, sb)
         stream.current = dwl
         stream.inflight[die] = dwl
+        self.opens.append((self.cycle, stream.index))
+        if stream.index == m.STREAM_GC:
+            return
+        # An open offered while pacing was off is not paid, and every other one is paid with
+        # exactly the good-plane slots of its die word line.
+        if stream.paid is not None:
+            assert stream.paid == dwl.good, \
+                f"{where}: {dwl.key} paid {stream.paid} slots, has {dwl.good} on member planes"
+            self.stats["paced_opens"] += 1
+            self.stats["reduced_takes"] += int(dwl.good < m.PLANE_SLOTS * self.planes)
+        else:
+            assert stream.unpaced, f"{where}: {dwl.key} opened while pacing without a grant"
+            self.stats["unpaced_opens"] += 1
+        stream.paid = None
+        stream.unpaced = not self.pacing
 
     def check_notices(self, where):
         for port, queue in (("journal_done", self.journal_notices),
@@ -613,6 +726,11 @@ class AllocEnv:
         value = self.value
         if value("o_pool_req_valid") and int(self.dut.i_pool_req_ready.value):
             stream = value("o_pool_req_stream")
+            if self.cfg.reserve is not None:
+                floor = self.cfg.reserve + (0 if stream == m.STREAM_GC else 1)
+                assert len(self.free) > floor, f"{where}: stream {stream} took from the reserve"
+                self.stats["gc_taken_at_floor"] += int(stream == m.STREAM_GC and
+                                                       len(self.free) == self.cfg.reserve + 1)
             sb = self.free.popleft()
             due = max([self.cycle + self.rng.randint(1, 4)] + [entry[0] for entry in self.grants])
             self.grants.append((due, sb))
@@ -893,6 +1011,7 @@ class AllocEnv:
             getattr(self.dut, name).value = 1
         self.dut.i_dies_ready.value = (1 << MAX_DIES) - 1
         self.dut.i_dies_open.value = 0
+        self.dut.i_host_grant.value = self.rng.randrange(1 << 26)
 
     def check_reset_outputs(self):
         for name in ("o_write_ready", "o_reloc_ready", "o_query_ready", "o_map_valid",
@@ -901,7 +1020,7 @@ class AllocEnv:
                      "o_tracker_done_valid", "o_dwl_open_valid", "o_dwl_seal_valid",
                      "o_journal_done_valid", "o_control_valid", "o_extra_ready", "o_pad_ready",
                      "o_answer_valid", "o_block_done_valid", "o_reloc_done_valid",
-                     "o_retain_sent"):
+                     "o_retain_sent", "o_grant_take_valid"):
             assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
 
     async def step(self):

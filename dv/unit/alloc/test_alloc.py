@@ -4,6 +4,7 @@ import cocotb
 import pytest
 from cocotb_tools.runner import get_results, get_runner
 
+import alloc_model as m
 from alloc_env import Config, start
 
 REPO = Path(__file__).resolve().parents[3]
@@ -152,6 +153,146 @@ async def empty_word_lines(dut):
     dut._log.info(f"empty word lines: {len(empty)} of {len(env.programs)} programs, {env.stats}")
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def pacing_off_takes_nothing(dut):
+    # the count is ignored while GC is not pacing, whatever it holds
+    env = await start(dut, Config(idle_grant=True), seed=20)
+    await env.run(6000)
+    await env.drain(6000)
+    env.check_end()
+    assert env.stats["takes"] == 0 and env.stats["unpaced_opens"] > 20, env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def pacing_holds_host_streams(dut):
+    # With no grant the host streams stop at their next die word line, while relocations and
+    # GC-stream opens go on. A grant lets them resume, each open paid with its S_d.
+    env = await start(dut, Config(reloc_rate=0.3, bad_plane_rate=0.3), seed=21)
+    await env.run(1500)
+    env.pacing = True
+    await env.run(1500)
+    writes, relocs, waits = env.stats["writes"], env.stats["relocs"], env.stats["grant_waits"]
+    window_start = env.cycle
+    await env.run(3000)
+    host_opens = [cycle for cycle, stream in env.opens
+                  if cycle >= window_start and stream != m.STREAM_GC]
+    gc_opens = [cycle for cycle, stream in env.opens
+                if cycle >= window_start and stream == m.STREAM_GC]
+    dut._log.info(f"held window: {len(gc_opens)} GC opens, {env.stats}")
+    assert env.stats["writes"] == writes and not host_opens, "host stream assigned without a grant"
+    assert env.stats["takes"] == 0, env.stats
+    assert env.stats["relocs"] > relocs + 50 and len(gc_opens) >= 3, "GC stream held by pacing"
+    assert env.stats["grant_waits"] > waits, "held host stream not reported as waiting"
+    env.counter = 2 * m.PLANE_SLOTS * env.planes
+    await env.run(1500)
+    assert env.stats["takes"] >= 1 and env.stats["writes"] > writes, env.stats
+    env.cfg.grant_rate = 0.05
+    await env.run(4000)
+    env.pacing = False
+    await env.drain(10000)
+    env.check_end()
+    assert env.stats["paced_opens"] > 10 and env.stats["reduced_takes"] > 0, env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def pacing_exact_grant(dut):
+    # A grant of exactly S_d lets the one waiting host stream open its next die word line. Writes
+    # go to one host stream at a time, and the other keeps a die word line open, so it never
+    # competes for the grant.
+    config = Config(extra_rate=0.0, pad_rate=0.0, bad_plane_rate=0.3, cold_rate=0.0)
+    env = await start(dut, config, seed=24)
+    await env.run(1000)
+    await wait_for(env, lambda: (env.streams[m.STREAM_HOT].current is not None and
+                                 not env.streams[m.STREAM_HOT].current.slots), "hot open")
+    env.pacing = True
+    for stream in (m.STREAM_COLD, m.STREAM_HOT):
+        env.cfg.cold_rate = 1.0 if stream == m.STREAM_COLD else 0.0
+        waiting = env.streams[stream]
+        for round_index in range(4):
+            await wait_for(env, lambda: (env.write is not None and env.write["stream"] == stream and
+                                         waiting.current is None and waiting.paid is None),
+                           f"stream {stream} waiting")
+            await env.run(200)
+            opens = len([entry for entry in env.opens if entry[1] == stream])
+            assert env.counter == 0 and waiting.current is None, env.stats
+            env.counter = env.next_slots(stream)
+            await wait_for(env, lambda: env.counter == 0,
+                           f"stream {stream} taking a grant of exactly {env.counter} slots")
+            await wait_for(env, lambda: waiting.current is not None, f"stream {stream} open")
+            assert len([entry for entry in env.opens if entry[1] == stream]) == opens + 1
+            if round_index == 3:
+                env.cfg.cold_rate = 0.0 if stream == m.STREAM_COLD else 1.0
+    env.pacing = False
+    await env.drain(10000)
+    env.check_end()
+    assert env.stats["paced_opens"] == 8 and env.stats["reduced_takes"] > 0, env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def relocations_race_host_writes(dut):
+    # Relocations and host writes of a few LBAs interleave at the map, which applies operations
+    # on one LBA in acceptance order. A relocation whose entry the host changed first fails its
+    # compare-and-swap and is answered as failed, and a host write after it replaces the GC copy.
+    config = Config(lba_range=6, write_rate=0.6, reloc_rate=0.5, stale_rate=0.0, ordered_map=True,
+                    map_delay=60)
+    env = await start(dut, config, seed=25)
+    await env.run(8000)
+    await env.drain(10000)
+    env.check_end()
+    dut._log.info(f"relocation races: {env.stats}")
+    moved = env.stats["relocs"] - env.stats["cas_fail"]
+    assert env.stats["raced_cas"] > 20 and moved > 20 and env.stats["host_over_gc"] > 20, env.stats
+    for lba, entry in env.map.items():
+        slot = env.slots[entry]
+        assert slot.lba == lba and slot.changed, f"LBA {lba} maps to {slot}"
+
+
+async def wait_for(env, condition, what, limit=3000):
+    for _ in range(limit):
+        await env.step()
+        if condition():
+            return
+    raise AssertionError(f"no {what} within {limit} cycles: {env.stats}")
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def pacing_both_host_streams(dut):
+    # short grants with both host streams opening, checked every cycle against overdraw
+    config = Config(write_rate=0.9, reloc_rate=0.2, pacing_rate=0.85, pacing_change_rate=0.002,
+                    grant_rate=0.03, grant_max=110, bad_plane_rate=0.25, pad_rate=0.01)
+    env = await start(dut, config, seed=22)
+    env.pacing = True
+    await env.run(16000)
+    env.pacing = False
+    env.cfg.pacing_change_rate = 0.0
+    await env.drain(10000)
+    env.check_end()
+    dut._log.info(f"both host streams: {env.stats}")
+    assert env.stats["takes"] > 40 and env.stats["double_takes"] > 0, env.stats
+    assert env.stats["reduced_takes"] > 0 and env.stats["unpaced_opens"] > 0, env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def host_waits_at_reserve(dut):
+    # At RESERVE + 1 free superblocks the host streams wait for successors and the GC stream
+    # still opens one.
+    reserve = 2
+    env = await start(dut, Config(reserve=reserve, reloc_rate=0.3), seed=23)
+    spare = [env.free.pop() for _ in range(len(env.free) - reserve - 5)]
+    env.recycle_hold = True
+    await env.run(6000)
+    dut._log.info(f"at the reserve: {len(env.free)} free, {env.stats}")
+    assert len(env.free) == reserve, f"{len(env.free)} superblocks free"
+    assert env.stats["host_refused_at_floor"] > 20, env.stats
+    assert env.stats["gc_taken_at_floor"] >= 1, env.stats
+    env.free.extend(spare)
+    env.recycle_hold = False
+    await env.run(4000)
+    await env.drain(10000)
+    env.check_end()
+    assert env.stats["switches"] >= 4, env.stats
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -186,5 +327,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 9, f"expected 9 cocotb tests, ran {num_tests}"
+    assert num_tests == 15, f"expected 15 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
