@@ -1150,9 +1150,8 @@ The record of a change that sets a slot goes to the summary of that slot's die w
 records go to the stream concerned as above. Every other record (a trim, a poison, a RETIRE, a
 record journaled again after a program failure) goes to the filling die word line of the host hot
 stream, or to that of the GC stream while the host hot stream is waiting for a successor or for
-a pacing grant. The GC
-stream may open a superblock from the reserve to hold them, because the superblocks that could be
-erased may be waiting at the gate for exactly those records.
+a pacing grant. The GC stream may open a superblock from the reserve to hold them, because the
+superblocks that could be erased may be waiting at the gate for exactly those records.
 
 The journal keeps records that set no slot (trims and poisons) in a side queue of
 NOSLOT_ENTRIES = 64 entries, so records that set a slot never wait behind them. A record
