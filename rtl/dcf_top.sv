@@ -269,6 +269,8 @@ module dcf_top
   relocation_t                                                            reloc;
   logic                                                                   reloc_done_valid;
   relocation_done_t                                                       reloc_done;
+  logic                                                                   pacing;
+  logic             [                        GRANT_W-1:0]                 host_grant;
   logic             [                   HOST_STREAMS-1:0]                 grant_take_valid;
   logic             [                   HOST_STREAMS-1:0][DWL_SLOT_W-1:0] grant_take_slots;
   logic                                                                   quarantine_valid;
@@ -609,6 +611,10 @@ module dcf_top
       .i_pad                (pad),
       .i_open_durable_valid (open_durable_valid),
       .i_open_durable_stream(open_durable_stream),
+      .i_pacing             (pacing),
+      .i_host_grant         (host_grant),
+      .o_grant_take_valid   (grant_take_valid),
+      .o_grant_take_slots   (grant_take_slots),
       .o_program_fail_valid (),
       .o_program_fail       (),
       .o_erase_fail_valid   (),
@@ -762,10 +768,6 @@ module dcf_top
       .o_no_victim         (no_victim)
   );
 
-  // allocator grant takes, until the allocator takes pacing grants
-  assign grant_take_valid = '0;
-  assign grant_take_slots = '0;
-
   dcf_gc_engine #(
       .NUM_DIES  (NUM_DIES),
       .NUM_PLANES(NUM_PLANES),
@@ -810,9 +812,8 @@ module dcf_top
       .o_reloc             (reloc),
       .i_reloc_done_valid  (reloc_done_valid),
       .i_reloc_done        (reloc_done),
-      // allocator pacing inputs
-      .o_pacing            (),
-      .o_host_grant        (),
+      .o_pacing            (pacing),
+      .o_host_grant        (host_grant),
       .i_grant_take_valid  (grant_take_valid),
       .i_grant_take_slots  (grant_take_slots),
       .o_buffer_valid      (buffer_valid[BUFFER_GC]),
@@ -1151,6 +1152,10 @@ module dcf_top
 
   assert property (buffer_valid[BUFFER_GC] |-> buffer[BUFFER_GC].op == BUFFER_RELEASE)
   else $error("GC engine sent a retain");
+
+  // pacing
+  assert property (grant_take_valid != '0 |-> pacing)
+  else $error("host stream took a grant while GC is not pacing");
 
 `endif
 
