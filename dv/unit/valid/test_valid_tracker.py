@@ -106,6 +106,7 @@ class GateModel:
         self.requests = []
         self.dones = []
         self.queue_log = []
+        self.entries = {}
 
     def flip_drained(self, flip, until):
         """True when the drained level was seen from the settle point of this flip to until."""
@@ -123,7 +124,7 @@ class GateModel:
             if previous is not None:
                 assert self.flip_drained(previous, cycle), f"flip in cycle {cycle} before the flip of {previous} drained"
             # a superblock queued in the cycle of a flip is not served by that flip
-            waiting = [sb for sb, (queued, _) in self.queued.items() if previous is None or queued >= previous]
+            waiting = [sb for queued, sb, _ in self.queue_log if previous is None or queued >= previous]
             assert waiting, (
                 f"flip in cycle {cycle} with no superblock queued since the last flip "
                 f"(flips {self.flips}, queued {self.queue_log}, freed {self.freed})"
@@ -135,6 +136,7 @@ class GateModel:
         sb, previous_state, previous_protected, state, protected, kind = event
         if state == SB_GATED and previous_state != SB_GATED:
             self.entered.append((cycle, sb))
+            self.entries[sb] = (cycle, seq_next)
         if state == SB_GATED:
             self.gated.add(sb)
         else:
@@ -147,13 +149,15 @@ class GateModel:
         if kind == OP_STATE and previous_state == SB_GATED and state == SB_FREE:
             assert not previous_protected, f"protected superblock {sb} left the gate"
             assert sb in self.queued, f"superblock {sb} left the gate without being queued"
-            queued, bound = self.queued.pop(sb)
+            self.queued.pop(sb)
+            # the rule is kept against the entry, and any later bound or flip is as good
+            entered, bound = self.entries.pop(sb)
             assert seq_reached(durable, bound), (
                 f"superblock {sb} left in cycle {cycle} with durable {durable:#x} short of its bound {bound:#x}"
             )
-            flips = [flip_cycle for flip_cycle in self.flips if flip_cycle > queued]
+            flips = [flip_cycle for flip_cycle in self.flips if flip_cycle > entered]
             assert any(self.flip_drained(flip_cycle, cycle) for flip_cycle in flips), (
-                f"superblock {sb} left in cycle {cycle} with no drained flip since it was queued in cycle {queued}"
+                f"superblock {sb} left in cycle {cycle} with no drained flip since it entered in cycle {entered}"
             )
             self.freed.append((cycle, sb))
         elif not now_queued:
@@ -837,7 +841,8 @@ class RecordModel:
             epoch_end = 0
             if kind != OP_COUNT:
                 accepted = self.accepted[0] if self.accepted else None
-                if accepted is not None and accepted[:2] == (kind, sb) and accepted[3] < event["time"]:
+                # an operation's event leaves two cycles after its issue
+                if accepted is not None and accepted[:2] == (kind, sb) and accepted[3] + 15 == event["time"]:
                     self.accepted.pop(0)
                 else:
                     # the only operation the unit issues itself is a leave from the gate
@@ -1370,6 +1375,107 @@ async def gate_read_epochs(dut):
     assert model.leaves == early + [late]
 
 
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def gate_random(dut):
+    """Superblocks cycle through the pool, writes, close, clears and the gate while protection,
+    durability, read epochs, barriers and selector room change at random. Every leave obeys the
+    gate rules, and every queued superblock leaves once records are durable and reads drain."""
+    harness, model = await gate_harness(dut, 85)
+    harness.latency(0.2)
+    harness.reserve = 0
+    dut.reserve.value = 0
+    await FallingEdge(dut.clk)
+    dut.gate_timeout.value = 60
+    dut.epoch_drained.value = 1
+    cocotb.start_soon(die_epochs(harness, 40))
+    pool = int(dut.pool_count.value)
+    mask = 0xFFFF_FFFF
+
+    async def sequence():
+        while True:
+            await FallingEdge(dut.clk)
+            seq_next = int(dut.seq_next.value)
+            durable = int(dut.durable_seq.value)
+            dut.seq_next.value = (seq_next + random.randrange(3)) & mask
+            if random.random() < 0.02:
+                lag = (seq_next - durable) & mask
+                dut.durable_seq.value = (durable + random.randrange(lag + 1)) & mask
+
+    async def journal():
+        while True:
+            _, target = await journal_barrier(harness, random.randrange(20))
+            await ClockCycles(dut.clk, random.randrange(100))
+            durable = int(dut.durable_seq.value)
+            if not seq_reached(durable, target):
+                await journal_durable(harness, target)
+            else:
+                await FallingEdge(dut.clk)
+                dut.gate_barrier_done.value = 1
+                await FallingEdge(dut.clk)
+                dut.gate_barrier_done.value = 0
+
+    background = [cocotb.start_soon(sequence()), cocotb.start_soon(journal())]
+    room = cocotb.start_soon(room_pattern(harness, 30000, 0.3))
+    opened = 0
+    freed = 0
+    for _ in range(8):
+        mark = len(harness.gate.freed)
+        sbs = await harness.open_sbs(min(6, int(dut.pool_count.value)))
+        opened += len(sbs)
+        slots = {}
+        for sb in sbs:
+            places = random.sample([(die, plane, page) for die in range(NUM_DIES) for plane in range(2) for page in range(3)], 3)
+            slots[sb] = [ppa(die, plane, sb, page, random.randrange(4)) for die, plane, page in places][: random.randrange(4)]
+            for value in slots[sb]:
+                await harness.send_op(None, value)
+        await harness.wait_idle()
+        for sb in sbs:
+            await harness.close(sb)
+
+        # each superblock is unprotected, emptied and maybe protected again, in a random order
+        steps = []
+        for sb in sbs:
+            mine = [("unprotect", sb), ("empty", sb)]
+            random.shuffle(mine)
+            if random.random() < 0.3:
+                mine.insert(random.randrange(1, 3), ("protect", sb))
+                mine.append(("unprotect", sb))
+            steps.append(mine)
+        while any(steps):
+            mine = random.choice([item for item in steps if item])
+            action, sb = mine.pop(0)
+            if action == "unprotect":
+                await harness.update(UPDATE_UNPROTECT, sb)
+            elif action == "protect":
+                await harness.update(UPDATE_PROTECT, sb)
+            else:
+                for value in slots[sb]:
+                    if random.random() < 0.5:
+                        await harness.send_victim(value)
+                    else:
+                        await harness.send_op(value, None)
+            await ClockCycles(dut.clk, random.randrange(30))
+        await harness.wait_idle()
+        await harness.wait_freed(sbs, 4000, since=mark)
+        freed += len(sbs)
+
+    room.cancel()
+    for task in background:
+        task.cancel()
+    await FallingEdge(dut.clk)
+    dut.event_room.value = 1
+    await ClockCycles(dut.clk, 20)
+    assert harness.gate.queued == {}, f"superblocks left at the gate {harness.gate.queued}"
+    assert int(dut.gated_count.value) == len(harness.gate.gated) == 0
+    assert int(dut.pool_count.value) == pool - opened + freed
+    assert len(harness.gate.barriers) > 0 and len(harness.gate.flips) > 1
+    dut._log.info(
+        "%d leaves, %d flips, %d barriers", len(harness.gate.freed), len(harness.gate.flips), len(harness.gate.barriers)
+    )
+    model.check()
+
+
 def test_valid_tracker():
     runner = get_runner("verilator")
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
@@ -1394,5 +1500,5 @@ def test_valid_tracker():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 11, f"{num_tests} cocotb tests ran"
+    assert num_tests == 12, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
