@@ -573,9 +573,27 @@ Valid tracker
    * - bitmap
      - DRAM client valid
      - read-modify-write through the coalescing buffer
-   * - pool, ``sb_closed``, erase gate
-     - allocator, GC engine, journal
+   * - pool, ``sb_closed``
+     - allocator, GC engine
      - as above
+   * - ``seq_next``
+     - from cache
+     - next sequence number, taken as the bound of a queued gated superblock
+   * - ``durable_seq``
+     - from journal
+     - the durable sequence, compared with the bound of the head of the gate
+   * - ``gate_timeout``
+     - from registers
+     - ``ERASE_GATE_TIMEOUT``
+   * - ``gate_barrier``
+     - to journal
+     - valid/ready with the target, then the done pulse, one barrier at a time
+   * - ``epoch_flip``, ``epoch_drained``
+     - die port
+     - one-cycle flip out, drained level in
+   * - ``gated_count``
+     - to registers
+     - superblocks in state ``GATED``, NUM_SBS + 1 values
    * - count and state read port
      - registers, victim selector, GC engine
      - 22-bit counts and per-superblock state
@@ -1188,17 +1206,16 @@ Superblock states
      - reported and never erased
 
 Beside the state each superblock has its count, a protected flag, its close epoch, an erase
-generation that advances at every erase, list links, a refresh-pending flag, and the sequence
-number of the newest record that cleared one of its slots.
+generation that advances at every erase, list links and a refresh-pending flag.
 
 Superblock events
 -----------------
 
 Every operation on a superblock record except a read is reported to the victim selector as an
 event that carries the record before and after the operation. These are count changes, closes,
-state changes, protects, unprotects, opens by a pool grant and format writes. Events leave in the
-order the operations were issued, at most one per cycle, two cycles after issue (three after the
-pool handshake for an open).
+state changes (the leaves of the erase gate among them), protects, unprotects, opens by a pool
+grant and format writes. Events leave in the order the operations were issued, at most one per
+cycle, two cycles after issue (three after the pool handshake for an open).
 
 The tracker counts the close epoch E. A close takes the E current at its issue, and the close
 that completes EPOCH_CLOSES closes since the last advance advances E and carries an epoch-end flag
@@ -1230,30 +1247,95 @@ Erase gate
 
 Every superblock reaches the free pool through the erase gate, whether GC emptied it, host
 overwrites and trims took its count to zero, or a newer checkpoint superseded it. A superblock
-enters the gate (state ``GATED``) when its count reaches zero while it is closed or collecting,
-or when it is a superseded checkpoint superblock. It leaves the gate to ``FREE`` when all of these
-hold:
+enters the gate (state ``GATED``) in the operation that makes it eligible, so the event of that
+operation carries the new state to the victim selector. The entries are:
+
+- a count change that takes the count to zero while the superblock is ``CLOSED`` or
+  ``COLLECTING``;
+- a close (``SB_OP_CLOSE``) of a superblock whose count is zero;
+- a state update to ``GATED`` while the superblock is ``CLOSED``, ``COLLECTING`` or
+  ``CHECKPOINT``, sent by the GC engine at the end of a walk or for a superseded checkpoint.
+
+A state update to ``GATED`` in any other state changes nothing. The GC engine's update at the end
+of a walk therefore leaves alone a victim that its last clear has already sent to the gate, even
+if that victim has left the gate since. A gated superblock leaves the gate only through the
+gate's own operation, so a state update of a ``GATED`` superblock changes nothing, and no state
+update may ask for ``FREE``. The superblock leaves to ``FREE``, and is pushed to the free pool,
+when all of these hold:
 
 - it is not protected;
-- its newest clearing sequence number is below the durable sequence;
+- every record that cleared one of its slots is durable;
 - no holding-table entry names it;
 - a read-epoch flip made after it entered the gate has drained.
+
+Clearing bound
+--------------
+
+Valid operations carry no sequence number, so the gate bounds the clearing records instead of
+naming the newest one. A record that cleared a slot of the superblock was numbered at the commit
+stage before the count change that it caused, so it is numbered below the map cache's next
+sequence number (``seq_next``) at any later cycle. The gate takes ``seq_next`` as the
+superblock's bound when it queues the superblock (see below), and the clearing records are
+durable once the durable sequence is the bound or newer, compared modulo 2^32 as in `Sequence
+numbers`_. The bound may lie beyond the newest clearing record, which can only make the
+superblock wait longer.
+
+Gate queue
+----------
+
+The gate keeps a queue of up to NUM_SBS entries in a RAM. An entry holds the superblock, its
+erase generation, its bound and the cycle it was queued. A superblock is queued when it enters
+the gate unprotected, or when a gated superblock is unprotected. A protected superblock is
+therefore not in the queue and never holds up the others.
+
+Only the head of the queue is examined. Once its bound is durable and a flip made after it was
+queued has drained, the gate issues a state change to ``FREE`` through the tracker's operation
+issue, under the event-room rule like every source whose operation makes an event. The change
+takes effect only if the record is still ``GATED``, unprotected and of the queued erase
+generation, and the entry leaves the queue either way. A superblock that was protected again while
+queued is thus skipped, and it is queued again when it is unprotected. Superblocks leave in the
+order they were queued.
+
+While the selector has room and no other source issues, the superblock at the head leaves (its
+event is sent) at most 8 cycles after the last of its conditions holds, and the next entry
+reaches the head at most 4 cycles after the one before left. The pool push is made in the cycle
+of the event. ``gated_count`` gives the number of superblocks in state ``GATED``, queued or not.
+
+Format (``format_clear``) empties the queue and must not be given while a leave is in flight.
+Protecting a gated superblock is not expected, and an overflow of the queue is an assertion
+failure.
 
 Read epochs
 -----------
 
-The read epoch is one bit. The gate flips it when a gated superblock needs a flip, and a flip
-drains when no host read of the previous epoch is outstanding. A host read is outstanding from
-the cycle its lookup is accepted until its die status returns, or until its result is
-given when it needs no die read. The front end tags the read with the epoch current at that
-acceptance and reports its end to the counters in the die port. One flip serves every superblock
-that entered the gate before it. Because the epoch is taken at lookup acceptance, a read that
-looked up a slot of the superblock is counted before the flip that follows the clearing change,
-even while it has not yet reached the die.
+The read epoch is one bit. A host read is outstanding from the cycle its lookup is accepted
+until its die status returns, or until its result is given when it needs no die read. The front
+end tags the read with the epoch current at that acceptance and reports its end to the counters
+in the die port, which assert ``epoch_drained`` while no read of the other epoch is outstanding.
+Because the epoch is taken at lookup acceptance, a read that looked up a slot of the superblock
+is counted before the flip that follows the clearing change, even while it has not yet reached
+the die.
 
-If a gated superblock waits for durability longer than ERASE_GATE_TIMEOUT cycles, the journal runs
-a barrier with its clearing sequence number plus one as the target. The superblock is erased later,
-when a stream or the checkpoint opens it.
+The gate flips the epoch (``epoch_flip``, a one-cycle pulse) when a superblock queued since the
+last flip is in the queue and ``epoch_drained`` is high, at most 2 cycles after both hold. One
+flip serves every superblock queued before it. A superblock queued in the cycle of a flip waits
+for the next one. A flip has drained once ``epoch_drained`` is seen high from the second cycle
+after the flip on, which leaves room for one register stage between the die port and the gate.
+Only one flip is outstanding at a time.
+
+Durability timeout
+------------------
+
+If the superblock at the head has waited for durability for more than ERASE_GATE_TIMEOUT cycles
+since it was queued, the gate asks the journal for a barrier with its bound as the target
+(``gate_barrier``). A register value of 0 acts as 1. The request is raised between T + 1 and
+T + 8 cycles after the superblock was queued (T being the timeout) when it is at the head with no
+barrier outstanding, and otherwise at most 8 cycles after the later of its reaching the head and
+the done pulse of the previous barrier. It is held with its target until the journal takes it.
+One barrier is outstanding at a time. The superblock leaves as soon as its bound is durable,
+without waiting for the done pulse, but the next request waits for it.
+
+The superblock is erased later, when a stream or the checkpoint opens it.
 
 
 Victim selection
