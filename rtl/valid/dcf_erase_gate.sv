@@ -165,9 +165,10 @@ module dcf_erase_gate
     end
   end
 
-  // durability and wait time of the head, one subtraction per stage
   // a register value of zero is outside the firmware limits and acts as one
   assign timeout = (i_timeout == '0) ? TIME_W'(1) : i_timeout;
+
+  // durability and wait time of the head, one subtraction per stage
   assign durable_distance = i_durable_seq - head_entry_r.bound;
 
   always_ff @(posedge i_clk) begin

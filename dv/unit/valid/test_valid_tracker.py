@@ -1139,7 +1139,7 @@ async def journal_durable(harness, target):
     dut.gate_barrier_done.value = 0
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def gate_count_to_zero(dut):
     """A closed superblock whose last valid slot is cleared enters the gate and reaches the pool only
     once its clearing records are durable and a flip made after it entered has drained."""
@@ -1197,7 +1197,7 @@ async def gate_count_to_zero(dut):
     assert model.leaves == [sb]
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def gate_entries_and_protection(dut):
     """Close with a count of zero, a victim emptied by GC clears, the GC engine's GATED and a
     superseded checkpoint superblock all enter the gate. A protected superblock waits there without
@@ -1272,7 +1272,7 @@ async def gate_entries_and_protection(dut):
     model.check()
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def gate_timeout_barrier(dut):
     """A superblock that waits for durability longer than the timeout asks the journal for one
     barrier with its bound as the target, and the next waits for that barrier's done."""
@@ -1333,7 +1333,7 @@ async def gate_timeout_barrier(dut):
     model.check()
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def gate_read_epochs(dut):
     """One flip serves every superblock queued before it, and a flip that has not drained holds
     the gate, while a superblock queued after it waits for the next flip."""
@@ -1376,7 +1376,7 @@ async def gate_read_epochs(dut):
 
 
 
-@cocotb.test(timeout_time=20000, timeout_unit="us")
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def gate_random(dut):
     """Superblocks cycle through the pool, writes, close, clears and the gate while protection,
     durability, read epochs, barriers and selector room change at random. Every leave obeys the
