@@ -1250,15 +1250,15 @@ overwrites and trims took its count to zero, or a newer checkpoint superseded it
 enters the gate (state ``GATED``) in the operation that makes it eligible, so the event of that
 operation carries the new state to the victim selector. The entries are:
 
-- a count change that takes the count to zero while the superblock is ``CLOSED`` or
-  ``COLLECTING``;
+- a count change that takes the count to zero while the superblock is ``CLOSED``;
 - a close (``SB_OP_CLOSE``) of a superblock whose count is zero;
 - a state update to ``GATED`` while the superblock is ``CLOSED``, ``COLLECTING`` or
   ``CHECKPOINT``, sent by the GC engine at the end of a walk or for a superseded checkpoint.
 
-A state update to ``GATED`` in any other state changes nothing. The GC engine's update at the end
-of a walk therefore leaves alone a victim that its last clear has already sent to the gate, even
-if that victim has left the gate since. A gated superblock leaves the gate only through the
+A victim whose count reaches zero while it is ``COLLECTING`` stays there until the GC engine's
+update at the end of its walk, because reads and clears of the walk may still be in flight and
+must not reach a superblock that has been erased and reopened. A state update to ``GATED`` in any
+other state changes nothing. A gated superblock leaves the gate only through the
 gate's own operation, so a state update of a ``GATED`` superblock changes nothing, and no state
 update may ask for ``FREE``. The superblock leaves to ``FREE``, and is pushed to the free pool,
 when all of these hold:

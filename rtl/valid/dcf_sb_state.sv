@@ -106,7 +106,9 @@ module dcf_sb_state
       end
       SB_OP_COUNT: begin
         updated.count = current.count + delta_wide;
-        if (updated.count == '0 && current.state inside {SB_CLOSED, SB_COLLECTING}) begin
+        // A victim that GC empties stays COLLECTING until the engine's own GATED at the end of
+        // its walk, because the walk's reads and clears may still be in flight.
+        if (updated.count == '0 && current.state == SB_CLOSED) begin
           updated.state = SB_GATED;
         end
       end
@@ -198,7 +200,7 @@ module dcf_sb_state
   else $error("gate leave that is not a state change to FREE");
 
   cover property (lookup_valid_r && write_valid_r && write_op_r.sb == lookup_op_r.sb);
-  cover property (lookup_valid_r && lookup_op_r.kind == SB_OP_COUNT && updated.state == SB_GATED &&
+  cover property (lookup_valid_r && lookup_op_r.kind == SB_OP_COUNT && updated.count == '0 &&
                   current.state == SB_COLLECTING);
   cover property (lookup_valid_r && lookup_leave_r && !leave_allowed);
   cover property (lookup_valid_r && written_valid_r && written_sb_r == lookup_op_r.sb);

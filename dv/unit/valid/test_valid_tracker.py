@@ -872,7 +872,7 @@ class RecordModel:
                     state = requested
             elif kind == OP_COUNT:
                 count = event["info"][0]
-                if count == 0 and state in (SB_CLOSED, SB_COLLECTING):
+                if count == 0 and state == SB_CLOSED:
                     state = SB_GATED
             else:
                 raise AssertionError(f"unexpected event {event}")
@@ -1212,8 +1212,8 @@ async def gate_entries_and_protection(dut):
     report = await harness.read_sb(closed_zero)
     assert report["state"] == SB_GATED and report["protected"] == 1, report
 
-    # a victim whose last valid slot GC clears goes to the gate at once, and the engine's own
-    # GATED at the end of its walk finds it already gone
+    # a victim whose last valid slot GC clears stays COLLECTING, because the walk may still have
+    # reads and clears in flight, and reaches the gate by the engine's GATED at the walk end
     slot = ppa(1, 2, victim, 11, 3)
     await harness.send_op(None, slot)
     await harness.wait_idle()
@@ -1222,8 +1222,12 @@ async def gate_entries_and_protection(dut):
     await harness.update(UPDATE_STATE, victim, SB_COLLECTING)
     await harness.send_victim(slot)
     await harness.wait_idle()
-    await harness.wait_freed([victim], GATE_OPEN_LIMIT, since=0)
+    await ClockCycles(dut.clk, 20)
+    report = await harness.read_sb(victim)
+    assert report["state"] == SB_COLLECTING and report["count"] == 0, report
+    assert int(dut.pool_count.value) == pool, "an emptied victim left before its walk ended"
     await harness.update(UPDATE_STATE, victim, SB_GATED)
+    await harness.wait_freed([victim], GATE_OPEN_LIMIT, since=0)
     await ClockCycles(dut.clk, 20)
     report = await harness.read_sb(victim)
     assert report["state"] == SB_FREE, report
