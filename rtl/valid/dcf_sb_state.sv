@@ -131,9 +131,10 @@ module dcf_sb_state
       SB_OP_UNPROTECT: begin
         updated.is_protected = 1'b0;
       end
+      // An open does not protect yet. Protection ends only when a checkpoint commits, and
+      // until the checkpoint unit is built it would keep every superblock from GC.
       SB_OP_OPEN: begin
         updated.state = SB_OPEN;
-        updated.is_protected = 1'b1;
         updated.generation = current.generation + 1'b1;
       end
       SB_OP_FORMAT: begin
