@@ -16,7 +16,9 @@ if str(DV) not in sys.path:
 # through the environment's progress watchdog.
 KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
-        "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
+        "the map cache holds the DRAM read channel while its commit stage waits for the valid tracker, whose "
+        "bitmap read is queued behind, so the block hangs after about 68,000 cycles. No victim is eligible either "
+        "until a checkpoint ends the protection of closed superblocks, and the checkpoint unit is not built",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
 }
