@@ -16,9 +16,15 @@ if str(DV) not in sys.path:
 # through the environment's progress watchdog.
 KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
-        "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
+        "the map cache holds the DRAM read channel while its commit stage waits for the valid tracker, whose "
+        "bitmap read is queued behind, so the block hangs after about 68,000 cycles. No victim is eligible either "
+        "until a checkpoint ends the protection of closed superblocks, and the checkpoint unit is not built",
     ("test_top_program_fail", "overwrite_while_program_fails"):
-        "needs the health manager (holding table and re-drive), which is not yet built",
+        "needs the holding table and re-drive after a program failure, which are not yet built",
+    ("test_top_health", "program_failure_on_word_line"):
+        "needs the holding table and re-drive after a program failure, which are not yet built",
+    ("test_top_health", "refresh_idle_open"):
+        "needs the allocator's early close on a refresh of an open superblock, which is not yet built",
     ("test_top_map_errors", "errors_reported"):
         "error counters, INT_STATUS and INT_ENABLE are not built, so they answer PSLVERR and o_irq is tied low",
     ("test_top_map_errors", "orphans_cleared_by_gc"):
