@@ -17,8 +17,7 @@ if str(DV) not in sys.path:
 KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
         "the map cache holds the DRAM read channel while its commit stage waits for the valid tracker, whose "
-        "bitmap read is queued behind, so the block hangs after about 68,000 cycles. No victim is eligible either "
-        "until a checkpoint ends the protection of closed superblocks, and the checkpoint unit is not built",
+        "bitmap read data is queued behind the held fill beat, so the block hangs after about 69,000 cycles",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
 }
