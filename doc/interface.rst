@@ -754,7 +754,8 @@ ID, relying on AXI ordering within an ID.
    * - ID
      - User
    * - ``0_xxxxx``
-     - Map cache, bits 4:0 are the MSHR (fills) or write-back slot (write-backs)
+     - Map cache, bits 4:0 are the MSHR (fills) or write-back slot (write-backs). The map cache takes
+       each of its read beats in the cycle the port offers it.
    * - ``1_000_xx``
      - Valid tracker (bitmap)
    * - ``1_001_xx``

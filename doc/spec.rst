@@ -198,6 +198,9 @@ On-chip storage
    * - map cache write-back slots
      - 8 x 16 entries x 32 bits
      - flops
+   * - map cache fill buffer
+     - 128 beats x 136 bits (MSHR, beat, error flag, data)
+     - 1R1W macros, being over 4,096 bits
    * - stream slot tables
      - 3 x 64 dies x 48 positions x 16-bit handle
      - single-port macros
@@ -864,9 +867,19 @@ a next pointer per entry and a free list. An entry holds the client, request ID,
 new entry and expected entry. One entry is kept free for the refetch, and a join or an
 allocation that finds fewer than 2 free entries is rejected.
 
-Fill beats are written straight into the four macros of the beat at address {way, set} in any
-cycle in which those macros are not read at D or written at W, and RREADY is held low otherwise.
-No fill buffer is needed, and beats of different IDs may interleave.
+The map cache takes every read beat in the cycle it is offered, and its RREADY is high in every
+cycle outside reset. The read data channel is shared by every DRAM client, so a beat left waiting
+would also hold up the reads of the others, among them the bitmap read that a stalled commit stage
+may be waiting for. A beat goes to the fill register, which writes it into the four macros of the
+beat at address {way, set} in any cycle in which those macros are not read at D or written at W.
+While the fill register is busy, beats wait in arrival order in the fill buffer, a 1R1W RAM of 128
+beats (four for each MSHR) followed by a two-entry output queue. Every beat in the buffer belongs
+to an MSHR whose fill has not completed, so the buffer cannot overflow. A beat that finds the
+buffer empty and the fill register free goes straight to the fill register. Beats of different IDs
+may interleave, and they are written in arrival order.
+
+A local fill from a write-back slot (see `Victims and write-back`_) uses the same fill register,
+one beat at a time, in cycles in which no beat from DRAM or the fill buffer takes it.
 
 When its last beat is written, the MSHR enters the replay queue (32 entries, in fill completion
 order). The replay engine issues one waiting operation per slot and has priority at A. A replayed

@@ -59,41 +59,68 @@ module dcf_map_mshr
     MSHR_READY = 3'd5
   } mshr_state_e;
 
-  mshr_state_e [     MSHRS-1:0]                state_r;
-  logic        [     MSHRS-1:0][   LINE_W-1:0] line_r;
-  logic        [     MSHRS-1:0][    WAY_W-1:0] way_r;
-  logic        [     MSHRS-1:0][WB_SLOT_W-1:0] slot_r;
-  logic        [     MSHRS-1:0][   BEAT_W-1:0] beats_r;
-  logic        [     MSHRS-1:0]                dirty_fill_r;
-  logic        [     MSHRS-1:0]                free;
-  logic        [     MSHRS-1:0]                issue;
-  logic        [     MSHRS-1:0]                wake;
-  logic        [     MSHRS-1:0]                local_ready;
-  logic        [    MSHR_W-1:0]                free_index;
-  logic        [    MSHR_W-1:0]                issue_index;
-  logic        [    MSHR_W-1:0]                local_index;
-  logic        [      MSHR_W:0]                free_count_r;
-  logic                                        ar_valid_r;
-  logic        [    MSHR_W-1:0]                ar_index_r;
-  logic                                        ar_load;
-  logic                                        fill_valid_r;
-  logic        [    MSHR_W-1:0]                fill_mshr_r;
-  logic        [    BEAT_W-1:0]                fill_beat_r;
-  logic        [AXI_DATA_W-1:0]                fill_data_r;
-  logic                                        fill_error_r;
-  logic                                        fill_local_r;
-  logic                                        fill_take;
-  logic                                        r_take;
-  logic                                        local_take;
-  logic                                        local_active_r;
-  logic        [    MSHR_W-1:0]                local_mshr_r;
-  logic        [    BEAT_W-1:0]                local_beat_r;
-  logic                                        fill_last;
-  logic                                        replay_push;
-  logic                                        queue_ready;
-  logic        [    MSHR_W-1:0]                queue_head;
-  logic        [      MSHR_W:0]                queue_count;
-  logic        [    MSHR_W-1:0]                r_mshr;
+  localparam int FILL_BUFFER_DEPTH = MSHRS * BEATS;
+  localparam int FILL_BUFFER_W = $clog2(FILL_BUFFER_DEPTH);
+  localparam int HEAD_DEPTH = 2;
+
+  typedef struct packed {
+    logic [MSHR_W-1:0]     mshr;
+    logic [BEAT_W-1:0]     beat;
+    logic                  error;
+    logic [AXI_DATA_W-1:0] data;
+  } fill_beat_t;
+
+  localparam int FILL_BEAT_W = $bits(fill_beat_t);
+
+  mshr_state_e [        MSHRS-1:0]                state_r;
+  logic        [        MSHRS-1:0][   LINE_W-1:0] line_r;
+  logic        [        MSHRS-1:0][    WAY_W-1:0] way_r;
+  logic        [        MSHRS-1:0][WB_SLOT_W-1:0] slot_r;
+  logic        [        MSHRS-1:0][   BEAT_W-1:0] beats_r;
+  logic        [        MSHRS-1:0]                dirty_fill_r;
+  logic        [        MSHRS-1:0]                free;
+  logic        [        MSHRS-1:0]                issue;
+  logic        [        MSHRS-1:0]                wake;
+  logic        [        MSHRS-1:0]                local_ready;
+  logic        [       MSHR_W-1:0]                free_index;
+  logic        [       MSHR_W-1:0]                issue_index;
+  logic        [       MSHR_W-1:0]                local_index;
+  logic        [         MSHR_W:0]                free_count_r;
+  logic                                           ar_valid_r;
+  logic        [       MSHR_W-1:0]                ar_index_r;
+  logic                                           ar_load;
+  logic                                           fill_valid_r;
+  logic        [       MSHR_W-1:0]                fill_mshr_r;
+  logic        [       BEAT_W-1:0]                fill_beat_r;
+  logic        [   AXI_DATA_W-1:0]                fill_data_r;
+  logic                                           fill_error_r;
+  logic                                           fill_local_r;
+  logic                                           fill_take;
+  logic                                           r_take;
+  logic                                           local_take;
+  logic                                           local_active_r;
+  logic        [       MSHR_W-1:0]                local_mshr_r;
+  logic        [       BEAT_W-1:0]                local_beat_r;
+  logic                                           fill_last;
+  logic                                           replay_push;
+  logic                                           queue_ready;
+  logic        [       MSHR_W-1:0]                queue_head;
+  logic        [         MSHR_W:0]                queue_count;
+  logic        [       MSHR_W-1:0]                r_mshr;
+  fill_beat_t                                     r_beat;
+  logic                                           bypass;
+  logic                                           buffer_push;
+  logic                                           buffer_read;
+  logic        [FILL_BUFFER_W-1:0]                buffer_write_ptr_r;
+  logic        [FILL_BUFFER_W-1:0]                buffer_read_ptr_r;
+  logic        [  FILL_BUFFER_W:0]                buffer_count_r;
+  logic                                           buffer_read_r;
+  fill_beat_t                                     buffer_word;
+  logic                                           head_ready;
+  logic                                           head_valid;
+  fill_beat_t                                     head_beat;
+  logic                                           head_take;
+  logic        [              1:0]                head_count;
 
   // cam and reservations
   always_comb begin
@@ -162,13 +189,82 @@ module dcf_map_mshr
   assign o_dram_ar.len = LINE_LEN;
   assign o_dram_ar_line = line_r[ar_index_r];
 
-  // Fill beats wait in one register until their four macros are free.
-  assign fill_take = !fill_valid_r || i_fill_write;
-  assign o_dram_r_ready = fill_take && i_rst_n;
-  assign r_take = i_dram_r_valid && o_dram_r_ready;
+  // Read data is always taken, because the R channel is shared with every other DRAM client and a
+  // beat held here can block the read that would end a commit stall. A beat waits in the fill
+  // buffer while the fill register is busy. The buffer has room for four beats per MSHR, so it
+  // cannot overflow.
+  assign o_dram_r_ready = i_rst_n;
+  assign r_take = i_dram_r_valid && i_rst_n;
   assign r_mshr = MSHR_W'(i_dram_r.tag);
-  assign local_take = local_active_r && fill_take && !r_take;
+  assign fill_take = !fill_valid_r || i_fill_write;
   assign fill_last = i_fill_write && fill_beat_r == LAST_BEAT;
+
+  assign r_beat.mshr = r_mshr;
+  assign r_beat.beat = beats_r[r_mshr];
+  assign r_beat.error = i_dram_r.resp != AXI_RESP_OKAY;
+  assign r_beat.data = i_dram_r.data;
+
+  // an empty buffer passes the beat straight to the fill register
+  assign bypass = r_take && fill_take && buffer_count_r == '0 && !buffer_read_r && !head_valid;
+  assign buffer_push = r_take && !bypass;
+
+  // A read is started only when the head queue has room for its word in the next cycle, because
+  // the RAM does not hold its output.
+  assign head_take = head_valid && fill_take;
+  assign buffer_read = i_rst_n && buffer_count_r != '0 &&
+      (int'(head_count) + int'(buffer_read_r) - int'(head_take)) < HEAD_DEPTH;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_write_ptr_r <= '0;
+      buffer_read_ptr_r  <= '0;
+      buffer_count_r     <= '0;
+      buffer_read_r      <= 1'b0;
+    end else begin
+      buffer_read_r <= buffer_read;
+      buffer_count_r <= buffer_count_r + (FILL_BUFFER_W + 1)'(buffer_push) -
+          (FILL_BUFFER_W + 1)'(buffer_read);
+      if (buffer_push) begin
+        buffer_write_ptr_r <= buffer_write_ptr_r + 1'b1;
+      end
+      if (buffer_read) begin
+        buffer_read_ptr_r <= buffer_read_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  dcf_ram_1r1w #(
+      .DEPTH(FILL_BUFFER_DEPTH),
+      .WIDTH(FILL_BEAT_W)
+  ) u_fill_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_re   (buffer_read),
+      .i_raddr(buffer_read_ptr_r),
+      .o_rdata(buffer_word),
+      .i_we   (buffer_push),
+      .i_waddr(buffer_write_ptr_r),
+      .i_wdata(r_beat)
+  );
+
+  // head queue between the RAM and the fill register
+  dcf_fifo #(
+      .WIDTH(FILL_BEAT_W),
+      .DEPTH(HEAD_DEPTH)
+  ) u_head (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(buffer_read_r),
+      .o_ready(head_ready),
+      .i_data (buffer_word),
+      .o_valid(head_valid),
+      .i_ready(fill_take),
+      .o_data (head_beat),
+      .o_count(head_count)
+  );
+
+  // fill register
+  assign local_take = local_active_r && fill_take && !head_valid && !bypass;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,12 +273,18 @@ module dcf_map_mshr
       fill_error_r <= 1'b0;
       fill_mshr_r  <= '0;
       fill_beat_r  <= '0;
-    end else if (r_take) begin
+    end else if (head_take) begin
       fill_valid_r <= 1'b1;
       fill_local_r <= 1'b0;
-      fill_mshr_r  <= r_mshr;
-      fill_beat_r  <= beats_r[r_mshr];
-      fill_error_r <= i_dram_r.resp != AXI_RESP_OKAY;
+      fill_mshr_r  <= head_beat.mshr;
+      fill_beat_r  <= head_beat.beat;
+      fill_error_r <= head_beat.error;
+    end else if (bypass) begin
+      fill_valid_r <= 1'b1;
+      fill_local_r <= 1'b0;
+      fill_mshr_r  <= r_beat.mshr;
+      fill_beat_r  <= r_beat.beat;
+      fill_error_r <= r_beat.error;
     end else if (local_take) begin
       fill_valid_r <= 1'b1;
       fill_local_r <= 1'b1;
@@ -195,8 +297,10 @@ module dcf_map_mshr
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_take) begin
-      fill_data_r <= i_dram_r.data;
+    if (head_take) begin
+      fill_data_r <= head_beat.data;
+    end else if (bypass) begin
+      fill_data_r <= r_beat.data;
     end else if (local_take) begin
       fill_data_r <= i_local_data;
     end
@@ -323,7 +427,8 @@ module dcf_map_mshr
     end
   end
 
-  assign o_idle = free == '1 && !fill_valid_r && !ar_valid_r;
+  assign o_idle = free == '1 && !fill_valid_r && !ar_valid_r && buffer_count_r == '0 &&
+      !buffer_read_r && !head_valid;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -356,6 +461,18 @@ module dcf_map_mshr
   // per-LBA order: no operation passes one that waits for its line
   assert property (i_hit_valid |-> !line_busy(i_hit_line))
   else $error("hit on a line that has an MSHR");
+
+  assert property (disable iff (1'b0) i_rst_n |-> o_dram_r_ready)
+  else $error("read data refused outside reset");
+
+  assert property (buffer_push |-> int'(buffer_count_r) < FILL_BUFFER_DEPTH)
+  else $error("fill buffer overflow");
+
+  assert property (buffer_read_r |-> head_ready)
+  else $error("fill head queue overflow");
+
+  assert property (buffer_read |-> buffer_count_r != '0)
+  else $error("fill buffer underflow");
 
   assert property (replay_push |-> queue_ready)
   else $error("replay queue overflow");
