@@ -490,6 +490,109 @@ async def test_reset_mid_traffic(dut):
     harness.check_dram()
 
 
+async def watch_read_ready(harness, log):
+    """Counts every cycle out of reset in which RREADY is low, and the cycles in which a fill beat
+    waits on the macros of D or W."""
+    dut = harness.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if harness.in_reset or int(dut.rst_n.value) == 0:
+            continue
+        log["cycles"] += 1
+        if not int(dut.axi_rready.value):
+            log["low"] += 1
+        if int(dut.u_cache.fill_valid.value) and int(dut.u_cache.fill_blocked.value):
+            log["blocked"] += 1
+        if int(dut.axi_rvalid.value) and int(dut.axi_rready.value):
+            log["beats"] += 1
+            if not int(dut.valid_op_ready.value):
+                log["stalled_beats"] += 1
+
+
+def new_ready_log():
+    return {"cycles": 0, "low": 0, "blocked": 0, "beats": 0, "stalled_beats": 0}
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_fill_during_commit_stall(dut):
+    """Sixteen misses are in flight when a long valid-tracker stall holds updates in D and W, so
+    every fill beat meets their lanes. RREADY stays high, the beats wait in the fill buffer, and
+    every result is right once the stall ends."""
+    harness = await setup(dut, read_latency=120)
+    log = new_ready_log()
+    cocotb.start_soon(watch_read_ready(harness, log))
+    hot = [line_in_set(1, 10 + index) for index in range(4)]
+    misses = [line_in_set(2 + index % 4, 40 + index) for index in range(16)]
+    harness.preload(hot + misses)
+    await warm(harness, hot)
+
+    for index, line in enumerate(misses):
+        harness.issue(1 + index % 4, LOOKUP, lba_of(line, (5 * index) % LINE_ENTRIES))
+    reads = harness.dram.reads
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+        if harness.dram.reads - reads == len(misses):
+            break
+    assert harness.dram.reads - reads == len(misses), "misses did not all reach DRAM"
+
+    # mapped values, so every update sends a valid-tracker operation
+    harness.valid_op_ready = 0.0
+    for index in range(12):
+        harness.issue(0, UPDATE, lba_of(hot[index % 4], (5 * index + 3) % LINE_ENTRIES),
+                      desired=0x4000 + index)
+    await ClockCycles(dut.clk, 600)
+    harness.valid_op_ready = 1.0
+    await harness.wait_idle()
+    await harness.clean()
+    harness.check_dram()
+
+    dut._log.info("commit stall: %d beats taken while stalled, %d blocked fill cycles, RREADY low "
+                  "in %d of %d cycles", log["stalled_beats"], log["blocked"], log["low"], log["cycles"])
+    assert log["low"] == 0, f"RREADY low in {log['low']} cycles out of reset"
+    assert log["blocked"] > 400, "the stall did not hold a fill beat on the lanes of D or W"
+    assert log["stalled_beats"] == 4 * len(misses), "fill beats did not all arrive during the stall"
+
+
+async def stall_valid_ops(harness, rounds):
+    """Holds the valid-tracker channel low for up to 400 cycles at a time."""
+    rng = harness.rng
+    for _ in range(rounds):
+        harness.valid_op_ready = 0.0
+        await ClockCycles(harness.dut.clk, rng.randrange(50, 400))
+        harness.valid_op_ready = 0.8
+        await ClockCycles(harness.dut.clk, rng.randrange(20, 200))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_random_traffic_long_stalls(dut):
+    """Random traffic on many lines under long valid-tracker stalls; RREADY never drops and DRAM
+    equals the reference map after a clean."""
+    harness = await setup(dut, seed=SEED + 7)
+    log = new_ready_log()
+    cocotb.start_soon(watch_read_ready(harness, log))
+    lines = hot_lines() + [line_in_set(tag, 90 + tag) for tag in range(24)]
+    harness.preload(lines)
+    harness.record_ready = 0.8
+    for burst in range(4):
+        harness.dram.read_latency = harness.rng.choice((20, 60, 150))
+        harness.dram.backpressure(0.2 if burst % 2 else 0.0, harness.rng)
+        stalls = cocotb.start_soon(stall_valid_ops(harness, 4))
+        for _ in range(250):
+            harness.random_op(harness.rng.randrange(CLIENTS), lines)
+        await harness.wait_idle()
+        await stalls
+        harness.valid_op_ready = 0.8
+    await harness.clean()
+    harness.check_dram()
+    dut._log.info("long stalls: %d results, %d fills, %d beats taken while stalled, %d blocked "
+                  "fill cycles", harness.counts["responses"], harness.dram.reads, log["stalled_beats"],
+                  log["blocked"])
+    assert log["low"] == 0, f"RREADY low in {log['low']} cycles out of reset"
+    assert log["stalled_beats"] > 0, "no fill beat arrived during a stall"
+    assert int(dut.seq_next.value) == harness.next_seq
+
+
 def pytest_sources():
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
     for name in ("common.f", "map.f"):
@@ -523,4 +626,4 @@ def test_map_cache():
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
 
 
-EXPECTED_TESTS = 17
+EXPECTED_TESTS = 19
