@@ -1613,7 +1613,9 @@ returned.
 Pacing
 ------
 
-While GC is active the engine grants host slots. The grant counter starts at zero when GC
+While GC is active the engine grants host slots. Pacing is off while the selector has answered
+that no superblock is eligible and still has none, because host writes would otherwise wait for
+grants that no victim can earn, and no superblock could close to become one. The grant counter starts at zero when GC
 becomes active and is discarded when it stops. At each victim selection (GC or refresh) the
 counter is increased by
 

@@ -495,7 +495,9 @@ module dcf_gc_engine
     end
   end
 
-  assign o_pacing = active_r;
+  // No pacing while the selector has no eligible superblock, because no victim could earn the
+  // grants that host writes would wait for.
+  assign o_pacing = active_r && !hold_r;
   assign o_host_grant = host_grant_r;
 
   dcf_gc_walk #(

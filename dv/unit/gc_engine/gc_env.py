@@ -112,6 +112,8 @@ class Bench:
         self.choice_due = None
         self.selector_requests = 0
         self.no_victim_answers = 0
+        # a no-victim answer holds pacing off until the selector has an eligible superblock
+        self.victim_drought = False
 
         # tracker
         self.bit_ops = []
@@ -304,7 +306,11 @@ class Bench:
         # victim selector
         dut.i_victim_req_ready.value = int(self.choice_due is None and self.chance())
         dut.i_no_victim.value = int(not self.victims)
+        if self.victims:
+            self.victim_drought = False
         if self.choice_due is not None and self.choice_due[0] == now:
+            if self.choice_due[1] is None:
+                self.victim_drought = True
             dut.i_victim_valid.value = 1
             dut.i_victim_found.value = int(self.choice_due[1] is not None)
             dut.i_victim_sb.value = self.choice_due[1] or 0

@@ -81,7 +81,8 @@ def refresh_order(requests, states):
 
 def check_pacing(bench, model):
     model.step(bench.enable, bench.free, bench.gc_start, bench.gc_stop, walking=False)
-    assert int(bench.dut.o_pacing.value) == int(model.active), f"pacing at free pool {bench.free}"
+    expected = model.active and not bench.victim_drought
+    assert int(bench.dut.o_pacing.value) == int(expected), f"pacing at free pool {bench.free}"
 
 
 async def walks(bench, count, limit=60000):
