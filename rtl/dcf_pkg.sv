@@ -668,4 +668,61 @@ package dcf_pkg;
     ppa_t        ppa;
   } media_error_t;
 
+  // register block: statistics, error and interrupt events
+
+  // counts of events in one cycle, at most one of each except where the width allows more
+  localparam int STAT_SLOTS_W = DWL_SLOT_W;
+  localparam int STAT_POISON_W = 3;
+
+  typedef struct packed {
+    logic                     host_reads;
+    logic                     host_writes;
+    logic                     host_trims;
+    logic                     host_flushes;
+    logic                     host_read_blocks;
+    logic                     host_write_blocks;
+    logic [STAT_SLOTS_W-1:0]  slots_data;
+    logic [STAT_SLOTS_W-1:0]  slots_relocation;
+    logic [STAT_SLOTS_W-1:0]  slots_padding;
+    logic [STAT_SLOTS_W-1:0]  slots_summary;
+    logic [STAT_SLOTS_W-1:0]  slots_checkpoint;
+    logic                     nand_reads;
+    logic                     nand_programs;
+    logic                     nand_erases;
+    logic                     relocations;
+    logic                     cas_failed;
+    logic [STAT_POISON_W-1:0] poisoned;
+    logic                     map_hits;
+    logic                     map_misses;
+  } stat_events_t;
+
+  typedef struct packed {
+    logic ecc_corrected;
+    logic ecc_double;
+    logic program_fail;
+    logic erase_fail;
+    logic uncorrectable;
+    logic summary_lost;
+  } error_events_t;
+
+  // INT_STATUS bits, bit 0 last
+  typedef struct packed {
+    logic command_error;
+    logic fatal;
+    logic free_low;
+    logic summary_lost;
+    logic quarantine;
+    logic poisoned;
+    logic uncorrectable;
+    logic erase_fail;
+    logic program_fail;
+    logic ecc_double;
+    logic ecc_corrected;
+    logic dram_error;
+    logic checkpoint_fail;
+    logic checkpoint_done;
+    logic mount_fail;
+    logic mount_done;
+  } irq_events_t;
+
 endpackage
