@@ -25,6 +25,8 @@ rtl/gc/dcf_gc_move.sv
 rtl/gc/dcf_gc_engine.sv
 rtl/port/dcf_dram_port.sv
 rtl/port/dcf_die_port.sv
+rtl/regs/dcf_regs_counters.sv
+rtl/regs/dcf_regs_irq.sv
 rtl/regs/dcf_apb_regs.sv
 rtl/mount/dcf_format.sv
 rtl/map/dcf_map_pkg.sv

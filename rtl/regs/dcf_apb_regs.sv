@@ -7,47 +7,52 @@ module dcf_apb_regs
     parameter int NUM_WLS    = MAX_WLS,
     parameter int NUM_LBAS   = MAX_LBAS
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_apb_psel,
-    input  logic                          i_apb_penable,
-    input  logic                          i_apb_pwrite,
-    input  logic         [APB_ADDR_W-1:0] i_apb_paddr,
-    input  logic         [APB_DATA_W-1:0] i_apb_pwdata,
-    input  logic         [APB_STRB_W-1:0] i_apb_pstrb,
-    input  logic         [           2:0] i_apb_pprot,
-    output logic         [APB_DATA_W-1:0] o_apb_prdata,
-    output logic                          o_apb_pready,
-    output logic                          o_apb_pslverr,
-    output regs_config_t                  o_config,
-    input  regs_status_t                  i_status,
-    input  logic                          i_tables_ready,
-    output logic                          o_mounted,
-    output logic                          o_format_start,
-    output logic                          o_format_precleared,
-    input  logic                          i_format_done,
-    input  logic                          i_format_fail,
-    input  fatal_cause_e                  i_format_cause,
-    output logic                          o_mount_start,
-    input  logic                          i_mount_done,
-    input  logic                          i_mount_fail,
-    input  fatal_cause_e                  i_mount_cause,
-    output logic                          o_checkpoint_start,
-    input  logic                          i_stop_valid,
-    input  fatal_cause_e                  i_stop_cause,
-    input  logic                          i_dram_error_valid,
-    input  dram_error_t                   i_dram_error,
-    input  logic                          i_media_error_valid,
-    input  media_error_t                  i_media_error,
-    output logic                          o_command_error,
-    output logic                          o_sb_read_valid,
-    input  logic                          i_sb_read_ready,
-    output logic         [      SB_W-1:0] o_sb_read_sb,
-    input  logic                          i_sb_report_valid,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_apb_psel,
+    input  logic                           i_apb_penable,
+    input  logic                           i_apb_pwrite,
+    input  logic          [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic          [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic          [APB_STRB_W-1:0] i_apb_pstrb,
+    input  logic          [           2:0] i_apb_pprot,
+    output logic          [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                           o_apb_pready,
+    output logic                           o_apb_pslverr,
+    output regs_config_t                   o_config,
+    input  regs_status_t                   i_status,
+    input  logic                           i_tables_ready,
+    output logic                           o_mounted,
+    output logic                           o_format_start,
+    output logic                           o_format_precleared,
+    input  logic                           i_format_done,
+    input  logic                           i_format_fail,
+    input  fatal_cause_e                   i_format_cause,
+    output logic                           o_mount_start,
+    input  logic                           i_mount_done,
+    input  logic                           i_mount_fail,
+    input  fatal_cause_e                   i_mount_cause,
+    output logic                           o_checkpoint_start,
+    input  logic                           i_checkpoint_done,
+    input  logic                           i_checkpoint_fail,
+    input  logic                           i_stop_valid,
+    input  fatal_cause_e                   i_stop_cause,
+    input  logic                           i_dram_error_valid,
+    input  dram_error_t                    i_dram_error,
+    input  logic                           i_media_error_valid,
+    input  media_error_t                   i_media_error,
+    output logic                           o_command_error,
+    output logic                           o_sb_read_valid,
+    input  logic                           i_sb_read_ready,
+    output logic          [      SB_W-1:0] o_sb_read_sb,
+    input  logic                           i_sb_report_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // the register shows count, state and protection only
-    input  sb_report_t                    i_sb_report
+    input  sb_report_t                     i_sb_report,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  stat_events_t                   i_stat_events,
+    input  error_events_t                  i_error_events,
+    output logic                           o_irq
 );
 
   // offsets
@@ -89,6 +94,9 @@ module dcf_apb_regs
   localparam logic [APB_ADDR_W-1:0] REG_ERR_DRAM_INFO = 12'h124;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_MEDIA_PPA = 12'h128;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_MEDIA_INFO = 12'h12C;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h300;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h304;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_SET = 12'h308;
 
   // constant contents
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4443_4601;
@@ -101,6 +109,8 @@ module dcf_apb_regs
   localparam int INFO_STATE_LSB = 24;
   localparam int INFO_PROTECTED = 27;
   localparam int INFO_BUSY = 31;
+
+  localparam int INT_W = $bits(irq_events_t);
 
   // threshold reset values
   localparam logic [COUNT_FIELD_W-1:0] GC_START_RESET = 11'd8;
@@ -176,6 +186,19 @@ module dcf_apb_regs
   sb_state_e                     info_state_r;
   logic                          info_protected_r;
   logic         [APB_DATA_W-1:0] info_value;
+
+  logic         [APB_DATA_W-1:0] counter_data;
+  logic                          counter_mapped;
+
+  irq_events_t                   irq_events;
+  logic                          free_low;
+  logic                          free_low_r;
+  logic         [        SB_W:0] quarantined_r;
+  logic         [     INT_W-1:0] int_clear;
+  logic         [     INT_W-1:0] int_set;
+  logic                          int_enable_write;
+  logic         [     INT_W-1:0] int_status;
+  logic         [     INT_W-1:0] int_enable;
 
   // apb phases
   assign setup  = i_apb_psel && !i_apb_penable;
@@ -423,9 +446,81 @@ module dcf_apb_regs
         read_data[4+:DIE_UNIT_W] = media_error_r.unit;
         read_data[2:0] = media_error_r.result;
       end
-      default: read_mapped = 1'b0;
+      REG_INT_STATUS: read_data[0+:INT_W] = int_status;
+      REG_INT_ENABLE: read_data[0+:INT_W] = int_enable;
+      REG_INT_SET: ;
+      default: begin
+        read_data   = counter_data;
+        read_mapped = counter_mapped;
+      end
     endcase
   end
+
+  dcf_regs_counters u_counters (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stat_events     (i_stat_events),
+      .i_error_events    (i_error_events),
+      .i_dram_error_valid(i_dram_error_valid),
+      .i_dram_error_write(i_dram_error.write),
+      .i_addr            (i_apb_paddr),
+      .o_read_data       (counter_data),
+      .o_read_mapped     (counter_mapped)
+  );
+
+  // interrupt events
+  assign free_low = mounted_r && (i_status.free_pool <= config_r.reserve);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_low_r <= 1'b0;
+      quarantined_r <= '0;
+    end else begin
+      free_low_r <= free_low;
+      quarantined_r <= i_status.quarantined;
+    end
+  end
+
+  always_comb begin
+    irq_events = '0;
+    irq_events.mount_done = (format_running_r && i_format_done) ||
+        (mount_running_r && i_mount_done);
+    irq_events.mount_fail = (format_running_r && i_format_fail) ||
+        (mount_running_r && i_mount_fail);
+    irq_events.checkpoint_done = i_checkpoint_done;
+    irq_events.checkpoint_fail = i_checkpoint_fail;
+    irq_events.dram_error = i_dram_error_valid;
+    irq_events.ecc_corrected = i_error_events.ecc_corrected;
+    irq_events.ecc_double = i_error_events.ecc_double;
+    irq_events.program_fail = i_error_events.program_fail;
+    irq_events.erase_fail = i_error_events.erase_fail;
+    irq_events.uncorrectable = i_error_events.uncorrectable;
+    irq_events.poisoned = i_stat_events.poisoned != '0;
+    irq_events.quarantine = mounted_r && (i_status.quarantined > quarantined_r);
+    irq_events.summary_lost = i_error_events.summary_lost;
+    irq_events.free_low = free_low && !free_low_r;
+    irq_events.fatal = i_stop_valid;
+    irq_events.command_error = command_error_r;
+  end
+
+  // W1C, W1S and RW act on enabled byte lanes only
+  assign int_clear = (write && (i_apb_paddr == REG_INT_STATUS)) ?
+      INT_W'(i_apb_pwdata & lane_mask) : '0;
+  assign int_set = (write && (i_apb_paddr == REG_INT_SET)) ? INT_W'(i_apb_pwdata & lane_mask) : '0;
+  assign int_enable_write = write && (i_apb_paddr == REG_INT_ENABLE);
+
+  dcf_regs_irq u_irq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_events      (irq_events),
+      .i_clear       (int_clear),
+      .i_set         (int_set),
+      .i_enable_write(int_enable_write),
+      .i_enable_value(write_value[INT_W-1:0]),
+      .o_status      (int_status),
+      .o_enable      (int_enable),
+      .o_irq         (o_irq)
+  );
 
   // Writing SB_SELECT asks the valid tracker for that superblock, and SB_INFO keeps the answer.
   // A newer selection makes an answer still on its way stale, and the request is not withdrawn
@@ -588,6 +683,9 @@ module dcf_apb_regs
 
   assert property (!(i_mount_done && i_mount_fail))
   else $error("mount done and failed together");
+
+  assert property (!(i_checkpoint_done && i_checkpoint_fail))
+  else $error("checkpoint done and failed together");
 
   assert property (i_format_done || i_format_fail |-> format_running_r)
   else $error("format end without a running format");
