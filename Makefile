@@ -51,7 +51,7 @@ build_top = $(word 2,$(subst ., ,$(1)))
 # and -k reports every failing build before the target fails.
 PARALLEL = $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target
 
-.PHONY: all lint test elab model mutants clean FORCE
+.PHONY: all lint test elab model mutants header clean FORCE
 
 all: lint test elab
 
@@ -99,6 +99,11 @@ model.%:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+# The register header is generated from the register table of the interface specification, and a
+# unit test fails when the committed header differs from the generator's output.
+header:
+	$(PYTHON) scripts/gen_regs_header.py
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1201,7 +1201,7 @@ enabled lanes. ``i_apb_pprot`` is ignored. Reading does not change a register.
    * - 0x014
      - ``STATUS``
      - RO
-     - 0 except bit 8
+     - 0x0000_0100
      - [9] ``ROOT_SB``, [8] ``DIES_IDLE``, [7] ``GC_ACTIVE``, [6] ``THROTTLED``, [5] ``STOPPED``,
        [4] ``CHECKPOINT_PENDING``, [3] ``CHECKPOINTING``, [2] ``MOUNTING``, [1] ``FORMATTING``,
        [0] ``MOUNTED``
@@ -1394,7 +1394,7 @@ enabled lanes. ``i_apb_pprot`` is ignored. Reading does not change a register.
      - ``ERR_DRAM_INFO``
      - RO
      - 0
-     - [31] write, [13:8] ID, [1:0] address bits 33:32 of the last error response
+     - [31] write, [13:8] ID, [1:0] upper address bits 33:32 of the last error response
    * - 0x128
      - ``ERR_MEDIA_PPA``
      - RO
@@ -1405,7 +1405,7 @@ enabled lanes. ``i_apb_pprot`` is ignored. Reading does not change a register.
      - ``ERR_MEDIA_INFO``
      - RO
      - 0
-     - [6:4] unit, [2:0] ``die_result_e`` of the last media failure
+     - [6:4] unit, [2:0] result (``die_result_e``) of the last media failure
    * - 0x200
      - ``HOST_READS``
      - RO
@@ -1518,6 +1518,12 @@ enabled lanes. ``i_apb_pprot`` is ignored. Reading does not change a register.
      - writing 1 sets the ``INT_STATUS`` bit, reads 0
 
 Bits not named read as 0 and ignore writes. Every other offset up to 0xFFC is unmapped.
+
+The C header ``include/dcf_regs.h`` gives firmware the offset, access type, reset value and field masks
+of every register in this table and the ``INT_STATUS`` bits. It is generated from this table by
+``make header`` (``scripts/gen_regs_header.py``), so the table stays the only description. A register
+whose reset is given as the parameters has no reset macro and resets to the parameters in its named
+fields.
 
 Control and status
 ------------------
@@ -1648,7 +1654,8 @@ cycles from the cycle a superblock enters the gate.
 Counters
 --------
 
-Error counters saturate at 0xFFFF_FFFF and statistics counters wrap at 2^32. Both clear only on reset.
+Error counters saturate at 0xFFFF_FFFF and statistics counters wrap at 2^32. Both clear only on reset, and
+events in reset cycles are not counted.
 A host command counts as executed when its completion transfers with a status other than
 ``NOT_READY``, ``DUPLICATE_TAG``, ``ZERO_LENGTH`` and ``LBA_RANGE``. Slot and NAND counters count when the
 last beat of the command transfers. ``SLOTS_DATA`` counts slots of the host hot and cold streams with
@@ -1661,9 +1668,13 @@ Write amplification is (``SLOTS_DATA`` + ``SLOTS_RELOCATION`` + ``SLOTS_PADDING`
 Interrupts
 ----------
 
-An event sets its ``INT_STATUS`` bit whether or not it is enabled. ``o_irq`` is high while any bit is set
-in both ``INT_STATUS`` and ``INT_ENABLE``. Writing 1 to an ``INT_STATUS`` bit clears it, and an event in
-the same cycle as the clear leaves the bit set.
+An event sets its ``INT_STATUS`` bit whether or not it is enabled, and writing 1 to an ``INT_SET`` bit
+sets it as an event would. ``o_irq`` is high while any bit is set in both ``INT_STATUS`` and
+``INT_ENABLE``, and is driven from a register, so it follows a change of either one cycle after the
+change takes effect. Writing 1 to an ``INT_STATUS`` bit clears it, and an event in the same cycle as the
+clear leaves the bit set. A condition that lasts (``FREE_LOW``) sets its bit once when it begins, so a
+clear holds until the condition ends and begins again. Quarantines rebuilt by mount raise no
+``QUARANTINE``.
 
 .. list-table:: ``INT_STATUS``
    :header-rows: 1
@@ -1701,19 +1712,19 @@ the same cycle as the clear leaves the bit set.
      - An erase failed
    * - 9
      - ``UNCORRECTABLE``
-     - A host or GC read was uncorrectable
+     - A read slot status was ``UNCORRECTABLE``, as counted in ``ERR_UNCORRECTABLE``
    * - 10
      - ``POISONED``
-     - An entry was poisoned
+     - An entry was poisoned, as counted in ``POISONED``
    * - 11
      - ``QUARANTINE``
-     - A superblock was quarantined
+     - ``QUARANTINED`` rose while the block was mounted
    * - 12
      - ``SUMMARY_LOST``
      - Mount skipped a summary
    * - 13
      - ``FREE_LOW``
-     - The free pool reached ``RESERVE``
+     - The free pool fell to ``RESERVE`` or below while mounted, or was there when the block mounted
    * - 14
      - ``FATAL``
      - ``STOPPED`` was set

@@ -296,7 +296,9 @@ Registers
 
 The register unit holds the policy settings, the DRAM layout bases, the mount and format
 controls, statistics and the interrupt status and mask. It drives ``o_irq`` as the OR of the
-unmasked status bits.
+unmasked status bits. Read data and ``PSLVERR`` are taken in the setup phase from one address
+decode, so every access completes in its first access cycle. The counters sit in
+``dcf_regs_counters`` and the interrupt registers in ``dcf_regs_irq``.
 
 Die port
 --------
@@ -349,7 +351,7 @@ Source files
    * - ``rtl/mount/``
      - ``dcf_mount``, ``dcf_format``
    * - ``rtl/regs/``
-     - ``dcf_apb_regs``
+     - ``dcf_apb_regs``, ``dcf_regs_counters``, ``dcf_regs_irq``
    * - ``rtl/port/``
      - ``dcf_die_port``, ``dcf_dram_port``
    * - ``rtl/``
@@ -683,6 +685,63 @@ DRAM port
 
 The map cache's IDs 0 to 31 pass through, and every other client gets ID {1, client 3 bits, sub 2
 bits}. An AW and its W burst are granted together. R and B are routed by ID.
+
+Registers
+---------
+
+The units report statistics to the register unit as counts of events per cycle, with no
+backpressure, in ``stat_events_t`` and ``error_events_t``. Each count is registered once and then
+added to its 32-bit counter, so no stage holds more than one 32-bit add. The fields are wide enough
+for every event of one cycle, because each event kind passes one port that takes at most one
+command, status or map operation per cycle. Slot counts are the slots of one die command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - events
+     - from
+     - when
+   * - ``host_reads``, ``host_writes``, ``host_trims``, ``host_flushes``
+     - front end
+     - a completion of that command kind transfers with a status that counts as executed
+   * - ``host_read_blocks``
+     - front end
+     - a read result transfers
+   * - ``host_write_blocks``
+     - front end
+     - a write handle is taken by the write it belongs to
+   * - ``slots_data``, ``slots_relocation``, ``slots_padding``, ``slots_summary``,
+       ``slots_checkpoint`` (6 bits each)
+     - die port
+     - the last beat of a program transfers, with the slots of that program by kind
+   * - ``nand_reads``, ``nand_programs``, ``nand_erases``
+     - die port
+     - the last beat of a command of that kind transfers
+   * - ``relocations``, ``cas_failed``
+     - map cache
+     - a GC compare-and-swap succeeds, any compare-and-swap fails
+   * - ``poisoned`` (3 bits)
+     - map cache
+     - entries changed to poisoned, up to four from one DRAM error beat
+   * - ``map_hits``, ``map_misses``
+     - map cache
+     - an operation reaches the cache and finds its line present or not
+   * - ``ecc_corrected``, ``ecc_double``
+     - map cache
+     - a single-bit or double-bit entry error is found
+   * - ``program_fail``, ``erase_fail``, ``uncorrectable``
+     - die status port
+     - a status with that result transfers
+   * - ``summary_lost``
+     - mount sequencer
+     - a summary is skipped
+
+DRAM error responses come on the DRAM error channel with their details, and the write flag
+chooses ``ERR_DRAM_READ`` or ``ERR_DRAM_WRITE``. The checkpoint unit pulses checkpoint done or
+failed once per checkpoint. ``FREE_LOW`` and ``QUARANTINE`` are found in the register unit by
+comparing the free pool and quarantine counts of the status inputs with ``RESERVE`` and with the
+previous cycle.
 
 Map operations
 ==============
