@@ -1,4 +1,7 @@
 import random
+import re
+import shutil
+import subprocess
 from dataclasses import dataclass
 from pathlib import Path
 
@@ -11,6 +14,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 REPO = Path(__file__).resolve().parents[3]
 BUILD_DIR = REPO / "build" / "unit_regs"
 SEED = 11
+HEADER = REPO / "include" / "dcf_regs.h"
 
 NUM_DIES = 4
 NUM_PLANES = 2
@@ -26,6 +30,60 @@ class Reg:
     reset: int
     fields: dict
 
+
+# Error counters from 0x100, statistics from 0x200 as (register, event field, field width), and the
+# INT_STATUS bits, all from the interface specification (Registers).
+ERRORS = ("ERR_DRAM_READ", "ERR_DRAM_WRITE", "ERR_ECC_CORRECTED", "ERR_ECC_DOUBLE", "ERR_PROGRAM_FAIL",
+          "ERR_ERASE_FAIL", "ERR_UNCORRECTABLE", "ERR_SUMMARY_LOST")
+SLOTS_W = 6
+STATS = (
+    ("HOST_READS", "host_reads", 1),
+    ("HOST_WRITES", "host_writes", 1),
+    ("HOST_TRIMS", "host_trims", 1),
+    ("HOST_FLUSHES", "host_flushes", 1),
+    ("HOST_READ_BLOCKS", "host_read_blocks", 1),
+    ("HOST_WRITE_BLOCKS", "host_write_blocks", 1),
+    ("SLOTS_DATA", "slots_data", SLOTS_W),
+    ("SLOTS_RELOCATION", "slots_relocation", SLOTS_W),
+    ("SLOTS_PADDING", "slots_padding", SLOTS_W),
+    ("SLOTS_SUMMARY", "slots_summary", SLOTS_W),
+    ("SLOTS_CHECKPOINT", "slots_checkpoint", SLOTS_W),
+    ("NAND_READS", "nand_reads", 1),
+    ("NAND_PROGRAMS", "nand_programs", 1),
+    ("NAND_ERASES", "nand_erases", 1),
+    ("RELOCATIONS", "relocations", 1),
+    ("CAS_FAILED", "cas_failed", 1),
+    ("POISONED", "poisoned", 3),
+    ("MAP_HITS", "map_hits", 1),
+    ("MAP_MISSES", "map_misses", 1),
+)
+# error event inputs, MSB first, with the counter each one feeds
+ERROR_EVENTS = (
+    ("ecc_corrected", "ERR_ECC_CORRECTED"),
+    ("ecc_double", "ERR_ECC_DOUBLE"),
+    ("program_fail", "ERR_PROGRAM_FAIL"),
+    ("erase_fail", "ERR_ERASE_FAIL"),
+    ("uncorrectable", "ERR_UNCORRECTABLE"),
+    ("summary_lost", "ERR_SUMMARY_LOST"),
+)
+INT_BITS = {
+    "MOUNT_DONE": 0,
+    "MOUNT_FAIL": 1,
+    "CHECKPOINT_DONE": 2,
+    "CHECKPOINT_FAIL": 3,
+    "DRAM_ERROR": 4,
+    "ECC_CORRECTED": 5,
+    "ECC_DOUBLE": 6,
+    "PROGRAM_FAIL": 7,
+    "ERASE_FAIL": 8,
+    "UNCORRECTABLE": 9,
+    "POISONED": 10,
+    "QUARANTINE": 11,
+    "SUMMARY_LOST": 12,
+    "FREE_LOW": 13,
+    "FATAL": 14,
+    "COMMAND_ERROR": 15,
+}
 
 # Register map of the interface specification (Registers), fields as (msb, lsb).
 REGISTERS = {
@@ -90,40 +148,13 @@ REGISTERS = {
     0x12C: Reg("ERR_MEDIA_INFO", "RO", 0, {"unit": (6, 4), "result": (2, 0)}),
 }
 
-# Counters and interrupt registers of the map. They come with the statistics work, and their
-# offsets answer as unmapped until then.
-LATER_REGISTERS = {
-    0x100: "ERR_DRAM_READ",
-    0x104: "ERR_DRAM_WRITE",
-    0x108: "ERR_ECC_CORRECTED",
-    0x10C: "ERR_ECC_DOUBLE",
-    0x110: "ERR_PROGRAM_FAIL",
-    0x114: "ERR_ERASE_FAIL",
-    0x118: "ERR_UNCORRECTABLE",
-    0x11C: "ERR_SUMMARY_LOST",
-    0x200: "HOST_READS",
-    0x204: "HOST_WRITES",
-    0x208: "HOST_TRIMS",
-    0x20C: "HOST_FLUSHES",
-    0x210: "HOST_READ_BLOCKS",
-    0x214: "HOST_WRITE_BLOCKS",
-    0x218: "SLOTS_DATA",
-    0x21C: "SLOTS_RELOCATION",
-    0x220: "SLOTS_PADDING",
-    0x224: "SLOTS_SUMMARY",
-    0x228: "SLOTS_CHECKPOINT",
-    0x22C: "NAND_READS",
-    0x230: "NAND_PROGRAMS",
-    0x234: "NAND_ERASES",
-    0x238: "RELOCATIONS",
-    0x23C: "CAS_FAILED",
-    0x240: "POISONED",
-    0x244: "MAP_HITS",
-    0x248: "MAP_MISSES",
-    0x300: "INT_STATUS",
-    0x304: "INT_ENABLE",
-    0x308: "INT_SET",
-}
+for offset, name in enumerate(ERRORS):
+    REGISTERS[0x100 + 4 * offset] = Reg(name, "RO", 0, {"count": (31, 0)})
+for offset, (name, _, _) in enumerate(STATS):
+    REGISTERS[0x200 + 4 * offset] = Reg(name, "RO", 0, {"count": (31, 0)})
+REGISTERS[0x300] = Reg("INT_STATUS", "W1C", 0, {name: (bit, bit) for name, bit in INT_BITS.items()})
+REGISTERS[0x304] = Reg("INT_ENABLE", "RW", 0, {name: (bit, bit) for name, bit in INT_BITS.items()})
+REGISTERS[0x308] = Reg("INT_SET", "W1S", 0, {name: (bit, bit) for name, bit in INT_BITS.items()})
 
 # configuration outputs of the RW registers
 CONFIG_PORTS = {
@@ -156,7 +187,8 @@ INPUTS = (
     "root_sb dies_idle gc_active throttled checkpointing free_pool quarantined stream_open hot_wl hot_sb "
     "cold_wl cold_sb gc_wl gc_sb checkpoint_seq root_seq next_seq tables_ready format_done format_fail "
     "format_cause mount_done mount_fail mount_cause stop_valid stop_cause dram_error_valid dram_error_write "
-    "dram_error_id dram_error_addr media_error_valid media_error_unit media_error_result media_error_ppa"
+    "dram_error_id dram_error_addr media_error_valid media_error_unit media_error_result media_error_ppa "
+    "checkpoint_done checkpoint_fail stat_events error_events"
 ).split()
 
 PULSES = ("format_start", "mount_start", "checkpoint_start", "command_error")
@@ -229,6 +261,7 @@ class Bench:
             if not int(dut.rst_n.value):
                 if int(dut.apb_pready.value):
                     self.reset_ready += 1
+                assert int(dut.irq.value) == 0, "o_irq high in reset"
                 for name in PULSES:
                     assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
                 continue
@@ -448,9 +481,8 @@ async def unmapped_offsets(dut):
     for offset in range(0, 0x1000, 4):
         if offset in REGISTERS:
             continue
-        name = LATER_REGISTERS.get(offset, "offset")
         got = await bench.read(offset, error=True)
-        assert got == 0, f"unmapped {name} {offset:#05x} reads {got:#x}"
+        assert got == 0, f"unmapped offset {offset:#05x} reads {got:#x}"
         await bench.write(offset, 0xFFFF_FFFF, error=True)
 
     # misaligned addresses next to registers
@@ -674,6 +706,344 @@ async def superblock_info(dut):
     bench.finish()
 
 
+def pack_stats(values):
+    word = 0
+    for _, field, width in STATS:
+        value = values.get(field, 0)
+        assert value < (1 << width), f"{field} count {value} too wide"
+        word = (word << width) | value
+    return word
+
+
+def pack_errors(values):
+    word = 0
+    for field, _ in ERROR_EVENTS:
+        word = (word << 1) | values.get(field, 0)
+    return word
+
+
+def parse_header():
+    """Registers of the C header: name to offset, access, reset (None for parameters), mask, fields."""
+    text = HEADER.read_text()
+    defines = dict(re.findall(r"^#define\s+(\w+)\s+(.+?)\s*$", text, re.MULTILINE))
+    number = lambda value: int(value.rstrip("u"), 0)
+    regs = {}
+    for macro, value in defines.items():
+        if not macro.endswith("_OFFSET"):
+            continue
+        name = macro[len("DCF_"):-len("_OFFSET")]
+        prefix = f"DCF_{name}_"
+        fields = {}
+        for other, text_value in defines.items():
+            if other.startswith(prefix) and other.endswith("_SHIFT"):
+                field = other[len(prefix):-len("_SHIFT")]
+                fields[field] = (number(text_value), number(defines[f"{prefix}{field}_MASK"]))
+        regs[name] = {
+            "offset": number(value),
+            "access": defines[f"{prefix}ACCESS"].removeprefix("DCF_ACCESS_"),
+            "reset": number(defines[f"{prefix}RESET"]) if f"{prefix}RESET" in defines else None,
+            "mask": number(defines[f"{prefix}MASK"]),
+            "fields": fields,
+        }
+    bits = {macro[len("DCF_INT_"):]: value for macro, value in defines.items()
+            if re.fullmatch(r"DCF_INT_[A-Z_]+", macro) and value.startswith("(1u")}
+    return regs, {name: int(re.search(r"<<\s*(\d+)", value).group(1)) for name, value in bits.items()}
+
+
+PARAMETERS = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "NUM_WLS": NUM_WLS,
+              "NUM_LBAS": NUM_LBAS}
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def header_registers(dut):
+    bench = await start(dut)
+    regs, bits = parse_header()
+
+    # the header against the register map typed from the specification
+    assert {name: reg["offset"] for name, reg in regs.items()} == {
+        reg.name: offset for offset, reg in REGISTERS.items()}, "header offsets differ from the register map"
+    assert bits == INT_BITS, f"header interrupt bits {bits}"
+
+    # reset values
+    for name, reg in regs.items():
+        expected = reg["reset"]
+        if expected is None:
+            assert reg["fields"] and set(reg["fields"]) <= set(PARAMETERS), f"{name} has no reset value"
+            expected = sum(PARAMETERS[field] << shift for field, (shift, _) in reg["fields"].items())
+        got = await bench.read(reg["offset"])
+        assert got == expected, f"{name} at {reg['offset']:#05x} reads {got:#x} after reset, expected {expected:#x}"
+
+    # every offset outside the header answers PSLVERR
+    listed = {reg["offset"] for reg in regs.values()}
+    for offset in range(0, 0x1000, 4):
+        if offset not in listed:
+            assert await bench.read(offset, error=True) == 0
+            await bench.write(offset, random.getrandbits(32), error=True)
+
+    # access types
+    values = {name: await bench.read(reg["offset"]) for name, reg in regs.items()}
+    for name, reg in regs.items():
+        if reg["access"] == "RO":
+            # SB_SELECT writes above start tracker reads, so SB_INFO is read once settled
+            before = await bench.sb_info() if name == "SB_INFO" else await bench.read(reg["offset"])
+            await bench.write(reg["offset"], ~before & 0xFFFF_FFFF, strb=random.choice([0xF, 0x5, 0xA]))
+            got = await bench.read(reg["offset"])
+            assert got == before, f"RO {name} changed from {before:#x} to {got:#x} by a write"
+        elif reg["access"] == "RW":
+            model = values[name]
+            for _ in range(6):
+                value, strb = random.getrandbits(32), random.randrange(16)
+                await bench.write(reg["offset"], value, strb=strb)
+                model = ((model & ~lanes(strb)) | (value & lanes(strb))) & reg["mask"]
+                got = await bench.read(reg["offset"])
+                assert got == model, f"RW {name} reads {got:#x} after a write, expected {model:#x}"
+            await bench.write(reg["offset"], values[name])
+
+    # W1S, each with the register that shows the set bits
+    status = regs["INT_STATUS"]
+    for name, reg in regs.items():
+        if reg["access"] != "W1S":
+            continue
+        if name == "INT_SET":
+            for strb in (0x0, 0x1, 0x2, 0x3):
+                await bench.write(status["offset"], 0xFFFF)
+                value = random.getrandbits(16) | 0x0101
+                await bench.write(reg["offset"], value, strb=strb)
+                expected = value & lanes(strb) & status["mask"]
+                got = await bench.read(status["offset"])
+                assert got == expected, f"INT_SET {value:#x} strobe {strb:#x} set INT_STATUS {got:#x}"
+                assert await bench.read(reg["offset"]) == 0, "INT_SET does not read 0"
+            await bench.write(status["offset"], 0xFFFF)
+        elif name == "CONTROL":
+            dut.tables_ready.value = 0
+            bit = reg["fields"]["FORMAT"][1]
+            await bench.write(reg["offset"], bit, strb=0xE)
+            assert await bench.read(reg["offset"]) == 0, "CONTROL set through a disabled lane"
+            await bench.write(reg["offset"], bit)
+            assert await bench.read(reg["offset"]) == bit, "CONTROL FORMAT not set"
+            await bench.write(reg["offset"], 0)
+            assert await bench.read(reg["offset"]) == bit, "CONTROL bit cleared by writing 0"
+            await bench.reset()
+            dut.tables_ready.value = 1
+        else:
+            raise AssertionError(f"no check for the W1S register {name}")
+
+    # W1C
+    for name, reg in regs.items():
+        if reg["access"] != "W1C":
+            continue
+        assert name == "INT_STATUS", f"no way to set the W1C register {name}"
+        for _ in range(6):
+            await bench.write(regs["INT_SET"]["offset"], 0xFFFF)
+            value, strb = random.getrandbits(32), random.randrange(16)
+            await bench.write(reg["offset"], value, strb=strb)
+            expected = reg["mask"] & ~(value & lanes(strb))
+            got = await bench.read(reg["offset"])
+            assert got == expected, f"W1C {name} {value:#x} strobe {strb:#x} left {got:#x}, expected {expected:#x}"
+        await bench.write(reg["offset"], 0xFFFF)
+    bench.finish()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def statistics(dut):
+    bench = await start(dut)
+    LAG = 8
+    counts = {name: 0 for name in ERRORS + tuple(name for name, _, _ in STATS)}
+    history = []
+    stop = False
+
+    async def drive():
+        while not stop:
+            await FallingEdge(dut.clk)
+            stats = {}
+            for _, field, width in STATS:
+                if random.random() < 0.4:
+                    stats[field] = random.randrange(1 << width)
+            errors = {field: int(random.random() < 0.2) for field, _ in ERROR_EVENTS}
+            dram = int(random.random() < 0.2)
+            dram_write = random.getrandbits(1)
+            dut.stat_events.value = pack_stats(stats)
+            dut.error_events.value = pack_errors(errors)
+            dut.dram_error_valid.value = dram
+            dut.dram_error_write.value = dram_write
+            for name, field, _ in STATS:
+                counts[name] = (counts[name] + stats.get(field, 0)) & 0xFFFF_FFFF
+            for field, name in ERROR_EVENTS:
+                counts[name] += errors[field]
+            counts["ERR_DRAM_WRITE" if dram_write else "ERR_DRAM_READ"] += dram
+            history.append(dict(counts))
+        await FallingEdge(dut.clk)
+        dut.stat_events.value = 0
+        dut.error_events.value = 0
+        dut.dram_error_valid.value = 0
+
+    # reads in mid-traffic give a count between the one before the read and the one after it
+    driver = cocotb.start_soon(drive())
+    for _ in range(120):
+        name = random.choice(list(counts))
+        # a few cycles of lag between an event and its count are allowed
+        before = history[-LAG][name] if len(history) >= LAG else 0
+        got = await bench.read(offset_of(name))
+        after = history[-1][name]
+        assert before <= got <= after, f"{name} reads {got} in traffic, model {before} to {after}"
+    stop = True
+    await driver
+    await ClockCycles(dut.clk, 4, rising=False)
+    for name, count in counts.items():
+        await bench.expect(name, count)
+    assert all(counts[name] for name in counts), "an event kind was never driven"
+
+    # events held through a reset are not counted, and counting starts again after it
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.stat_events.value = pack_stats({field: (1 << width) - 1 for _, field, width in STATS})
+    dut.error_events.value = pack_errors({field: 1 for field, _ in ERROR_EVENTS})
+    dut.dram_error_valid.value = 1
+    await ClockCycles(dut.clk, 4, rising=False)
+    dut.rst_n.value = 1
+    dut.stat_events.value = 0
+    dut.error_events.value = 0
+    dut.dram_error_valid.value = 0
+    for name in counts:
+        await bench.expect(name, 0)
+        counts[name] = 0
+    stop = False
+    driver = cocotb.start_soon(drive())
+    await ClockCycles(dut.clk, 300, rising=False)
+    stop = True
+    await driver
+    await ClockCycles(dut.clk, 4, rising=False)
+    for name, count in counts.items():
+        await bench.expect(name, count)
+    bench.finish()
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def interrupts(dut):
+    bench = await start(dut)
+    status, enable, set_ = offset_of("INT_STATUS"), offset_of("INT_ENABLE"), offset_of("INT_SET")
+    control = offset_of("CONTROL")
+
+    async def check(expected, mask):
+        await ClockCycles(dut.clk, 3, rising=False)
+        got = await bench.read(status)
+        assert got == expected, f"INT_STATUS {got:#06x}, expected {expected:#06x}"
+        await ClockCycles(dut.clk, 2, rising=False)
+        irq = int(dut.irq.value)
+        assert irq == int(bool(expected & mask)), f"o_irq {irq} with status {expected:#06x} enable {mask:#06x}"
+
+    async def pulse_events(stats=None, errors=None):
+        await FallingEdge(dut.clk)
+        dut.stat_events.value = pack_stats(stats or {})
+        dut.error_events.value = pack_errors(errors or {})
+        await FallingEdge(dut.clk)
+        dut.stat_events.value = 0
+        dut.error_events.value = 0
+
+    async def mount():
+        await bench.write(control, MOUNT)
+        await ClockCycles(dut.clk, 3, rising=False)
+        await bench.pulse("mount_done")
+
+    # one way to raise each event, the block unmounted before each
+    async def raise_event(name):
+        if name == "MOUNT_DONE":
+            await mount()
+        elif name == "MOUNT_FAIL":
+            await bench.write(control, FORMAT)
+            await ClockCycles(dut.clk, 3, rising=False)
+            await bench.pulse("format_fail", format_cause=6)
+        elif name == "CHECKPOINT_DONE":
+            await bench.pulse("checkpoint_done")
+        elif name == "CHECKPOINT_FAIL":
+            await bench.pulse("checkpoint_fail")
+        elif name == "DRAM_ERROR":
+            await bench.pulse("dram_error_valid", dram_error_write=random.getrandbits(1))
+        elif name in ("ECC_CORRECTED", "ECC_DOUBLE", "PROGRAM_FAIL", "ERASE_FAIL", "UNCORRECTABLE",
+                      "SUMMARY_LOST"):
+            await pulse_events(errors={name.lower(): 1})
+        elif name == "POISONED":
+            await pulse_events(stats={"poisoned": random.randint(1, 7)})
+        elif name == "QUARANTINE":
+            await mount()
+            await ClockCycles(dut.clk, 3, rising=False)
+            await bench.write(status, 0xFFFF)
+            dut.quarantined.value = int(dut.quarantined.value) + 1
+        elif name == "FREE_LOW":
+            dut.free_pool.value = REGISTERS[offset_of("RESERVE")].reset + 1
+            await mount()
+            await ClockCycles(dut.clk, 3, rising=False)
+            await bench.write(status, 0xFFFF)
+            dut.free_pool.value = REGISTERS[offset_of("RESERVE")].reset
+        elif name == "FATAL":
+            await bench.pulse("stop_valid", stop_cause=2)
+        elif name == "COMMAND_ERROR":
+            await bench.write(control, CHECKPOINT)
+        else:
+            raise AssertionError(f"no way to raise {name}")
+
+    for name, bit in INT_BITS.items():
+        dut.quarantined.value = 0
+        dut.free_pool.value = NUM_SBS - 2
+        await bench.reset()
+        mask = random.getrandbits(16) | (1 << bit) if random.random() < 0.7 else random.getrandbits(16) & ~(1 << bit)
+        await bench.write(enable, mask)
+        await check(0, mask)
+        await raise_event(name)
+        await check(1 << bit, mask)
+
+        # masked and unmasked
+        await bench.write(enable, mask ^ (1 << bit))
+        await check(1 << bit, mask ^ (1 << bit))
+        await bench.write(enable, mask)
+
+        # a clear through a disabled lane, then a clear of another bit, then its own
+        await bench.write(status, 1 << bit, strb=0xF & ~(1 << (bit // 8)))
+        await check(1 << bit, mask)
+        await bench.write(status, 0xFFFF & ~(1 << bit))
+        await check(1 << bit, mask)
+        await bench.write(status, 1 << bit)
+        await check(0, mask)
+
+    # a pool that stays low raises once, quarantines rebuilt before mount raise nothing, and neither
+    # does a fall of the quarantined count
+    dut.free_pool.value = 0
+    dut.quarantined.value = 3
+    await bench.reset()
+    await ClockCycles(dut.clk, 3, rising=False)
+    dut.quarantined.value = 5
+    await mount()
+    await check((1 << INT_BITS["MOUNT_DONE"]) | (1 << INT_BITS["FREE_LOW"]), 0)
+    await bench.write(enable, 0xFFFF)
+    await bench.write(status, 0xFFFF)
+    dut.quarantined.value = 2
+    await pulse_events(stats={"host_reads": 1, "slots_data": 9})
+    await check(0, 0xFFFF)
+
+    # an event in the same cycle as the clear leaves its bit set
+    await FallingEdge(dut.clk)
+    dut.checkpoint_done.value = 1
+    await bench.write(status, 1 << INT_BITS["CHECKPOINT_DONE"])
+    dut.checkpoint_done.value = 0
+    await check(1 << INT_BITS["CHECKPOINT_DONE"], 0xFFFF)
+    await bench.write(status, 0xFFFF)
+    await check(0, 0xFFFF)
+
+    # INT_SET sets any bit, enabled or not, and reset clears status and enable
+    for _ in range(8):
+        mask, value = random.getrandbits(16), random.getrandbits(16)
+        await bench.write(enable, mask)
+        await bench.write(set_, value)
+        await check(value, mask)
+        await bench.write(status, 0xFFFF)
+    await bench.write(set_, 0xFFFF)
+    await bench.write(enable, 0xFFFF)
+    await check(0xFFFF, 0xFFFF)
+    await bench.reset()
+    await bench.expect("INT_ENABLE", 0)
+    await check(0, 0)
+    bench.finish()
+
+
 def test_apb_regs():
     runner = get_runner("verilator")
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
@@ -710,5 +1080,14 @@ def test_apb_regs():
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"{num_tests} cocotb tests ran"
+    assert num_tests == 11, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+
+
+def test_header_current(tmp_path):
+    generated = tmp_path / "dcf_regs.h"
+    subprocess.run(["python3", str(REPO / "scripts" / "gen_regs_header.py"), "--output", str(generated)], check=True)
+    assert generated.read_text() == HEADER.read_text(), "include/dcf_regs.h differs from the generator's output"
+    compiler = shutil.which("cc")
+    assert compiler, "no C compiler to check the header"
+    subprocess.run([compiler, "-fsyntax-only", "-Wall", "-Werror", "-x", "c", str(HEADER)], check=True)
