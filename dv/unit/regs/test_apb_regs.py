@@ -596,11 +596,14 @@ async def mount_control(dut):
     await bench.expect("FATAL_CAUSE", 7)
     await bench.expect("STATUS", 0x100)
 
-    # mount again
+    # mount again, with a cause on the port that means nothing without a failure
+    dut.mount_cause.value = 5
     await bench.write(control, MOUNT)
     await bench.check_pulses(command_error=2, mount_start=2, format_start=1)
+    await bench.expect("FATAL_CAUSE", 7)
     await bench.pulse("mount_done")
     await bench.expect("STATUS", 0x100 | MOUNTED)
+    await bench.expect("FATAL_CAUSE", 7)
     bench.finish()
 
 
@@ -666,7 +669,6 @@ async def superblock_info(dut):
         await bench.expect("SB_SELECT", sb)
         assert await bench.sb_info() == bench.info_word(sb), f"SB_INFO of superblock {sb}"
         assert bench.sb_requests[-1] == sb, f"tracker read {bench.sb_requests[-1]}, selected {sb}"
-    requests = len(bench.sb_requests)
 
     # busy while a slow answer is on its way, the previous answer kept meanwhile
     bench.answer_latency = (40, 40)
@@ -684,6 +686,19 @@ async def superblock_info(dut):
     await ClockCycles(dut.clk, 50, rising=False)
     await bench.expect("SB_INFO", bench.info_word(12))
 
+    # a newer selection while the tracker holds off the read of the older one
+    bench.answer_latency = (1, 4)
+    bench.read_ready_probability = 0.0
+    await bench.write(select, 3)
+    await ClockCycles(dut.clk, 4, rising=False)
+    await bench.write(select, 4)
+    await ClockCycles(dut.clk, 4, rising=False)
+    bench.read_ready_probability = 0.5
+    assert await bench.sb_info() == bench.info_word(4)
+    assert bench.sb_requests[-2:] == [3, 4], bench.sb_requests[-2:]
+    bench.answer_latency = (40, 40)
+    requests = len(bench.sb_requests)
+
     # a number past the last superblock reads 0 at once, also over a stale answer
     await bench.write(select, 20)
     await bench.write(select, NUM_SBS + 8)
@@ -691,7 +706,7 @@ async def superblock_info(dut):
     await bench.expect("SB_INFO", 0)
     await ClockCycles(dut.clk, 50, rising=False)
     await bench.expect("SB_INFO", 0)
-    assert len(bench.sb_requests) == requests + 4, "a read past the last superblock reached the tracker"
+    assert len(bench.sb_requests) == requests + 1, "a read past the last superblock reached the tracker"
 
     # reset forgets the selection
     bench.answer_latency = (1, 4)
@@ -701,7 +716,7 @@ async def superblock_info(dut):
     await bench.expect("SB_SELECT", 0)
     await bench.expect("SB_INFO", 0)
     await ClockCycles(dut.clk, 10, rising=False)
-    assert len(bench.sb_requests) == requests + 5, "a read issued after reset"
+    assert len(bench.sb_requests) == requests + 2, "a read issued after reset"
     await bench.check_pulses()
     bench.finish()
 
