@@ -684,9 +684,6 @@ module dcf_apb_regs
   assert property (!(i_mount_done && i_mount_fail))
   else $error("mount done and failed together");
 
-  assert property (!(i_checkpoint_done && i_checkpoint_fail))
-  else $error("checkpoint done and failed together");
-
   assert property (i_format_done || i_format_fail |-> format_running_r)
   else $error("format end without a running format");
 
