@@ -79,7 +79,14 @@ module dcf_cmd_frontend
 
     output logic        o_buffer_valid,
     input  logic        i_buffer_ready,
-    output buffer_msg_t o_buffer
+    output buffer_msg_t o_buffer,
+
+    output logic o_stat_read,
+    output logic o_stat_write,
+    output logic o_stat_trim,
+    output logic o_stat_flush,
+    output logic o_stat_read_block,
+    output logic o_stat_write_block
 );
 
   localparam int ERROR_DEPTH = 4;
@@ -165,6 +172,10 @@ module dcf_cmd_frontend
   cpl_entry_t cpl_head;
   logic cpl_fire;
   logic retire_valid;
+
+  // statistics
+  logic executed;
+  host_op_e executed_op;
 
   // write handles
   logic handle_valid;
@@ -735,6 +746,29 @@ module dcf_cmd_frontend
 
   assign o_barrier_req_valid = barrier_valid_r && i_rst_n;
   assign o_barrier_req = barrier_req_r;
+
+  // statistics
+  assign executed = cpl_fire && !(cpl_head.status inside {STATUS_NOT_READY, STATUS_DUPLICATE_TAG,
+      STATUS_ZERO_LENGTH, STATUS_LBA_RANGE});
+  assign executed_op = op[cpl_head.tag];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_read        <= 1'b0;
+      o_stat_write       <= 1'b0;
+      o_stat_trim        <= 1'b0;
+      o_stat_flush       <= 1'b0;
+      o_stat_read_block  <= 1'b0;
+      o_stat_write_block <= 1'b0;
+    end else begin
+      o_stat_read        <= executed && executed_op == HOST_READ;
+      o_stat_write       <= executed && executed_op == HOST_WRITE;
+      o_stat_trim        <= executed && executed_op == HOST_TRIM;
+      o_stat_flush       <= executed && executed_op == HOST_FLUSH;
+      o_stat_read_block  <= result_fire;
+      o_stat_write_block <= handle_take;
+    end
+  end
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
