@@ -2,56 +2,61 @@ module dcf_map_cache
   import dcf_pkg::*;
   import dcf_map_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic        [ DRAM_PAGE_W-1:0] i_map_page,
-    input  logic                           i_op_valid,
-    output logic                           o_op_ready,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic        [  DRAM_PAGE_W-1:0] i_map_page,
+    input  logic                            i_op_valid,
+    output logic                            o_op_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // a trim arrives one entry at a time, so its range end stays with the arbiter
-    input  map_req_t                       i_op,
+    input  map_req_t                        i_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           o_accept_valid,
-    output logic                           o_reject_valid,
-    output logic        [    CLIENT_W-1:0] o_decided_client,
-    output logic        [MAP_REQ_ID_W-1:0] o_decided_id,
-    output logic        [ MAP_INDEX_W-1:0] o_decided_lba,
-    output logic                           o_resp_valid,
-    output map_resp_t                      o_resp,
-    output logic                           o_record_valid,
-    input  logic                           i_record_ready,
-    output map_record_t                    o_record,
-    output logic                           o_valid_op_valid,
-    input  logic                           i_valid_op_ready,
-    output valid_op_t                      o_valid_op,
-    output logic        [       SEQ_W-1:0] o_seq_next,
-    input  logic                           i_seq_load,
-    input  logic        [       SEQ_W-1:0] i_seq_start,
-    input  logic                           i_drain_flip,
-    output logic                           o_drain_done,
-    input  logic                           i_clean_start,
-    output logic                           o_clean_done,
-    output logic                           o_dram_ar_valid,
-    input  logic                           i_dram_ar_ready,
-    output dram_cmd_t                      o_dram_ar,
-    input  logic                           i_dram_r_valid,
-    output logic                           o_dram_r_ready,
-    input  dram_rbeat_t                    i_dram_r,
-    output logic                           o_dram_aw_valid,
-    input  logic                           i_dram_aw_ready,
-    output dram_cmd_t                      o_dram_aw,
-    output logic                           o_dram_w_valid,
-    input  logic                           i_dram_w_ready,
-    output dram_wbeat_t                    o_dram_w,
-    input  logic                           i_dram_b_valid,
-    output logic                           o_dram_b_ready,
-    input  dram_bresp_t                    i_dram_b,
-    output logic                           o_dram_error,
-    output dram_error_t                    o_dram_error_info,
-    output logic                           o_writeback_fail,
-    output logic                           o_ecc_corrected,
-    output logic                           o_ecc_double,
-    output logic                           o_idle
+    output logic                            o_accept_valid,
+    output logic                            o_reject_valid,
+    output logic        [     CLIENT_W-1:0] o_decided_client,
+    output logic        [ MAP_REQ_ID_W-1:0] o_decided_id,
+    output logic        [  MAP_INDEX_W-1:0] o_decided_lba,
+    output logic                            o_resp_valid,
+    output map_resp_t                       o_resp,
+    output logic                            o_record_valid,
+    input  logic                            i_record_ready,
+    output map_record_t                     o_record,
+    output logic                            o_valid_op_valid,
+    input  logic                            i_valid_op_ready,
+    output valid_op_t                       o_valid_op,
+    output logic        [        SEQ_W-1:0] o_seq_next,
+    input  logic                            i_seq_load,
+    input  logic        [        SEQ_W-1:0] i_seq_start,
+    input  logic                            i_drain_flip,
+    output logic                            o_drain_done,
+    input  logic                            i_clean_start,
+    output logic                            o_clean_done,
+    output logic                            o_dram_ar_valid,
+    input  logic                            i_dram_ar_ready,
+    output dram_cmd_t                       o_dram_ar,
+    input  logic                            i_dram_r_valid,
+    output logic                            o_dram_r_ready,
+    input  dram_rbeat_t                     i_dram_r,
+    output logic                            o_dram_aw_valid,
+    input  logic                            i_dram_aw_ready,
+    output dram_cmd_t                       o_dram_aw,
+    output logic                            o_dram_w_valid,
+    input  logic                            i_dram_w_ready,
+    output dram_wbeat_t                     o_dram_w,
+    input  logic                            i_dram_b_valid,
+    output logic                            o_dram_b_ready,
+    input  dram_bresp_t                     i_dram_b,
+    output logic                            o_dram_error,
+    output dram_error_t                     o_dram_error_info,
+    output logic                            o_writeback_fail,
+    output logic                            o_ecc_corrected,
+    output logic                            o_ecc_double,
+    output logic                            o_idle,
+    output logic                            o_stat_hit,
+    output logic                            o_stat_miss,
+    output logic                            o_stat_relocation,
+    output logic                            o_stat_cas_failed,
+    output logic        [STAT_POISON_W-1:0] o_stat_poisoned
 );
 
   localparam int EPOCH_COUNT_W = 8;
@@ -188,6 +193,11 @@ module dcf_map_cache
   logic      [       SET_W-1:0]                    clean_set_r;
   logic                                            clean_inflight;
   logic                                            clean_done_r;
+
+  // statistics
+  logic                                            entry_poisoned;
+  logic                                            commit_cas;
+  logic                                            commit_poisoned;
 
   // phase: the even cycle reads the macros, the odd cycle writes them
   always_ff @(posedge i_clk) begin
@@ -657,6 +667,31 @@ module dcf_map_cache
   assign o_idle = !clearing_r && !t0_r.valid && !t1_r.valid && !d_r.valid && !e_r.valid &&
       !c_r.valid && !w_r.valid && mshr_idle && slots_idle && op_free == (OP_INDEX_W + 1)'(unsigned'(OPS)) &&
       !clean_active_r && !clean_drain_r;
+
+  // statistics
+  // An operation is counted once at T1 when accepted. A refetch sends it back through an MSHR
+  // without a second count.
+  assign entry_poisoned = ecc_double && !refetch &&
+      (e_r.path == PATH_HIT || e_r.path == PATH_REPLAY);
+  assign commit_cas = commit_return && c_r.op.kind == MAP_CAS;
+  assign commit_poisoned = commit_return && c_r.changed && c_r.entry.poison && !c_r.previous.poison;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_hit        <= 1'b0;
+      o_stat_miss       <= 1'b0;
+      o_stat_relocation <= 1'b0;
+      o_stat_cas_failed <= 1'b0;
+      o_stat_poisoned   <= '0;
+    end else begin
+      o_stat_hit <= o_accept_valid && lookup_back.valid && lookup_back.path == PATH_HIT;
+      o_stat_miss <= o_accept_valid && !(lookup_back.valid && lookup_back.path == PATH_HIT);
+      o_stat_relocation <= commit_cas && c_r.changed && c_r.op.client == MAP_CLIENT_ALLOC;
+      o_stat_cas_failed <= commit_cas && !c_r.changed;
+      o_stat_poisoned   <= (read_error ? STAT_POISON_W'(unsigned'(BEAT_ENTRIES)) : '0) +
+          STAT_POISON_W'(entry_poisoned) + STAT_POISON_W'(commit_poisoned);
+    end
+  end
 
 `ifndef SYNTHESIS
   int in_flight;
