@@ -119,6 +119,34 @@ module dcf_top
   dram_error_t                                                     map_dram_error;
   logic                                                            map_dram_error_valid;
 
+  // statistics and error events
+  stat_events_t                                                    stat_events;
+  error_events_t                                                   error_events;
+  logic                                                            ecc_corrected;
+  logic                                                            ecc_double;
+  logic                                                            frontend_read;
+  logic                                                            frontend_write;
+  logic                                                            frontend_trim;
+  logic                                                            frontend_flush;
+  logic                                                            frontend_read_block;
+  logic                                                            frontend_write_block;
+  logic                                                            map_hit;
+  logic                                                            map_miss;
+  logic                                                            map_relocation;
+  logic                                                            map_cas_failed;
+  logic            [                  STAT_POISON_W-1:0]           map_poisoned;
+  logic            [                   STAT_SLOTS_W-1:0]           port_slots_data;
+  logic            [                   STAT_SLOTS_W-1:0]           port_slots_relocation;
+  logic            [                   STAT_SLOTS_W-1:0]           port_slots_padding;
+  logic            [                   STAT_SLOTS_W-1:0]           port_slots_summary;
+  logic            [                   STAT_SLOTS_W-1:0]           port_slots_checkpoint;
+  logic                                                            port_nand_read;
+  logic                                                            port_nand_program;
+  logic                                                            port_nand_erase;
+  logic                                                            port_program_fail;
+  logic                                                            port_erase_fail;
+  logic                                                            port_uncorrectable;
+
   // map arbiter and cache
   logic            [                    MAP_CLIENTS-1:0]           map_req_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -307,6 +335,9 @@ module dcf_top
       .i_format_fail      (format_fail),
       .i_format_cause     (format_cause),
       .o_mount_start      (),
+      // checkpoint unit
+      .i_checkpoint_done  (1'b0),
+      .i_checkpoint_fail  (1'b0),
       // mount sequencer
       .i_mount_done       (1'b0),
       .i_mount_fail       (1'b0),
@@ -325,11 +356,45 @@ module dcf_top
       .i_sb_read_ready    (sb_read_ready[READER_REGS]),
       .o_sb_read_sb       (sb_read_sb[READER_REGS]),
       .i_sb_report_valid  (sb_report_valid[READER_REGS]),
-      .i_sb_report        (sb_report)
+      .i_sb_report        (sb_report),
+      .i_stat_events      (stat_events),
+      .i_error_events     (error_events),
+      .o_irq              (o_irq)
   );
 
-  // interrupt status block
-  assign o_irq = 1'b0;
+  // statistics and error events
+  always_comb begin
+    stat_events = '0;
+    stat_events.host_reads = frontend_read;
+    stat_events.host_writes = frontend_write;
+    stat_events.host_trims = frontend_trim;
+    stat_events.host_flushes = frontend_flush;
+    stat_events.host_read_blocks = frontend_read_block;
+    stat_events.host_write_blocks = frontend_write_block;
+    stat_events.slots_data = port_slots_data;
+    stat_events.slots_relocation = port_slots_relocation;
+    stat_events.slots_padding = port_slots_padding;
+    stat_events.slots_summary = port_slots_summary;
+    stat_events.slots_checkpoint = port_slots_checkpoint;
+    stat_events.nand_reads = port_nand_read;
+    stat_events.nand_programs = port_nand_program;
+    stat_events.nand_erases = port_nand_erase;
+    stat_events.relocations = map_relocation;
+    stat_events.cas_failed = map_cas_failed;
+    stat_events.poisoned = map_poisoned;
+    stat_events.map_hits = map_hit;
+    stat_events.map_misses = map_miss;
+  end
+
+  // the mount sequencer reports lost summaries once it exists
+  always_comb begin
+    error_events = '0;
+    error_events.ecc_corrected = ecc_corrected;
+    error_events.ecc_double = ecc_double;
+    error_events.program_fail = port_program_fail;
+    error_events.erase_fail = port_erase_fail;
+    error_events.uncorrectable = port_uncorrectable;
+  end
 
   dcf_cmd_frontend #(
       .NUM_LBAS(NUM_LBAS),
@@ -392,7 +457,13 @@ module dcf_top
       .o_poison_req        (),
       .o_buffer_valid      (buffer_valid[BUFFER_FRONTEND]),
       .i_buffer_ready      (buffer_ready[BUFFER_FRONTEND]),
-      .o_buffer            (buffer[BUFFER_FRONTEND])
+      .o_buffer            (buffer[BUFFER_FRONTEND]),
+      .o_stat_read         (frontend_read),
+      .o_stat_write        (frontend_write),
+      .o_stat_trim         (frontend_trim),
+      .o_stat_flush        (frontend_flush),
+      .o_stat_read_block   (frontend_read_block),
+      .o_stat_write_block  (frontend_write_block)
   );
 
   // GC engine map client
@@ -473,9 +544,14 @@ module dcf_top
       .o_dram_error     (map_dram_error_valid),
       .o_dram_error_info(map_dram_error),
       .o_writeback_fail (),
-      .o_ecc_corrected  (),
-      .o_ecc_double     (),
-      .o_idle           (map_idle)
+      .o_ecc_corrected  (ecc_corrected),
+      .o_ecc_double     (ecc_double),
+      .o_idle           (map_idle),
+      .o_stat_hit       (map_hit),
+      .o_stat_miss      (map_miss),
+      .o_stat_relocation(map_relocation),
+      .o_stat_cas_failed(map_cas_failed),
+      .o_stat_poisoned  (map_poisoned)
   );
 
   dcf_write_alloc #(
@@ -889,7 +965,18 @@ module dcf_top
       .i_read_end_valid  (read_end_valid),
       .i_read_end_epoch  (read_end_epoch),
       .o_epoch_drained   (),
-      .o_dies_idle       (dies_idle)
+      .o_dies_idle       (dies_idle),
+      .o_slots_data      (port_slots_data),
+      .o_slots_relocation(port_slots_relocation),
+      .o_slots_padding   (port_slots_padding),
+      .o_slots_summary   (port_slots_summary),
+      .o_slots_checkpoint(port_slots_checkpoint),
+      .o_nand_read       (port_nand_read),
+      .o_nand_program    (port_nand_program),
+      .o_nand_erase      (port_nand_erase),
+      .o_program_fail    (port_program_fail),
+      .o_erase_fail      (port_erase_fail),
+      .o_uncorrectable   (port_uncorrectable)
   );
 
   // health manager DRAM client
