@@ -493,11 +493,189 @@ async def reset_in_traffic(dut):
     assert taken > 0, "no command after the dies reported idle"
 
 
+UNIT_ALLOC, UNIT_CKPT = 1, 5
+STREAM_HOT, STREAM_COLD, STREAM_GC = 0, 1, 2
+SOURCE_HANDLE, SOURCE_DRAM, SOURCE_PAD = 0, 1, 2
+PROGRAM_FAIL, ERASE_FAIL, UNCORRECTABLE = 1, 2, 3
+ROOT_SBS = 2
+STAT_KEYS = ("data", "relocation", "padding", "summary", "checkpoint", "read", "program", "erase")
+ERROR_KEYS = ("program_fail", "erase_fail", "uncorrectable")
+OUTPUTS = {"data": "o_slots_data", "relocation": "o_slots_relocation", "padding": "o_slots_padding",
+           "summary": "o_slots_summary", "checkpoint": "o_slots_checkpoint", "read": "o_nand_read",
+           "program": "o_nand_program", "erase": "o_nand_erase", "program_fail": "o_program_fail",
+           "erase_fail": "o_erase_fail", "uncorrectable": "o_uncorrectable"}
+
+
+def expected_counts(kind, unit, index, block, sources):
+    """Statistics of one die command, from the register table and the counter rules."""
+    counts = dict.fromkeys(STAT_KEYS, 0)
+    counts[("read", "program", "erase")[kind]] = 1
+    if kind != DIE_PROGRAM:
+        return counts
+    if unit == UNIT_ALLOC:
+        stream = (index >> 10) & 0x3
+        counts["relocation" if stream == STREAM_GC else "data"] = sources.count(SOURCE_HANDLE)
+        counts["padding"] = sources.count(SOURCE_PAD)
+        counts["summary"] = sources.count(SOURCE_DRAM)
+    elif unit == UNIT_CKPT and block >= ROOT_SBS:
+        counts["checkpoint"] = len(sources)
+    return counts
+
+
+class StatMonitor:
+    """Expects each command's counts two cycles after its last beat and each failed status one
+    cycle after it transfers, and zero in every other cycle."""
+
+    def __init__(self, dut, bench):
+        self.dut = dut
+        self.bench = bench
+        self.by_last = {}
+        self.due = {}
+        self.cycle = 0
+        self.totals = dict.fromkeys(STAT_KEYS + ERROR_KEYS, 0)
+        self.checked = 0
+
+    def expect(self, at, counts):
+        slot = self.due.setdefault(at, dict.fromkeys(STAT_KEYS + ERROR_KEYS, 0))
+        for key, value in counts.items():
+            slot[key] += value
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            self.cycle += 1
+            if not int(dut.i_rst_n.value):
+                self.due.clear()
+                continue
+            if int(dut.o_die_valid.value) and int(dut.o_die_last.value):
+                counts = self.by_last[int(dut.o_die_beat.value)]
+                self.expect(self.cycle + 2, counts)
+            if int(dut.i_status_valid.value) and int(dut.o_status_ready.value):
+                result = (int(dut.i_status.value) >> 95) & 0x7
+                if result in (PROGRAM_FAIL, ERASE_FAIL, UNCORRECTABLE):
+                    self.expect(self.cycle + 1, {ERROR_KEYS[result - 1]: 1})
+            want = self.due.pop(self.cycle, dict.fromkeys(STAT_KEYS + ERROR_KEYS, 0))
+            for key, name in OUTPUTS.items():
+                seen = int(getattr(dut, name).value)
+                assert seen == want[key], f"{name} is {seen}, expected {want[key]} in cycle {self.cycle}"
+                self.totals[key] += seen
+            self.checked += 1
+
+
+def add_counted(bench, monitor, client, kind, die, index=0, block=0, sources=()):
+    """A command with its statistics; slot beats carry their source and a unique tag."""
+    bench.numbers[client] += 1
+    queue = bench.queues[client].setdefault(die, deque())
+    beats = 1 + len(sources)
+    for position in range(beats):
+        tag = (client << 20) | ((bench.numbers[client] & 0xFFF) << 8) | position
+        if position == 0:
+            data = header(kind, die, client, index, tag) | (block << 88)
+        else:
+            data = (sources[position - 1] << 126) | tag
+        queue.append((die, position == 0, position == beats - 1, data))
+    monitor.by_last[queue[-1][3]] = expected_counts(kind, client, index, block, sources)
+    return monitor.by_last[queue[-1][3]]
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def statistics_per_command(dut):
+    """Programs of every unit and stream with mixed slot sources, reads and erases interleaved over
+    the dies, and failed statuses, each counted once at the cycle its last beat or status transfers."""
+    bench = await start(dut, 8)
+    monitor = StatMonitor(dut, bench)
+    cocotb.start_soon(monitor.run())
+    bench.idle = (1 << NUM_DIES) - 1
+    bench.present_chance = 0.8
+    bench.ready_chance = 0.5
+    totals = dict.fromkeys(STAT_KEYS, 0)
+    for _ in range(40):
+        for client in range(CLIENTS):
+            for _ in range(random.randrange(0, 3)):
+                die = random.randrange(NUM_DIES)
+                if client == HOST:
+                    counts = add_counted(bench, monitor, client, DIE_READ, die)
+                else:
+                    kind = random.choice((DIE_PROGRAM, DIE_PROGRAM, DIE_ERASE, DIE_READ))
+                    stream = random.choice((STREAM_HOT, STREAM_COLD, STREAM_GC))
+                    index = (int(kind == DIE_ERASE) << 12) | (stream << 10) | (die << 4)
+                    block = random.choice((0, 1, 2, 3, 700))
+                    planes = random.randrange(1, 5)
+                    sources = []
+                    if kind == DIE_PROGRAM:
+                        sources = random.choices((SOURCE_HANDLE, SOURCE_DRAM, SOURCE_PAD),
+                                                 weights=(6, 1, 2), k=12 * planes)
+                    counts = add_counted(bench, monitor, client, kind, die, index, block, sources)
+                for key, value in counts.items():
+                    totals[key] += value
+        await bench.drain()
+
+    # failed and good statuses of every kind
+    results = [random.choice((0, PROGRAM_FAIL, ERASE_FAIL, UNCORRECTABLE, 4)) for _ in range(300)]
+    bench.statuses.extend(status(random.randrange(1, CLIENTS), 0, 1, 0) | (result << 95)
+                          for result in results)
+    await bench.drain()
+    await ClockCycles(dut.i_clk, 4)
+    assert not monitor.due, "counts still expected after the drain"
+    for key in STAT_KEYS:
+        assert monitor.totals[key] == totals[key], f"{key}: {monitor.totals[key]} != {totals[key]}"
+    for result, key in ((PROGRAM_FAIL, "program_fail"), (ERASE_FAIL, "erase_fail"),
+                        (UNCORRECTABLE, "uncorrectable")):
+        assert monitor.totals[key] == results.count(result), key
+    assert all(totals[key] > 0 for key in STAT_KEYS), totals
+    assert bench.interleaved > 5, "programs never interleaved over dies"
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def statistics_across_reset(dut):
+    """A program cut by reset is never counted, and nothing is counted in reset cycles."""
+    bench = await start(dut, 9)
+    monitor = StatMonitor(dut, bench)
+    cocotb.start_soon(monitor.run())
+    bench.idle = (1 << NUM_DIES) - 1
+    bench.ready_chance = 1.0
+    for die in range(NUM_DIES):
+        add_counted(bench, monitor, UNIT_ALLOC, DIE_PROGRAM, die, 0, 5, [SOURCE_HANDLE] * 48)
+    for _ in range(30):
+        await RisingEdge(dut.i_clk)
+    assert bench.die_open, "no program open at the reset"
+    for task in bench.tasks:
+        task.cancel()
+    await FallingEdge(dut.i_clk)
+    dut.i_cmd_valid.value = 0
+    dut.i_status_valid.value = 0
+    dut.i_rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        assert all(int(getattr(dut, name).value) == 0 for name in OUTPUTS.values()), "event in reset"
+    await FallingEdge(dut.i_clk)
+    counted = monitor.totals["program"]
+    bench = Bench(dut)
+    monitor.bench = bench
+    bench.idle = (1 << NUM_DIES) - 1
+    bench.ready_chance = 1.0
+    dut.i_rst_n.value = 1
+    bench.tasks = [cocotb.start_soon(bench.watch_idle()), cocotb.start_soon(bench.drive()),
+                   cocotb.start_soon(bench.status_path())]
+
+    # the cut programs' dies start again with a fresh header
+    for die in range(NUM_DIES):
+        add_counted(bench, monitor, UNIT_ALLOC, DIE_PROGRAM, die, STREAM_GC << 10, 5,
+                    [SOURCE_PAD] * 12)
+    await bench.drain()
+    await ClockCycles(dut.i_clk, 4)
+    assert monitor.totals["program"] == counted + NUM_DIES
+    assert monitor.totals["padding"] == 12 * NUM_DIES and monitor.totals["relocation"] == 0
+
+
 def test_die_port():
     run(
         "dcf_die_port",
         "test_die_port",
         "die_port",
         {"NUM_DIES": NUM_DIES},
-        expected_tests=7,
+        expected_tests=9,
     )
