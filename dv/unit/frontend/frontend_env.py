@@ -66,6 +66,12 @@ POISON = [("lba", 31), ("ppa", 31)]
 PPA = [("die", 6), ("plane", 2), ("block", 10), ("page", 11), ("slot", 2)]
 
 
+# statistics outputs, one cycle after the transfer they count
+STAT_OUTPUTS = ("o_stat_read", "o_stat_write", "o_stat_trim", "o_stat_flush", "o_stat_read_block")
+STAT_OF_OP = {READ: "o_stat_read", WRITE: "o_stat_write", TRIM: "o_stat_trim",
+              FLUSH: "o_stat_flush"}
+
+
 class Knobs:
     """Traffic mix and port behaviour of one run."""
 
@@ -257,6 +263,10 @@ class FrontendEnv:
         self.credit_due = []
         self.credit_takes = deque()
         self.unchanged_due = 0
+        self.stat_due = dict.fromkeys(STAT_OUTPUTS, 0)
+        self.handles_accepted = 0
+        self.handles_taken = 0
+        self.blocks_sent = 0
 
     # ---- host commands -----------------------------------------------------------------------
 
@@ -634,12 +644,16 @@ class FrontendEnv:
         """Handshakes of the coming clock edge, checked against the expected behaviour."""
         dut, rng, knobs = self.dut, self.rng, self.knobs
         where = f"cycle {self.cycle}"
+        self.check_stats(where)
 
         # command accepted before any completion of this edge, as the design sees it
         if self.offered is not None and dut.o_cmd_ready.value:
             self.accept(self.offered)
             self.offered = None
 
+        if (self.extra_offer is not None or self.handle_offer is not None) and \
+                dut.o_handle_ready.value:
+            self.handles_accepted += 1
         if self.extra_offer is not None:
             if dut.o_handle_ready.value:
                 self.expected_releases[self.extra_offer[1]] += 1
@@ -668,6 +682,7 @@ class FrontendEnv:
             self.block_updates.append((self.cycle + rng.randint(*knobs.update_delay), command,
                                        offset, ppa, block["handle"]))
             self.stats["write_blocks"] += 1
+            self.blocks_sent += 1
 
         # trim credits: taken when an op is formed, given back for entries left unchanged
         take = int(dut.o_trim_credit_take.value)
@@ -758,6 +773,15 @@ class FrontendEnv:
         # white-box probe for coverage only: every read tracker entry busy
         self.stats["tracker_full"] += int(not dut.alloc_ready.value)
 
+        # counts due next cycle: executed commands by kind and read results sent
+        self.stat_due = dict.fromkeys(STAT_OUTPUTS, 0)
+        if dut.o_result_valid.value and dut.i_result_ready.value:
+            self.stat_due["o_stat_read_block"] = 1
+        if dut.o_cpl_valid.value and dut.i_cpl_ready.value:
+            cpl = unpack(CPL, int(dut.o_cpl.value))
+            if cpl["status"] < LBA_RANGE and cpl["tag"] in self.live:
+                self.stat_due[STAT_OF_OP[self.live[cpl["tag"]].op]] = 1
+
         if dut.o_result_valid.value:
             if dut.i_result_ready.value:
                 self.read_result(unpack(RESULT, int(dut.o_result.value)), where)
@@ -770,6 +794,20 @@ class FrontendEnv:
                 self.complete(cpl["tag"], cpl["status"])
             else:
                 self.stats["cpl_stalls"] += 1
+
+    def check_stats(self, where):
+        """Statistics outputs against the transfers of the previous cycle. A write handle is
+        counted between its acceptance at the port and its write block."""
+        dut = self.dut
+        for name, value in self.stat_due.items():
+            seen = int(getattr(dut, name).value)
+            assert seen == value, f"{where}: {name} is {seen}, expected {value}"
+            self.stats[name] += seen
+        self.handles_taken += int(dut.o_stat_write_block.value)
+        self.stats["o_stat_write_block"] += int(dut.o_stat_write_block.value)
+        assert self.blocks_sent <= self.handles_taken <= self.handles_accepted, \
+            f"{where}: {self.handles_taken} handles taken, {self.handles_accepted} accepted, " \
+            f"{self.blocks_sent} write blocks sent"
 
     def map_request(self, request, where):
         rng, knobs = self.rng, self.knobs
@@ -908,12 +946,16 @@ class FrontendEnv:
             if self.cycle in resets:
                 reset_left = resets[self.cycle]
             if reset_left > 0:
+                held_in_reset = self.in_reset
                 self.in_reset = True
                 self.offered = None
                 self.drive_reset_values()
                 dut.i_rst_n.value = 0
                 await ReadOnly()
                 self.check_reset_outputs()
+                if held_in_reset:
+                    for name in STAT_OUTPUTS + ("o_stat_write_block",):
+                        assert not getattr(dut, name).value, f"cycle {self.cycle}: {name} in reset"
                 self.reset_models()
                 reset_left -= 1
                 self.cycle += 1
@@ -946,6 +988,8 @@ class FrontendEnv:
             assert not any(self.expected_releases.values()), "unwanted handles not released"
             assert not self.credit_takes and self.credit == self.knobs.credit_pool, \
                 f"trim credits unresolved: takes {list(self.credit_takes)}, held {self.credit}"
+            assert self.handles_taken == self.blocks_sent, \
+                f"{self.handles_taken} handles taken for {self.blocks_sent} write blocks"
         return self.stats
 
 

@@ -25,7 +25,9 @@ async def random_traffic(dut):
                 "conflicting_accepts", "completed_ahead", "query_hits", "from_buffer",
                 "from_die", "retains_sent", "uncorrectable", "poisons", "cpl_stalls", "result_stalls",
                 "die_busy_cycles", "die_offers_untaken",
-                f"status_{ZERO_LENGTH}", f"status_{LBA_RANGE}", f"status_{DUPLICATE_TAG}")
+                f"status_{ZERO_LENGTH}", f"status_{LBA_RANGE}", f"status_{DUPLICATE_TAG}",
+                "o_stat_read", "o_stat_write", "o_stat_trim", "o_stat_flush", "o_stat_read_block",
+                "o_stat_write_block")
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
