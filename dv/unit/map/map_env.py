@@ -10,6 +10,7 @@ from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSou
 from cocotbext.axi.sparse_memory import SparseMemory
 
 CLIENTS = 5
+CLIENT_ALLOC = 1
 LOOKUP, UPDATE, CAS, TRIM = 0, 1, 2, 3
 OP_NAMES = ("lookup", "update", "cas", "trim")
 POISON = 1 << 31
@@ -300,6 +301,11 @@ class Harness:
         self.results = []
         self.running = None
         self.in_reset = False
+        self.kinds = {}
+        self.response_events = None
+        self.stats = {"hits": 0, "misses": 0, "relocations": 0, "cas_failed": 0, "poisoned": 0,
+                      "ecc_poisoned": 0}
+        self.clear_stat_due()
 
     # setup
     def preload(self, lines, rng=None):
@@ -420,6 +426,7 @@ class Harness:
             changed = False
         self.ref[lba] = new
         self.expected.setdefault((client, request.ident), deque()).append((lba, old, changed, new))
+        self.kinds.setdefault((client, request.ident), deque()).append(request.op)
         self.accepts.append(self.cycle)
         self.accept_ops.append((self.cycle, client, request.ident))
         request.next_offset += 1
@@ -432,6 +439,12 @@ class Harness:
         if not queue:
             self.fail(f"unexpected result {response}")
         lba, old, changed, new = queue.popleft()
+        kind = self.kinds[key].popleft()
+        self.response_events = {
+            "relocation": int(kind == CAS and changed and key[0] == CLIENT_ALLOC),
+            "cas_failed": int(kind == CAS and not changed),
+            "poisoned": int(changed and bool(new & POISON) and not old & POISON),
+        }
         self.results.append((key, lba, response["previous"], response["changed"]))
         if response["previous"] != old or response["changed"] != int(changed):
             self.fail(f"lba {lba:#x}: result {response}, expected previous {old:#x} changed {int(changed)}")
@@ -492,6 +505,37 @@ class Harness:
         if self.unmatched_ops or self.unmatched_valid_ops:
             self.fail("records and valid-tracker operations do not pair up")
 
+    # statistics
+    def clear_stat_due(self):
+        self.accepted_before = 0
+        self.error_beats_before = 0
+        self.double_before = 0
+
+    def check_stats(self):
+        """Statistics outputs: a hit or a miss the cycle after each acceptance, compare-and-swap
+        and poison counts with the result of their operation, four poisoned entries the cycle
+        after each failing fill beat, and one more only after a double-bit error."""
+        dut = self.dut
+        hit, miss = int(dut.stat_hit.value), int(dut.stat_miss.value)
+        if hit + miss != self.accepted_before:
+            self.fail(f"cycle {self.cycle}: hit {hit} miss {miss} after {self.accepted_before} accepts")
+        events = self.response_events or {"relocation": 0, "cas_failed": 0, "poisoned": 0}
+        self.response_events = None
+        for name, port in (("relocation", dut.stat_relocation), ("cas_failed", dut.stat_cas_failed)):
+            if int(port.value) != events[name]:
+                self.fail(f"cycle {self.cycle}: {name} is {int(port.value)}, expected {events[name]}")
+        poisoned = int(dut.stat_poisoned.value)
+        extra = poisoned - events["poisoned"] - 4 * self.error_beats_before
+        if extra not in ((0, 1) if self.double_before else (0,)):
+            self.fail(f"cycle {self.cycle}: {poisoned} entries poisoned, expected "
+                      f"{events['poisoned']} from results and {4 * self.error_beats_before} from fills")
+        self.stats["hits"] += hit
+        self.stats["misses"] += miss
+        self.stats["relocations"] += events["relocation"]
+        self.stats["cas_failed"] += events["cas_failed"]
+        self.stats["poisoned"] += poisoned
+        self.stats["ecc_poisoned"] += extra
+
     # per-cycle driver and monitor
     async def _run(self):
         dut = self.dut
@@ -499,6 +543,8 @@ class Harness:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if self.in_reset or int(dut.rst_n.value) == 0:
+                self.clear_stat_due()
+                self.response_events = None
                 continue
             bits = 0
             valid = 0
@@ -537,6 +583,12 @@ class Harness:
             for name in ("dram_error", "writeback_fail", "ecc_corrected", "ecc_double", "clean_done"):
                 if int(getattr(dut, name).value):
                     self.counts[name] += 1
+            if int(dut.design_rst_n.value):
+                self.check_stats()
+            self.accepted_before = int(dut.accept_valid.value)
+            self.error_beats_before = int(dut.axi_rvalid.value and dut.axi_rready.value
+                                          and int(dut.axi_rresp.value) != 0)
+            self.double_before = int(dut.ecc_double.value)
             if self.dram.failures:
                 self.fail(self.dram.failures[0])
 

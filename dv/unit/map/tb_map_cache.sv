@@ -32,6 +32,11 @@ module tb_map_cache
     output logic                                    ecc_corrected,
     output logic                                    ecc_double,
     output logic                                    idle,
+    output logic                                    stat_hit,
+    output logic                                    stat_miss,
+    output logic                                    stat_relocation,
+    output logic                                    stat_cas_failed,
+    output logic [                 STAT_POISON_W-1:0] stat_poisoned,
     output logic [                    AXI_ID_W-1:0] axi_awid,
     output logic [                  AXI_ADDR_W-1:0] axi_awaddr,
     output logic [                   AXI_LEN_W-1:0] axi_awlen,
@@ -158,7 +163,12 @@ module tb_map_cache
       .o_writeback_fail (writeback_fail),
       .o_ecc_corrected  (ecc_corrected),
       .o_ecc_double     (ecc_double),
-      .o_idle           (idle)
+      .o_idle           (idle),
+      .o_stat_hit       (stat_hit),
+      .o_stat_miss      (stat_miss),
+      .o_stat_relocation(stat_relocation),
+      .o_stat_cas_failed(stat_cas_failed),
+      .o_stat_poisoned  (stat_poisoned)
   );
 
   assign resp = response;

@@ -6,8 +6,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 from cocotb_tools.runner import get_results, get_runner
 from cocotbext.axi import AxiResp
 
-from map_env import (CAS, CLIENTS, LINE_ENTRIES, LOOKUP, POISON, TRIM, UPDATE, WAYS, Harness, lba_of,
-                     line_in_set)
+from map_env import (CAS, CLIENTS, LINE_ENTRIES, LOOKUP, POISON, PPA_MASK, TRIM, UPDATE, WAYS, Harness,
+                     lba_of, line_in_set)
 
 REPO = Path(__file__).resolve().parents[3]
 BUILD_DIR = REPO / "build" / "unit_map"
@@ -46,8 +46,21 @@ async def test_random_traffic(dut):
         for _ in range(250):
             harness.random_op(harness.rng.randrange(CLIENTS), lines)
         await harness.wait_idle()
+
+    # poisons by compare-and-swap, as the health manager sends them
+    poisoned = harness.stats["poisoned"]
+    targets = harness.rng.sample([lba_of(line, offset) for line in lines for offset in range(16)], 12)
+    for lba in targets:
+        old = harness.ref.get(lba, 0)
+        harness.issue(3, CAS, lba, expected=old, desired=(old & PPA_MASK) | POISON)
+    await harness.wait_idle()
+    assert harness.stats["poisoned"] == poisoned + len(targets), "poison changes miscounted"
     await harness.clean()
     harness.check_dram()
+    dut._log.info("random traffic statistics: %s", harness.stats)
+    for name in ("hits", "misses", "relocations", "cas_failed"):
+        assert harness.stats[name] > 0, f"no {name} in random traffic"
+    assert harness.stats["hits"] + harness.stats["misses"] == len(harness.accepts)
     dut._log.info("random traffic: %d results, %d records, %d fills, %d write-backs",
                   harness.counts["responses"], harness.counts["records"], harness.dram.reads,
                   harness.dram.writes)
@@ -74,6 +87,7 @@ async def test_lookup_rate_hit(dut):
     harness.preload(lines)
     await warm(harness, lines)
     fills = harness.dram.reads
+    misses = harness.stats["misses"]
 
     start = len(harness.accepts)
     for _ in range(80):
@@ -90,6 +104,8 @@ async def test_lookup_rate_hit(dut):
 
     dut._log.info("hit rate: %.2f cycles per lookup from five clients, %.2f from one client", many, single)
     assert harness.dram.reads == fills, "a warmed lookup missed"
+    assert harness.stats["misses"] == misses, "a lookup on a present line counted as a miss"
+    assert harness.stats["hits"] >= 80 * CLIENTS + 200
     assert many <= 2.0, f"{many:.2f} cycles per lookup on hits"
 
 
@@ -107,6 +123,7 @@ async def test_lookup_rate_miss(dut):
     dut._log.info("miss rate: %.2f cycles per lookup at %d cycles DRAM latency, %d fills", rate,
                   harness.dram.read_latency, harness.dram.reads)
     assert harness.dram.reads == 400, "lookups to fresh lines did not all miss"
+    assert harness.stats["misses"] == 400 and harness.stats["hits"] == 0, harness.stats
     assert rate <= 8.0, f"{rate:.2f} cycles per lookup on misses"
 
 
@@ -189,6 +206,7 @@ async def test_map_dram_error(dut):
     harness.issue(1, UPDATE, lba_of(line, 5), desired=0x1234)
     await harness.wait_idle()
     assert harness.counts["dram_error"] == 2, f"{harness.counts['dram_error']} DRAM error pulses"
+    assert harness.stats["poisoned"] == 8, f"{harness.stats['poisoned']} entries counted poisoned"
 
     # a trim over poisoned entries changes them with no bit to clear, so they take records only
     records = harness.counts["records"]
@@ -284,6 +302,9 @@ async def test_map_double_bit(dut):
     harness.ref[lba_of(victim_line, 14)] = POISON
     await harness.clean()
     assert harness.counts["ecc_double"] == 3
+
+    # only the dirty line's entry is poisoned in the cache; the victim's goes out with its line
+    assert harness.stats["ecc_poisoned"] == 1 and harness.stats["poisoned"] == 1, harness.stats
     harness.check_dram()
 
 
