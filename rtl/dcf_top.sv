@@ -120,6 +120,7 @@ module dcf_top
   logic                                                            map_dram_error_valid;
 
   // statistics and error events
+  regs_status_t                                                    regs_status;
   stat_events_t                                                    stat_events;
   error_events_t                                                   error_events;
   logic                                                            ecc_corrected;
@@ -326,7 +327,7 @@ module dcf_top
       .o_apb_pready       (o_apb_pready),
       .o_apb_pslverr      (o_apb_pslverr),
       .o_config           (config_bits),
-      .i_status           (status_bits),
+      .i_status           (regs_status),
       .i_tables_ready     (map_idle),
       .o_mounted          (mounted),
       .o_format_start     (format_start),
@@ -361,6 +362,16 @@ module dcf_top
       .i_error_events     (error_events),
       .o_irq              (o_irq)
   );
+
+  // The allocator holds no reset on its stream positions, so a stream that is not open shows 0.
+  always_comb begin
+    regs_status = status_bits;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (!status_bits.streams[stream].open) begin
+        regs_status.streams[stream] = '0;
+      end
+    end
+  end
 
   // statistics and error events
   always_comb begin
