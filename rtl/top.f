@@ -33,6 +33,8 @@ rtl/health/dcf_health_lost.sv
 rtl/health/dcf_health.sv
 rtl/port/dcf_dram_port.sv
 rtl/port/dcf_die_port.sv
+rtl/regs/dcf_regs_counters.sv
+rtl/regs/dcf_regs_irq.sv
 rtl/regs/dcf_apb_regs.sv
 rtl/mount/dcf_format.sv
 rtl/map/dcf_map_pkg.sv
