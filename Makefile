@@ -103,3 +103,18 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 	find dv -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# SymbiYosys proofs under dv/formal/, one .sby file each, every task of which must pass. A proof
+# that fails, ends undecided or runs past the time limit fails the target.
+SBY ?= sby
+FORMAL_PROOFS := map_cas
+FORMAL_TIMEOUT := 600
+
+.PHONY: formal
+
+formal: $(addprefix formal.,$(FORMAL_PROOFS))
+
+formal.%:
+	@test -f dv/formal/$*.sby || { echo "missing proof dv/formal/$*.sby"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD_DIR)/formal/$* dv/formal/$*.sby

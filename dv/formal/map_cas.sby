@@ -1,0 +1,27 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS dcf_pkg.sv dcf_secded_pkg.sv dcf_secded_enc.sv dcf_secded_dec.sv dcf_map_pkg.sv dcf_map_execute.sv dcf_map_commit.sv dcf_map_cas_formal.sv --top dcf_map_cas_formal
+prep -top dcf_map_cas_formal
+
+[files]
+rtl/dcf_pkg.sv
+rtl/common/dcf_secded_pkg.sv
+rtl/common/dcf_secded_enc.sv
+rtl/common/dcf_secded_dec.sv
+rtl/map/dcf_map_pkg.sv
+rtl/map/dcf_map_execute.sv
+rtl/map/dcf_map_commit.sv
+dv/formal/dcf_map_cas_formal.sv
