@@ -107,7 +107,7 @@ clean:
 # SymbiYosys proofs under dv/formal/, one .sby file each, every task of which must pass. A proof
 # that fails, ends undecided or runs past the time limit fails the target.
 SBY ?= sby
-FORMAL_PROOFS := map_cas map_commit_once
+FORMAL_PROOFS := map_cas map_commit_once gc_progress
 FORMAL_TIMEOUT := 600
 
 .PHONY: formal

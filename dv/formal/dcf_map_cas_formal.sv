@@ -2,59 +2,59 @@ module dcf_map_cas_formal
   import dcf_pkg::*;
   import dcf_map_pkg::*;
 (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input back_t                                   i_d,
-    input logic  [LINE_ENTRIES-1:0][CODEWORD_W-1:0] i_other_codes,
-    input logic  [  CODEWORD_W-1:0]                i_flip,
-    input logic                                    i_record_ready,
-    input logic                                    i_valid_op_ready,
-    input logic                                    i_seq_load,
-    input logic  [       SEQ_W-1:0]                i_seq_start,
-    input logic  [ MAP_INDEX_W-1:0]                i_watch_lba,
-    input logic  [       WAY_W-1:0]                i_watch_way,
-    input entry_t                                  i_start_entry
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input back_t                                     i_d,
+    input logic   [LINE_ENTRIES-1:0][CODEWORD_W-1:0] i_other_codes,
+    input logic   [  CODEWORD_W-1:0]                 i_flip,
+    input logic                                      i_record_ready,
+    input logic                                      i_valid_op_ready,
+    input logic                                      i_seq_load,
+    input logic   [       SEQ_W-1:0]                 i_seq_start,
+    input logic   [ MAP_INDEX_W-1:0]                 i_watch_lba,
+    input logic   [       WAY_W-1:0]                 i_watch_way,
+    input entry_t                                    i_start_entry
 );
 
 `ifdef FORMAL
-  logic                                         init_r = 1'b1;
-  logic                                         phase_r;
-  back_t                                        d_r;
-  back_t                                        e_r;
-  back_t                                        c_r;
-  back_t                                        c_nxt;
-  back_t                                        w_r;
-  logic                                         stall;
-  logic                                         commit_return;
-  logic                                         record_valid;
-  map_record_t                                  record;
-  logic      [LINE_ENTRIES-1:0][CODEWORD_W-1:0] codes;
+  logic                                            init_r = 1'b1;
+  logic                                            phase_r;
+  back_t                                           d_r;
+  back_t                                           e_r;
+  back_t                                           c_r;
+  back_t                                           c_nxt;
+  back_t                                           w_r;
+  logic                                            stall;
+  logic                                            commit_return;
+  logic                                            record_valid;
+  map_record_t                                     record;
+  logic        [ LINE_ENTRIES-1:0][CODEWORD_W-1:0] codes;
 
-  logic      [ MAP_INDEX_W-1:0]                 watch_lba;
-  logic      [       WAY_W-1:0]                 watch_way;
-  logic      [       SET_W-1:0]                 watch_set;
-  logic      [LINE_OFFSET_W-1:0]                watch_offset;
-  logic      [  CODEWORD_W-1:0]                 store_r;
-  logic      [  CODEWORD_W-1:0]                 read_r;
-  logic      [  CODEWORD_W-1:0]                 start_code;
-  logic      [  CODEWORD_W-1:0]                 ref_code;
-  logic      [  CODEWORD_W-1:0]                 next_code;
-  entry_t                                       ref_r;
-  entry_t                                       ref_next;
-  entry_t                                       stored;
-  logic                                         ref_changed;
-  logic                                         d_watch;
-  logic                                         e_watch;
-  logic                                         w_watch;
-  logic                                         watch_commit;
+  logic        [  MAP_INDEX_W-1:0]                 watch_lba;
+  logic        [        WAY_W-1:0]                 watch_way;
+  logic        [        SET_W-1:0]                 watch_set;
+  logic        [LINE_OFFSET_W-1:0]                 watch_offset;
+  logic        [   CODEWORD_W-1:0]                 store_r;
+  logic        [   CODEWORD_W-1:0]                 read_r;
+  logic        [   CODEWORD_W-1:0]                 start_code;
+  logic        [   CODEWORD_W-1:0]                 ref_code;
+  logic        [   CODEWORD_W-1:0]                 next_code;
+  entry_t                                          ref_r;
+  entry_t                                          ref_next;
+  entry_t                                          stored;
+  logic                                            ref_changed;
+  logic                                            d_watch;
+  logic                                            e_watch;
+  logic                                            w_watch;
+  logic                                            watch_commit;
 
   // last committed operation on the watched entry
-  logic                                         last_valid_r;
-  map_op_e                                      last_kind_r;
-  entry_t                                       last_expected_r;
-  entry_t                                       last_desired_r;
-  logic                                         last_changed_r;
-  logic                                         race_lost_r;
+  logic                                            last_valid_r;
+  map_op_e                                         last_kind_r;
+  entry_t                                          last_expected_r;
+  entry_t                                          last_desired_r;
+  logic                                            last_changed_r;
+  logic                                            race_lost_r;
 
   // The watched entry is chosen freely during reset and held.
   always_ff @(posedge i_clk) begin
@@ -71,7 +71,7 @@ module dcf_map_cas_formal
     init_r <= 1'b0;
   end
 
-  // the back half of the map cache pipeline, one stage per cycle, macros read at D and written at W
+  // back half of the map cache pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= 1'b0;
@@ -122,11 +122,14 @@ module dcf_map_cas_formal
 
   // watched macro word
   assign d_watch = d_r.valid && d_r.way == watch_way && d_r.set == watch_set &&
-      (((d_r.path == PATH_HIT || d_r.path == PATH_REPLAY) && offset_of(d_r.op.lba) == watch_offset) ||
-       (d_r.path == PATH_VICTIM && d_r.victim_read));
+      (((d_r.path == PATH_HIT || d_r.path == PATH_REPLAY) && offset_of(
+      d_r.op.lba
+  ) == watch_offset) || (d_r.path == PATH_VICTIM && d_r.victim_read));
   assign e_watch = e_r.way == watch_way && e_r.set == watch_set;
   assign w_watch = w_r.valid && w_r.write_data && w_r.way == watch_way && w_r.set == watch_set &&
-      offset_of(w_r.op.lba) == watch_offset;
+      offset_of(
+      w_r.op.lba
+  ) == watch_offset;
 
   dcf_secded_enc u_start_enc (
       .i_data(i_start_entry),
@@ -204,11 +207,11 @@ module dcf_map_cas_formal
       last_valid_r <= 1'b0;
       race_lost_r  <= 1'b0;
     end else if (watch_commit) begin
-      last_valid_r    <= 1'b1;
-      last_kind_r     <= c_r.op.kind;
+      last_valid_r <= 1'b1;
+      last_kind_r <= c_r.op.kind;
       last_expected_r <= c_r.op.expected;
-      last_desired_r  <= c_r.op.desired;
-      last_changed_r  <= c_r.changed;
+      last_desired_r <= c_r.op.desired;
+      last_changed_r <= c_r.changed;
       race_lost_r     <= last_valid_r && last_kind_r == MAP_CAS && last_changed_r &&
           c_r.op.kind == MAP_CAS && c_r.op.expected == last_expected_r && !c_r.changed;
     end
@@ -239,7 +242,9 @@ module dcf_map_cas_formal
       if (i_d.path == PATH_HIT || i_d.path == PATH_REPLAY) begin
         assume (i_d.set == set_of(i_d.op.lba));
         assume ((i_d.op.lba == watch_lba) == (i_d.way == watch_way && i_d.set == watch_set &&
-                                              offset_of(i_d.op.lba) == watch_offset));
+                                              offset_of(
+            i_d.op.lba
+        ) == watch_offset));
       end
     end
   end
@@ -277,7 +282,8 @@ module dcf_map_cas_formal
   endfunction
 
   function automatic logic at_watch(input back_t stage);
-    return stage.way == watch_way && stage.set == watch_set && offset_of(stage.op.lba) == watch_offset;
+    return stage.way == watch_way && stage.set == watch_set &&
+        offset_of(stage.op.lba) == watch_offset;
   endfunction
 
   always_comb begin

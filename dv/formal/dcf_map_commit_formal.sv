@@ -2,34 +2,34 @@ module dcf_map_commit_formal
   import dcf_pkg::*;
   import dcf_map_pkg::*;
 (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input back_t              i_c,
-    input logic               i_record_ready,
-    input logic               i_valid_op_ready,
-    input logic               i_seq_load,
-    input logic  [SEQ_W-1:0]  i_seq_start
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input back_t             i_c,
+    input logic              i_record_ready,
+    input logic              i_valid_op_ready,
+    input logic              i_seq_load,
+    input logic  [SEQ_W-1:0] i_seq_start
 );
 
 `ifdef FORMAL
   localparam int COUNT_W = 2;
 
-  logic                 init_r = 1'b1;
-  back_t                c_r;
-  logic                 stall;
-  logic                 commit_return;
-  logic                 resp_valid;
-  logic                 record_valid;
-  logic                 valid_op_valid;
-  logic                 entry_op;
-  logic                 changes;
+  logic                init_r = 1'b1;
+  back_t               c_r;
+  logic                stall;
+  logic                commit_return;
+  logic                resp_valid;
+  logic                record_valid;
+  logic                valid_op_valid;
+  logic                entry_op;
+  logic                changes;
 
   // handshakes of the operation now at commit
-  logic [COUNT_W-1:0]   records_r;
-  logic [COUNT_W-1:0]   valid_ops_r;
-  logic [COUNT_W-1:0]   records_now;
-  logic [COUNT_W-1:0]   valid_ops_now;
-  logic                 resp_due_r;
+  logic  [COUNT_W-1:0] records_r;
+  logic  [COUNT_W-1:0] valid_ops_r;
+  logic  [COUNT_W-1:0] records_now;
+  logic  [COUNT_W-1:0] valid_ops_now;
+  logic                resp_due_r;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;

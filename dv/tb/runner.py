@@ -52,6 +52,7 @@ def build_top(geometry):
     }
     files = [VerilatorControlFile(WAIVERS)] if WAIVERS.exists() else []
     files += list(top_sources()) + [SHELL]
+    files += sorted((REPO / "dv" / "sva").glob("*.sv"))
     shape = "_".join(str(value) for value in parameters.values())
     build_dir = REPO / "build" / f"top_v2_{shape}"
     build_dir.mkdir(parents=True, exist_ok=True)

@@ -1,0 +1,134 @@
+module dcf_write_once_sva
+  import dcf_pkg::*;
+  import dcf_map_pkg::*;
+(
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic                          i_cmd_fire,
+    input host_cmd_t                     i_cmd,
+    input logic                          i_cpl_fire,
+    input completion_t                   i_cpl,
+    input logic                          i_update,
+    input logic        [MAP_INDEX_W-1:0] i_update_lba
+);
+
+  typedef logic [MAP_INDEX_W-1:0] lba_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef tag_t tag_queue_t[$];
+
+  // writes in flight by tag, and their writers per LBA in acceptance order
+  logic       tags             [tag_t];
+  host_cmd_t  writes           [tag_t];
+  int         updates          [tag_t];
+  tag_queue_t writers          [lba_t];
+  logic       updated          [lba_t];
+
+  logic       owned;
+  logic       repeated;
+  logic       write_done;
+  int         expected_updates;
+  int         seen_updates;
+
+  always_comb begin
+    owned = writers.exists(i_update_lba) != 0 && writers[i_update_lba].size() != 0;
+    repeated = updated.exists(i_update_lba) != 0;
+    write_done = i_cpl_fire && i_cpl.status == STATUS_OK && writes.exists(i_cpl.tag) != 0;
+    expected_updates = write_done ? int'(writes[i_cpl.tag].nlb) : 0;
+    seen_updates = (write_done && updates.exists(i_cpl.tag) != 0) ? updates[i_cpl.tag] : 0;
+  end
+
+  // Events of each edge are applied at the following falling edge, so the properties at every
+  // rising edge see the history up to the previous one.
+  logic        reset_r;
+  logic        update_r;
+  lba_t        update_lba_r;
+  logic        cpl_fire_r;
+  completion_t cpl_r;
+  logic        cmd_fire_r;
+  host_cmd_t   cmd_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_r      <= !i_rst_n;
+    update_r     <= i_rst_n && i_update;
+    update_lba_r <= i_update_lba;
+    cpl_fire_r   <= i_rst_n && i_cpl_fire;
+    cpl_r        <= i_cpl;
+    cmd_fire_r   <= i_rst_n && i_cmd_fire;
+    cmd_r        <= i_cmd;
+  end
+
+  /* verilator lint_off BLKSEQ */
+  // dynamic arrays take no nonblocking assignment
+  always @(negedge i_clk) begin
+    if (reset_r) begin
+      tags.delete();
+      writes.delete();
+      updates.delete();
+      writers.delete();
+      updated.delete();
+    end else begin
+      if (update_r && writers.exists(update_lba_r) != 0 && writers[update_lba_r].size() != 0) begin
+        updates[writers[update_lba_r][0]] += 1;
+        updated[update_lba_r] = 1'b1;
+      end
+      if (cpl_fire_r && cpl_r.status != STATUS_DUPLICATE_TAG) begin
+        if (writes.exists(cpl_r.tag) != 0) begin
+          for (longint offset = 0; offset < longint'(writes[cpl_r.tag].nlb); offset++) begin
+            lba_t lba;
+            lba = lba_t'(longint'(writes[cpl_r.tag].lba) + offset);
+            if (writers.exists(
+                    lba
+                ) != 0 && writers[lba].size() != 0 && writers[lba][0] == cpl_r.tag) begin
+              void'(writers[lba].pop_front());
+              updated.delete(lba);
+              if (writers[lba].size() == 0) begin
+                writers.delete(lba);
+              end
+            end
+          end
+          writes.delete(cpl_r.tag);
+          updates.delete(cpl_r.tag);
+        end
+        tags.delete(cpl_r.tag);
+      end
+      if (cmd_fire_r && tags.exists(cmd_r.tag) == 0) begin
+        tags[cmd_r.tag] = 1'b1;
+        if (cmd_r.op == HOST_WRITE && cmd_r.nlb != '0) begin
+          writes[cmd_r.tag]  = cmd_r;
+          updates[cmd_r.tag] = 0;
+          for (longint offset = 0; offset < longint'(cmd_r.nlb); offset++) begin
+            writers[lba_t'(longint'(cmd_r.lba)+offset)].push_back(cmd_r.tag);
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  assert property (i_update |-> owned)
+  else $error("map update for a block that no write in flight holds");
+
+  assert property (i_update && owned |-> !repeated)
+  else $error("block of a write updated twice");
+
+  assert property (write_done |-> seen_updates == expected_updates)
+  else $error("write completed with %0d of %0d block updates", seen_updates, expected_updates);
+
+endmodule
+
+bind dcf_top dcf_write_once_sva u_write_once_sva (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_cmd_fire(i_cmd_valid && o_cmd_ready),
+    .i_cmd(i_cmd),
+    .i_cpl_fire(o_cpl_valid && i_cpl_ready),
+    .i_cpl(o_cpl),
+    .i_update  (u_map_cache.commit_return && u_map_cache.c_r.op.client == MAP_CLIENT_ALLOC &&
+                u_map_cache.c_r.op.kind == MAP_UPDATE),
+    .i_update_lba(u_map_cache.c_r.op.lba)
+);
