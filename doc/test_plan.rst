@@ -500,47 +500,62 @@ Cover points
 Formal properties
 =================
 
-Each property is written once for SymbiYosys, as an immediate or single-expression clocked
-assertion, and once as concurrent SVA run in Verilator. The proof depth of a bounded proof is
-stated beside it when it is run.
+Each property is written once for SymbiYosys, as immediate assertions on history that the
+harness keeps, and once as concurrent SVA in a bind module that Verilator checks in every
+top-level test. Harnesses, assumptions, engines and depths are given in the formal verification
+document. ``make formal`` runs the proofs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 22 14 44 20
 
    * - property
      - unit
      - statement
+     - proof
    * - compare-and-swap commit
      - map cache
-     - an entry is written by a compare-and-swap only if its value at the commit stage equals the
-       expected value, and a failed one writes nothing and takes no sequence number
+     - every operation on an LBA sees at commit the value left by the one before it in commit
+       order; a compare-and-swap writes only if the entry equals its expected value, and a failed
+       one writes nothing new and takes no sequence number; of two with one expected value, only
+       the first wins
+     - ``formal.map_cas``, k-induction; ``dcf_map_cas_sva``
    * - one update per written block
-     - front end and allocator
-     - every write block produces exactly one update and one ``block_done``
+     - front end, allocator, map cache
+     - every block of a write produces exactly one committed map update before the write
+       completes, and no update belongs to no write
+     - ``formal.map_commit_once`` (commit stage only), k-induction; ``dcf_write_once_sva`` at the
+       top level
    * - GC progress
      - GC engine
-     - with die statuses and map responses returning within a bound, a victim walk ends within a
-       stated number of cycles
+     - with every ready high and every answer within 3 cycles, a marked victim offers a
+       relocation or finishes within a stated number of cycles
+     - ``formal.gc_progress``, bounded; ``dcf_gc_progress_sva``
    * - dense sequence numbers
      - map cache
      - each record's sequence number is one more than the previous record's
+     - RTL assertion only
    * - per-LBA order
      - map cache
      - operations on one LBA take effect in acceptance order
+     - not written
    * - count on flip
      - valid tracker
      - a count changes by one exactly when a bit flips
+     - not written
    * - erase gate
      - valid tracker
      - no superblock leaves the gate while protected, while its clearing sequence is not below
        the durable sequence, or before a read-epoch flip after its entry has drained
+     - not written
    * - handle ownership
      - allocator
      - every held handle is released exactly once, and a dead failed slot releases at once
+     - not written
    * - holding table
      - allocator
      - no entry is lost or duplicated, and an entry leaves only on its copy's success or failure
+     - not written
 
 Protocol model counterexamples
 ==============================

@@ -68,8 +68,9 @@ module dcf_gc_progress_sva
     end
   end
 
-  // A cycle in which the neighbours hold a ready low or have owed an answer for DELAY cycles or
-  // more is not counted, because the bound holds only with prompt neighbours.
+  // A cycle in which a neighbour holds a ready low, every die with a read waiting is busy, or an
+  // answer has been owed for DELAY cycles or more is not counted, because the bound holds only
+  // with prompt neighbours.
   assign late = i_waiting_on_ready || beat_wait_r >= DELAY || status_wait_r >= DELAY ||
       reloc_wait_r >= DELAY || report_wait_r >= DELAY;
 
@@ -117,5 +118,6 @@ bind dcf_gc_engine dcf_gc_progress_sva u_gc_progress_sva (
                         (o_die_valid && !i_die_ready) || (o_dram_ar_valid && !i_dram_ar_ready) ||
                         (o_lost_valid && !i_lost_ready) ||
                         (o_quarantine_valid && !i_quarantine_ready) ||
-                        i_dies_ready[NUM_DIES-1:0] != '1 || !i_tracker_idle)
+                        (u_walk.head_valid != '0 && u_walk.issue_request == '0 && credit_ok) ||
+                        (state_r == VICTIM_DRAIN && !i_tracker_idle))
 );
