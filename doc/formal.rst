@@ -1,6 +1,6 @@
-==================
+===================
 Formal verification
-==================
+===================
 
 Three properties of the block are proved with SymbiYosys on small harnesses, and each is also
 written as concurrent SVA that Verilator checks in simulation. Yosys reads the design through
@@ -39,7 +39,8 @@ racing compare-and-swap operations, a commit split over two stall cycles, a relo
 finished victim), so a proof cannot pass because its assumptions exclude the case.
 
 The concurrent versions are bind modules under ``dv/sva/``. The top-level testbench compiles every
-file there into its build, so they run in every top-level test.
+file there into its build, so the first two run in every top-level test. The GC engine is not yet
+instantiated in ``dcf_top``, so the third has nothing to bind to there.
 
 .. list-table::
    :header-rows: 1
@@ -50,17 +51,17 @@ file there into its build, so they run in every top-level test.
      - checks
    * - ``dcf_map_cas_sva``
      - ``dcf_map_cache``
-     - at every commit, the entry seen equals the one the previous commit to that LBA left (or the
-       poison value after a double-bit error); a compare-and-swap changes its entry exactly when
-       the entry equals its expected value; of two compare-and-swap operations on one LBA with
-       one expected value, the second loses when the first wrote a different value
+     - At every commit the entry seen is the one the previous commit to that LBA left, or the
+       poison value after a double-bit error. A compare-and-swap changes its entry exactly when
+       the entry equals its expected value. Of two compare-and-swap operations on one LBA with
+       one expected value, the second loses when the first wrote a different value.
    * - ``dcf_write_once_sva``
      - ``dcf_top``
-     - every host-stream map update commits for a block of a write in flight, no block is
-       updated twice, and a write that completes with ``OK`` has exactly ``nlb`` updates
+     - Every host-stream map update commits for a block of a write in flight, no block is
+       updated twice, and a write that completes with ``OK`` has exactly ``nlb`` updates.
    * - ``dcf_gc_progress_sva``
      - ``dcf_gc_engine``
-     - the bound of the GC progress proof, counted over prompt cycles only
+     - The bound of the GC progress proof, counted over prompt cycles only.
 
 Compare-and-swap commit
 =======================
@@ -118,9 +119,12 @@ The front end and allocator steps have no proof yet. The chain is checked end to
 simulation instead, by ``dcf_write_once_sva`` at the top level. It records each accepted write
 and the LBAs of its blocks, attributes each host-stream update committed by the map cache to the
 oldest write in flight on its LBA (conflicting writes execute in acceptance order), and checks at
-the write's completion that every block was updated exactly once. Events of a clock edge are
-applied to its records at the falling edge, so the properties sample the history up to the
-previous edge.
+the write's completion that every block was updated exactly once. A lost update leaves its write
+without a completion, which the testbench's progress watchdog reports, while a duplicate or a
+stray update fires at its commit. The property counts updates, not their targets, so an update
+sent to another block of the same write is left to the reference model's read checks. Events of
+a clock edge are applied to its records at the falling edge, so the properties sample the history
+up to the previous edge.
 
 GC progress
 ===========
@@ -151,15 +155,17 @@ the run was stopped, so the proof keeps the stricter environment. An unbounded p
 
 ``dcf_gc_progress_sva`` keeps the same counts in simulation. It leaves out every cycle in which a
 ready is low, every die with a victim read waiting is busy, the tracker is busy during the drain,
-or an answer has been owed for ``DELAY`` cycles or more, and checks that the remaining cycles after a victim is marked reach ``BOUND``
-only with a relocation or the finish. The GC engine is not yet instantiated in ``dcf_top``, so
-this bind runs only where a testbench instantiates the engine, which the top-level tests do not.
+or an answer has been owed for ``DELAY`` cycles or more. It checks that the remaining cycles after
+a victim is marked reach ``BOUND`` only with a relocation or the finish. The GC engine is not yet
+instantiated in ``dcf_top``, so this bind runs only where a testbench instantiates the engine,
+which the top-level tests do not.
 
 Planted faults
 ==============
 
-Each concurrent property was shown to fire on a fault applied to a copy of the tree, and the
-proof on the same fault fails.
+Each bind module was shown to fire on a one-line fault applied to a copy of the tree. The map
+cache and GC engine unit tests were run with the bind module added to their builds, and the same
+builds without a fault pass with it.
 
 .. list-table::
    :header-rows: 1
@@ -169,10 +175,15 @@ proof on the same fault fails.
      - simulation
      - proof
    * - ``dcf_map_execute``: forwarding from W disabled
-     - ``dcf_map_cas_sva`` fires in the map cache unit test (``test_random_traffic``)
-     - ``map_cas`` fails induction, and a 12-cycle BMC shows the second operation seeing the
-       stale entry at step 7
+     - ``dcf_map_cas_sva`` fires in the map cache unit test (``test_random_traffic``), before
+       the testbench's own checks
+     - ``map_cas`` ends undecided because its induction fails, and a 12-cycle BMC shows an
+       operation seeing the stale entry at step 7
+   * - ``dcf_stream``: map update request kept valid after it is taken
+     - ``dcf_write_once_sva`` fires (block updated twice) in the top-level test
+       ``write_read_trim_flush``
+     - none, the allocator has no proof
    * - ``dcf_gc_move``: room for a relocation compared the wrong way, so none is ever loaded
-     - ``dcf_gc_progress_sva`` fires 40 prompt cycles into the first walk of the GC engine unit
-       test (``walk_quiet``)
+     - ``dcf_gc_progress_sva`` fires in the GC engine unit test (``walk_quiet``) at 1.1 us, long
+       before the test's own watchdog
      - ``gc_progress`` fails at cycle 48, and its cover of a relocation is unreachable

@@ -501,9 +501,9 @@ Formal properties
 =================
 
 Each property is written once for SymbiYosys, as immediate assertions on history that the
-harness keeps, and once as concurrent SVA in a bind module that Verilator checks in every
-top-level test. Harnesses, assumptions, engines and depths are given in the formal verification
-document. ``make formal`` runs the proofs.
+harness keeps, and once as concurrent SVA in a bind module that Verilator checks in simulation.
+Harnesses, assumptions, engines and depths are given in the formal verification document.
+``make formal`` runs the proofs.
 
 .. list-table::
    :header-rows: 1
