@@ -165,7 +165,7 @@ Planted faults
 
 Each bind module was shown to fire on a one-line fault applied to a copy of the tree. The map
 cache and GC engine unit tests were run with the bind module added to their builds, and the same
-builds without a fault pass with it.
+builds without a fault pass with it. The last fault below is caught only by the proof.
 
 .. list-table::
    :header-rows: 1
@@ -187,3 +187,7 @@ builds without a fault pass with it.
      - ``dcf_gc_progress_sva`` fires in the GC engine unit test (``walk_quiet``) at 1.1 us, long
        before the test's own watchdog
      - ``gc_progress`` fails at cycle 48, and its cover of a relocation is unreachable
+   * - ``dcf_gc_engine``: the walk state waits for a busy move unit instead of an idle one
+     - not caught, the seven reduced-geometry GC engine unit tests pass with the bind module in
+     - ``gc_progress`` fails at cycle 48, a victim whose walk ends with the move unit idle stays
+       in ``VICTIM_WALK``
