@@ -718,11 +718,17 @@ class Environment:
         """States and protection of every superblock against the opens and programs seen since format."""
         problems = []
         geometry = self.geometry
-        opened = {block for cycle, die, planes, block, unit, failed in self.channels.erases if unit == UNIT_ALLOC and cycle >= self.format_cycle}
+        # a superblock may have been opened several times, so only programs after its last open count
+        last_open = {}
+        for cycle, die, planes, block, unit, failed in self.channels.erases:
+            if unit == UNIT_ALLOC and cycle >= self.format_cycle:
+                last_open[block] = max(cycle, last_open.get(block, cycle))
+        opened = set(last_open)
         fully_assigned = {
             program.block
             for program in self.channels.programs
-            if program.unit == UNIT_ALLOC and program.cycle >= self.format_cycle and program.wl == geometry.wls - 1 and program.die == geometry.dies - 1
+            if program.unit == UNIT_ALLOC and program.cycle >= last_open.get(program.block, self.format_cycle)
+            and program.wl == geometry.wls - 1 and program.die == geometry.dies - 1
         }
         for sb, info in infos.items():
             state = info["state"]

@@ -24,8 +24,6 @@ KNOWN_FAILURES = {
         "needs the holding table and re-drive after a program failure, which are not yet built",
     ("test_top_health", "refresh_idle_open"):
         "needs the allocator's early close on a refresh of an open superblock, which is not yet built",
-    ("test_top_map_errors", "errors_reported"):
-        "error counters, INT_STATUS and INT_ENABLE are not built, so they answer PSLVERR and o_irq is tied low",
     ("test_top_map_errors", "orphans_cleared_by_gc"):
         "needs a committed checkpoint, without which every superblock stays protected, and the GC engine "
         "wired in; format commits no root and the checkpoint request ends without one",

@@ -453,16 +453,19 @@ async def errors_reported(dut):
 
     # single-bit error
     single = line_base(2, 0x81)
-    tags = await clean_line(env, watch, single)
+    await clean_line(env, watch, single)
     flip_entry(env, single + 1, [6])
     await run(env, OP_READ, single + 1, 1)
     counters["ERR_ECC_CORRECTED"] = 1
     await expect_reported(env, counters, ["ECC_CORRECTED"])
 
-    # double-bit errors, clean then dirty
-    flip_entry(env, single + 2, [6, 7])
-    read = await run(env, OP_READ, single + 2, 1)
-    assert results(read) == [(STATUS_OK, tags[2])], f"{read.describe()} read {results(read)}"
+    # double-bit errors, clean then dirty. The correction above left the line of single dirty, so
+    # the clean case takes a line of its own.
+    clean = line_base(2, 0x84)
+    clean_tags = await clean_line(env, watch, clean)
+    flip_entry(env, clean + 2, [6, 7])
+    read = await run(env, OP_READ, clean + 2, 1)
+    assert results(read) == [(STATUS_OK, clean_tags[2])], f"{read.describe()} read {results(read)}"
     counters["ERR_ECC_DOUBLE"] = 1
     for name, value in counters.items():
         got = await env.regs.read(name)
