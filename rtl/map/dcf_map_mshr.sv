@@ -474,6 +474,21 @@ module dcf_map_mshr
   assert property (buffer_read |-> buffer_count_r != '0)
   else $error("fill buffer underflow");
 
+  // beats of one line reach the macros in order, so the last one completes the line
+  logic [MSHRS-1:0][BEAT_W-1:0] written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      written_r[free_index] <= '0;
+    end
+    if (i_fill_write) begin
+      written_r[fill_mshr_r] <= written_r[fill_mshr_r] + 1'b1;
+    end
+  end
+
+  assert property (i_fill_write |-> fill_beat_r == written_r[fill_mshr_r])
+  else $error("fill beat %0d of MSHR %0d written out of order", fill_beat_r, fill_mshr_r);
+
   assert property (replay_push |-> queue_ready)
   else $error("replay queue overflow");
 
