@@ -205,7 +205,7 @@ class Environment:
         self.drive("i_rst_n", 0)
         for name in ("i_cmd_valid", "i_handle_valid", "i_status_valid", "i_result_ready", "i_cpl_ready", "i_buffer_ready"):
             self.drive(name, 0)
-        for name in ("i_cmd", "i_handle", "i_status", "i_die_ready", "i_die_idle"):
+        for name in ("i_cmd", "i_handle", "i_status", "i_die_ready", "i_die_idle", "i_pool_watch", "i_pool_reserve"):
             self.drive(name, 0)
         # a first edge at time 0 would come before the reset write is applied
         Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)

@@ -82,7 +82,13 @@ module dcf_tb_top
     output logic                  apb_pready,
     output logic                  apb_pslverr,
 
-    output logic o_irq
+    output logic o_irq,
+
+    // free pool monitor
+    input  logic          i_pool_watch,
+    input  logic [SB_W:0] i_pool_reserve,
+    output logic [  31:0] o_pool_below,
+    output logic [SB_W:0] o_pool_min
 );
 
   dcf_top #(
@@ -160,5 +166,20 @@ module dcf_tb_top
       .o_apb_pslverr (apb_pslverr),
       .o_irq         (o_irq)
   );
+
+  // free pool against the reserve, every cycle out of reset while the test watches
+  logic [SB_W:0] pool_count;
+
+  assign pool_count = (SB_W + 1)'(u_top.u_valid.o_pool_count);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_pool_watch) begin
+      o_pool_below <= '0;
+      o_pool_min   <= '1;
+    end else if (i_rst_n) begin
+      if (pool_count < i_pool_reserve) o_pool_below <= o_pool_below + 32'd1;
+      if (pool_count < o_pool_min) o_pool_min <= pool_count;
+    end
+  end
 
 endmodule
