@@ -520,6 +520,17 @@ class TraceResult:
     relocations: int
     checkpoints: int
     abandoned_checkpoints: int
+    window_slots: dict | None = None
+    window_blocks: int | None = None
+
+    def by_source(self, slots=None):
+        """Slots grouped as the NAND log shows them: from a handle, from DRAM, or padding."""
+        slots = self.window_slots if slots is None else slots
+        return {
+            "handle": slots["data"] + slots["relocation"],
+            "dram": slots["summary"] + slots["checkpoint"],
+            "padding": slots["padding"],
+        }
 
 
 class WriteAmplificationRun:
@@ -902,11 +913,14 @@ class WriteAmplificationRun:
         wa = self.programmed_slots() / self.host_blocks if self.host_blocks else 0.0
         window_wa = None
         pool_min_window = None
+        window_slots = None
+        blocks = None
         if self.window is not None:
             blocks = self.host_blocks - self.window["host_blocks"]
             slots = self.programmed_slots() - self.programmed_slots(self.window["slots"])
             window_wa = slots / blocks if blocks else None
             pool_min_window = self.window["pool_min"]
+            window_slots = {kind: self.slots[kind] - self.window["slots"][kind] for kind in self.slots}
         return TraceResult(
             self.host_blocks,
             dict(self.slots),
@@ -918,6 +932,8 @@ class WriteAmplificationRun:
             self.relocations,
             self.checkpoints,
             self.abandoned_checkpoints,
+            window_slots,
+            blocks,
         )
 
     def check(self):
