@@ -610,6 +610,27 @@ class ChannelControllers:
             long.suspend_requested = False
             self.request_suspend(die)
 
+    def retime(self, timing):
+        """Switches to other timings, cutting the array time left to each running program or erase to the new one's."""
+        self.timing = timing
+        for die, state in enumerate(self.die_state):
+            long = state.long
+            if long is None:
+                continue
+            limit = timing.program if long.command.kind == DIE_PROGRAM else timing.erase
+            if long.phase != "array" or long.suspended:
+                long.remaining = min(long.remaining, limit)
+                continue
+            left = long.remaining - (self.cycle - long.phase_start)
+            long.remaining = max(0, min(left, limit))
+            long.phase_start = self.cycle
+            self.token += 1
+            long.token = self.token
+            self.at(self.cycle + long.remaining, self.long_done, die, long.token)
+            # a suspend already asked for was scheduled under the old token
+            if long.suspend_requested:
+                self.at(self.cycle + timing.suspend, self.suspend, die, long.token)
+
     def request_suspend(self, die):
         long = self.die_state[die].long
         if long.suspend_requested or long.suspended:
