@@ -1,3 +1,4 @@
+import logging
 import os
 import random
 from dataclasses import dataclass
@@ -211,6 +212,12 @@ class Environment:
         Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
         self.dram.start()
         cocotb.start_soon(self._run())
+
+    def keep_log(self, path="progress.log"):
+        """Copies the log to a file in the run directory, so that a long run can be followed."""
+        handler = logging.FileHandler(path)
+        handler.setFormatter(logging.Formatter("%(message)s"))
+        self.log.addHandler(handler)
 
     def handle(self, name):
         handle = self.handles.get(name)
@@ -734,8 +741,11 @@ class Environment:
                 if state != "FREE" or info["count"] or info["protected"]:
                     problems.append(f"{where}: never opened since format, so it must be FREE, empty and unprotected")
             else:
-                if state not in ("OPEN", "CLOSED", "GATED"):
-                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED or GATED")
+                # GC walks a superblock, and the erase gate frees it again, so both states follow an open
+                if state not in ("OPEN", "CLOSED", "COLLECTING", "GATED", "FREE"):
+                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED, COLLECTING, GATED or FREE")
+                if state == "FREE" and (info["count"] or info["protected"]):
+                    problems.append(f"{where}: a free superblock is empty and unprotected")
                 if state == "CLOSED" and not info["count"]:
                     problems.append(f"{where}: a closed superblock whose count is zero enters the erase gate")
                 if state == "GATED" and info["count"]:
