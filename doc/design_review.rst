@@ -30,7 +30,9 @@ First review
      - Every superblock reaches the pool through the erase gate, which waits for protection to
        end, for its clearing records to be durable and for a read-epoch flip to drain. Victims
        are held in a collecting state. (Erase gate)
-     - not yet written: ``test_gate_zero_count_cut``, ``test_gate_read_epoch``
+     - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch`` (zero-count superblock through the
+       gate, host reads held at a die that is not ready across its erase); the cut case
+       ``test_gate_zero_count_cut`` not yet written
    * - DR-2
      - A refresh of V queued while V is being collected survives V's erase and reuse. It then
        starts when V closes with programs and bitmap sets still in flight, misses slots, and V is
@@ -60,7 +62,8 @@ First review
      - A count changes only when the read-modify-write flips the bit. GC clears the victim bit
        after every failed compare-and-swap, which also removes orphans. (Valid tracking)
      - unit level: ``dv/unit/valid/test_valid_tracker.py`` ``double_clear_race`` (the count rule
-       only); top level: ``test_gc_cas_race`` not yet written
+       only); top level: ``dv/top/test_top_gc_race.py`` ``overwrite_during_relocation`` and
+       ``trim_during_relocation``, one host change at every cycle of the relocation window
    * - DR-5
      - The host hot stream fills its last word line with the pool at the reserve and cannot open
        a successor. A trim's record has nowhere to go, the victim's erase waits for it and the
@@ -73,8 +76,9 @@ First review
        hot stream waits. (Opening and closing, Record routing)
      - unit level: ``dv/unit/alloc/test_alloc.py`` checks the successor and its OPEN records
        before the last word line, and ``dv/unit/valid/test_valid_tracker.py``
-       ``pool_grants_and_reserve`` checks the reserve-plus-one rule; top level: ``test_reserve_trim_flush``,
-       ``test_cut_after_open`` not yet written
+       ``pool_grants_and_reserve`` checks the reserve-plus-one rule; top level:
+       ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``; ``test_cut_after_open`` not yet
+       written
    * - DR-6
      - After a mount the streams open fresh superblocks whose open records have nowhere to go. A
        write flushed there is lost at a second cut before the next checkpoint.
@@ -129,7 +133,9 @@ First review
      - target miss
      - Grants count every slot on member planes on both sides, with a margin below GC_START, and
        the GC stream takes from the reserve only for a re-drive. (Pacing)
-     - not yet written: ``test_wa_random_overwrite``
+     - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``, with the free pool compared with
+       RESERVE in every cycle; ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush`` does the same
+       at the reserve plus one
    * - DR-13
      - With 256 commands at 3.4 million reads a second a read may take 75 us, but a 50 us read
        queued behind 1.5 ms programs averages about 125 us, about 2 million reads a second.

@@ -234,25 +234,41 @@ Streams, GC and the erase gate
    * - ``test_gate_zero_count_cut``
      - overwrite the last valid slot of a closed superblock, force its reuse, cut before the
        record's word line programs, mount, read back (DR-1)
-   * - ``test_gate_read_epoch``
-     - host read held at a busy die across its victim's erase, and a second read whose lookup was
-       accepted but whose die read is not yet issued when the superblock enters the gate; the
-       erase waits for both (DR-1)
-   * - ``test_gc_cas_race``
+   * - ``gate_read_epoch`` (``dv/top/test_top_gc_gate.py``)
+     - the hot stream's first superblock is filled, overwritten down to 12 live LBAs and then
+       emptied by host overwrites while die 0 is held not ready. One host read of die 0 is accepted
+       before the last overwrites and a second among them, so both are held when the superblock
+       reaches ``GATED`` with count zero. The superblock must not be erased while they are held,
+       and after the release writes go on until a stream opens it again, whose erase must follow
+       both reads' die statuses (DR-1)
+   * - ``overwrite_during_relocation`` (``dv/top/test_top_gc_race.py``)
      - host overwrite against relocation of the same LBA, counts checked against the model
-       (DR-4)
-   * - ``test_trim_during_relocation``
-     - trim of an LBA whose relocation is in flight; the compare-and-swap fails and the bit is
-       cleared once
+       (DR-4). GC is started by thresholds after format. The relocation window of an LBA runs from
+       the GC read of its victim page to the program of its GC copy, both seen at the die port. The
+       longest window of 64 undisturbed relocations is measured, and then one overwrite is issued at
+       every offset from 0 to that length after the victim read of a fresh LBA, so that the host
+       change falls before, at and after the compare-and-swap. At least one must be accepted inside
+       its own window. Every LBA must read the host's data, and the end checks compare map, bitmap
+       and counts with the model
+   * - ``trim_during_relocation`` (``dv/top/test_top_gc_race.py``)
+     - the same sweep with a trim of the LBA in place of the overwrite; the compare-and-swap fails
+       and the bit is cleared once, so the LBA reads unwritten and the counts equal the set bits
+   * - ``overwrite_pending_program_with_gc`` (``dv/top/test_top_gc_race.py``)
+     - with GC running, 256 LBAs are each overwritten in the cycle that a program carrying their
+       current copy (host or GC stream) reaches the die. At least one overwrite must complete
+       before that program's status, and the buffer manager checks that no handle is released
+       before its program succeeds
    * - ``test_gc_uncorrectable``
      - uncorrectable victim slot read, LBA found in the summary and poisoned; a second case with
        the summary unreadable quarantines the victim
    * - ``test_victim_choice``
      - constructed lists across generations and buckets, including ties and a splice; the
        victim matches the model's choice every time
-   * - ``test_reserve_trim_flush``
-     - run with the pool at the reserve plus one, with trims, flushes and an uncorrectable GC
-       read; no hang, records fall back to the GC stream (DR-5)
+   * - ``reserve_trim_flush`` (``dv/top/test_top_gc_gate.py``)
+     - RESERVE 2, GC_START 4 and GC_STOP 5. Random writes until the free pool has stood at the
+       reserve plus one, then an uncorrectable slot in every closed superblock and 3,000 writes,
+       trims and flushes. No hang, every trim and flush completes, the pool never falls below
+       RESERVE in any cycle, and the end checks pass (DR-5)
    * - ``test_cut_after_open``
      - cut right after a stream moves to its successor, mount, read back (DR-5)
    * - ``test_refresh_during_gc``
@@ -395,10 +411,12 @@ Random tests
      - the same with random program, erase, uncorrectable and DRAM errors
    * - ``test_random_cuts``
      - cuts at random cycles followed by mount, invariants checked after every mount (DR-14)
-   * - ``test_wa_random_overwrite``
+   * - ``wa_random_overwrite`` (``dv/top/test_top_gc_wa.py``)
      - ``wa`` geometry: sequential fill, then uniform random 4 KiB overwrites of 3N blocks;
-       write amplification over the last 2N blocks within 5% of the model's, and the free pool
-       sampled every cycle never below RESERVE (DR-12)
+       write amplification over the last 2N blocks within 5% of the model's on the same trace, and
+       the free pool compared with RESERVE in every cycle never below it (DR-12). The run that fits
+       one case's time overwrites N/12 = 7,308 blocks and measures the last half of them, on
+       shortened array times, and ``DCF_WA_OVERWRITES`` sets the plan's 3N
    * - ``read_rate_capacity``
      - ``full`` geometry, reads only, on the capacity NAND timings of the design specification
        (Read rate): at least 3.4 million reads per second, with the NAND model's own rate under
@@ -406,12 +424,18 @@ Random tests
    * - ``read_rate_nominal``
      - the same workload on the nominal NAND timings: at least 95% of the NAND model's own rate
        on the same trace under the ideal FTL (DR-13)
-   * - ``test_read_rate``
-     - ``full`` geometry: random 4 KiB reads with background writes, needs the GC engine (DR-13)
+   * - ``read_rate_with_writes_capacity`` (``dv/top/test_top_gc_rate.py``)
+     - ``full`` geometry, capacity timings: the trace of ``read_rate_capacity`` run reads only and
+       then again with a one-block write of an untouched LBA beside every fourth read. Both rates
+       are reported, and the run with writes must reach 3.4 million reads per second with GC
+       active in the window (DR-13)
 
 The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
-settings at reset values, and the model uses the same settings. Write amplification is taken
-from the slot counters as the interface specification defines it (Counters).
+settings at reset values, and the model uses the same settings. Write amplification is the sum of
+the slots of every stream and checkpoint program in the NAND model's log, root programs left out,
+over the host blocks written, which is the definition of the interface specification (Counters)
+taken from the media side. The shell of the testbench compares the valid tracker's free pool count
+with the RESERVE that the test programs in every cycle after format.
 
 Both read-rate runs report, beside the two rates, the block's own cycles per read (command to
 die read, die status to result) and where the reads in flight wait, sampled every 128 cycles.

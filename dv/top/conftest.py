@@ -19,6 +19,27 @@ KNOWN_FAILURES = {
         "needs the GC engine wired in, so host writes stop and the progress watchdog ends the test",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
+    ("test_top_gc_race", "trim_during_relocation"):
+        "needs the GC engine wired in and a checkpoint to end protection, so host writes stop once the spare space "
+        "is used and the progress watchdog ends the test before any relocation",
+    ("test_top_gc_race", "overwrite_during_relocation"):
+        "needs the GC engine wired in and a checkpoint to end protection, so host writes stop once the spare space "
+        "is used and the progress watchdog ends the test before any relocation",
+    ("test_top_gc_race", "overwrite_pending_program_with_gc"):
+        "needs the GC engine wired in and a checkpoint to end protection, so host writes stop once the spare space "
+        "is used and the progress watchdog ends the test before GC reads a victim",
+    ("test_top_gc_gate", "gate_read_epoch"):
+        "needs a checkpoint to end the victim's protection and GC to keep the pool from running out, so the "
+        "victim is never erased again and the progress watchdog ends the test",
+    ("test_top_gc_gate", "reserve_trim_flush"):
+        "needs the GC engine wired in, so host writes stop with the free pool at the reserve plus one and the "
+        "progress watchdog ends the test",
+    ("test_top_gc_wa", "wa_random_overwrite"):
+        "needs the GC engine wired in, so host writes stop once the spare space is used and the progress "
+        "watchdog ends the test",
+    ("test_top_gc_rate", "read_rate_with_writes_capacity"):
+        "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
+        "under the writes; the rate with writes and GC idle is printed",
 }
 
 
