@@ -21,6 +21,7 @@ BITMAP_PAGE = 0x140
 WORD_BITS = 128
 
 SB_FREE, SB_OPEN, SB_CLOSED, SB_COLLECTING, SB_GATED = 0, 1, 2, 3, 4
+SB_CHECKPOINT = 5
 SB_ROOT = 6
 SB_QUARANTINE = 7
 STREAM_HOT, STREAM_COLD, STREAM_GC = 0, 1, 2
@@ -29,6 +30,26 @@ OP_COUNT, OP_STATE, OP_CLOSE, OP_PROTECT, OP_UNPROTECT, OP_OPEN, OP_FORMAT = 1, 
 EPOCH_CLOSES = 16
 # an event reaches the victim selector at most this many cycles after a cycle with room
 EVENT_LATENCY = 3
+# erase gate figures of the specification (Erase gate)
+GATE_LEAVE_LATENCY = 8
+GATE_BARRIER_LATENCY = 8
+FLIP_LATENCY = 2
+# the next queued superblock is examined at most this many cycles after the one before left
+GATE_NEXT_LATENCY = 4
+# the gate takes the drained level from this many cycles after its flip
+FLIP_SETTLE = 2
+# from an open gate to a queued superblock in the pool: its flip, the settle and the leave, and
+# one cycle of sampling in the testbench
+GATE_OPEN_LIMIT = FLIP_LATENCY + FLIP_SETTLE + GATE_LEAVE_LATENCY + 1
+# sequence numbers around the tests, far from zero so that the modular compare is exercised
+SEQ_BASE = 0xFFFF_FF00
+# no barrier in tests that do not set a timeout
+NO_TIMEOUT = 0xFFFF_FFFF
+
+
+def seq_reached(durable, bound):
+    """Durable sequence at or past a bound, modulo 2^32."""
+    return ((durable - bound) & 0xFFFF_FFFF) < 0x8000_0000
 
 
 def ppa(die, plane, block, page, slot):
@@ -64,6 +85,86 @@ class BitmapModel:
             self.counts[index >> 21] -= 1
 
 
+class GateModel:
+    """The erase gate rules of the specification, checked on every superblock that leaves.
+
+    Cycle k pairs the registered outputs of the cycle with the inputs that the unit takes at its
+    end, so both are sampled after the falling edge."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.cycle = 0
+        self.queued = {}
+        self.flips = []
+        self.drained = []
+        self.freed = []
+        self.entered = []
+        self.gated = set()
+        self.barriers = []
+        self.requests = []
+        self.dones = []
+        self.queue_log = []
+        self.entries = {}
+
+    def flip_drained(self, flip, until):
+        """True when the drained level was seen from the settle point of this flip to until."""
+        later = [other for other in self.flips if other > flip]
+        end = min([until] + later)
+        return any(self.drained[cycle] for cycle in range(flip + FLIP_SETTLE, end) if cycle < len(self.drained))
+
+    def step(self, event, seq_next, durable, drained, flip):
+        cycle = self.cycle
+        self.drained.append(drained)
+        if flip:
+            # the die port only takes a flip while the previous one has drained
+            assert drained, f"flip in cycle {cycle} while the read epoch is not drained"
+            previous = self.flips[-1] if self.flips else None
+            if previous is not None:
+                assert self.flip_drained(previous, cycle), f"flip in cycle {cycle} before the flip of {previous} drained"
+            # a superblock queued in the cycle of a flip is not served by that flip
+            waiting = [sb for queued, sb, _ in self.queue_log if previous is None or queued >= previous]
+            assert waiting, (
+                f"flip in cycle {cycle} with no superblock queued since the last flip "
+                f"(flips {self.flips}, queued {self.queue_log}, freed {self.freed})"
+            )
+            self.flips.append(cycle)
+        if event is None:
+            self.cycle += 1
+            return
+        sb, previous_state, previous_protected, state, protected, kind = event
+        if state == SB_GATED and previous_state != SB_GATED:
+            self.entered.append((cycle, sb))
+            self.entries[sb] = (cycle, seq_next)
+        if state == SB_GATED:
+            self.gated.add(sb)
+        else:
+            self.gated.discard(sb)
+        was_queued = previous_state == SB_GATED and not previous_protected
+        now_queued = state == SB_GATED and not protected
+        if now_queued and not was_queued:
+            self.queued[sb] = (cycle, seq_next)
+            self.queue_log.append((cycle, sb, seq_next))
+        if kind == OP_STATE and previous_state == SB_GATED and state == SB_FREE:
+            assert not previous_protected, f"protected superblock {sb} left the gate"
+            assert sb in self.queued, f"superblock {sb} left the gate without being queued"
+            self.queued.pop(sb)
+            # the rule is kept against the entry, and any later bound or flip is as good
+            entered, bound = self.entries.pop(sb)
+            assert seq_reached(durable, bound), (
+                f"superblock {sb} left in cycle {cycle} with durable {durable:#x} short of its bound {bound:#x}"
+            )
+            flips = [flip_cycle for flip_cycle in self.flips if flip_cycle > entered]
+            assert any(self.flip_drained(flip_cycle, cycle) for flip_cycle in flips), (
+                f"superblock {sb} left in cycle {cycle} with no drained flip since it entered in cycle {entered}"
+            )
+            self.freed.append((cycle, sb))
+        elif not now_queued:
+            self.queued.pop(sb, None)
+        self.cycle += 1
+
+
 class Harness:
     def __init__(self, dut):
         self.dut = dut
@@ -83,6 +184,7 @@ class Harness:
         self.errors = 0
         self.events = []
         self.room_history = []
+        self.gate = GateModel()
 
     def latency(self, busy):
         for channel in (
@@ -117,6 +219,14 @@ class Harness:
         dut.reserve.value = self.reserve
         dut.epoch_closes.value = EPOCH_CLOSES
         dut.event_room.value = 1
+        # the gate stays shut unless a test opens it: nothing durable and the read epoch not drained
+        dut.seq_next.value = SEQ_BASE
+        dut.durable_seq.value = (SEQ_BASE - 1) & 0xFFFF_FFFF
+        dut.gate_timeout.value = NO_TIMEOUT
+        dut.gate_barrier_ready.value = 0
+        dut.gate_barrier_done.value = 0
+        dut.epoch_drained.value = 0
+        self.gate.reset()
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -133,6 +243,8 @@ class Harness:
                 "axi_arvalid",
                 "axi_awvalid",
                 "axi_wvalid",
+                "gate_barrier_valid",
+                "epoch_flip",
             ):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
             assert int(dut.read_ready.value) == 0, "read_ready high in reset"
@@ -187,6 +299,7 @@ class Harness:
                             int(dut.event_epoch.value),
                         ),
                         "epoch_end": int(dut.event_epoch_end.value),
+                        "time": get_sim_time("ns"),
                     }
                 )
             if int(dut.dram_error.value):
@@ -203,6 +316,97 @@ class Harness:
             await ReadOnly()
             if int(dut.rst_n.value):
                 self.room_history.append(int(dut.event_room.value))
+
+    async def gate_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.rst_n.value) == 0:
+                continue
+            event = None
+            if int(dut.event_valid.value):
+                event = (
+                    int(dut.event_sb.value),
+                    int(dut.event_previous_state.value),
+                    int(dut.event_previous_protected.value),
+                    int(dut.event_state.value),
+                    int(dut.event_protected.value),
+                    int(dut.event_kind.value),
+                )
+            if int(dut.gate_barrier_valid.value):
+                target = int(dut.gate_barrier_target.value)
+                if not self.gate.requests or self.gate.requests[-1][1] is not None:
+                    self.gate.requests.append([self.gate.cycle, None, target])
+                request = self.gate.requests[-1]
+                assert request[2] == target, f"barrier target moved from {request[2]:#x} to {target:#x}"
+                if int(dut.gate_barrier_ready.value):
+                    request[1] = self.gate.cycle
+                    self.gate.barriers.append((self.gate.cycle, target))
+            if int(dut.gate_barrier_done.value):
+                self.gate.dones.append(self.gate.cycle)
+            self.gate.step(
+                event,
+                int(dut.seq_next.value),
+                int(dut.durable_seq.value),
+                int(dut.epoch_drained.value),
+                int(dut.epoch_flip.value),
+            )
+
+    async def close(self, sb):
+        dut = self.dut
+
+        def drive():
+            dut.closed_sb.value = sb
+
+        await self.handshake(dut.closed_valid, dut.closed_ready, drive)
+
+    async def update(self, kind, sb, state=0):
+        dut = self.dut
+
+        def drive():
+            dut.update_kind.value = kind
+            dut.update_sb.value = sb
+            dut.update_state.value = state
+
+        await self.handshake(dut.update_valid, dut.update_ready, drive)
+
+    async def open_sbs(self, count):
+        dut = self.dut
+        before = len(self.grants)
+        for _ in range(count):
+
+            def drive():
+                dut.pool_req_stream.value = STREAM_GC
+
+            await self.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+        await ClockCycles(dut.clk, 4)
+        # an open does not protect yet, so protect as the checkpoint unit will
+        granted = self.grants[before : before + count]
+        for sb in granted:
+            await self.update(UPDATE_PROTECT, sb)
+        return granted
+
+    async def open_gate(self):
+        """Everything so far durable and the read epoch drained, as an idle block would have it."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.durable_seq.value = int(dut.seq_next.value)
+        dut.epoch_drained.value = 1
+
+    async def wait_freed(self, sbs, limit, since):
+        """Wait until every superblock in sbs has left the gate after the first since leaves, at
+        most limit cycles."""
+        dut = self.dut
+        for _ in range(limit):
+            if set(sbs) <= set(self.freed_order(since)):
+                return
+            await RisingEdge(dut.clk)
+        missing = set(sbs) - set(self.freed_order(since))
+        raise AssertionError(f"superblocks {sorted(missing)} never left the gate")
+
+    def freed_order(self, since=0):
+        return [sb for _, sb in self.gate.freed[since:]]
 
     async def handshake(self, valid, ready, drive, mask=None):
         """Hold one transfer until it is taken."""
@@ -310,6 +514,7 @@ async def start(dut, seed, dead=()):
     await harness.reset()
     cocotb.start_soon(harness.monitor())
     cocotb.start_soon(harness.room_monitor())
+    cocotb.start_soon(harness.gate_monitor())
     await harness.format(dead)
     return harness
 
@@ -506,34 +711,38 @@ async def pool_grants_and_reserve(dut):
     for sb in granted[:3]:
         report = await harness.read_sb(sb, reader=1)
         assert report["state"] == SB_OPEN and report["generation"] == 1, report
-        assert report["protected"] == 1, "an opened superblock must stay protected until a checkpoint"
+        assert report["protected"] == 0, "an open protected a superblock"
 
-    # close, protect, collect and free one superblock
+    # Close, protect, collect and free one superblock. Closed with a count of zero, it goes to
+    # the gate at once, and only the gate's own leave takes it out of GATED.
     sb = granted[0]
-    await FallingEdge(dut.clk)
-    dut.closed_sb.value = sb
-    await harness.handshake(dut.closed_valid, dut.closed_ready, lambda: None)
+    await harness.close(sb)
     report = await harness.read_sb(sb, reader=2)
     # the first close after reset is in epoch 0
-    assert report["state"] == SB_CLOSED and report["epoch"] == 0, report
+    assert report["state"] == SB_GATED and report["epoch"] == 0, report
     await update(UPDATE_UNPROTECT, sb)
     assert (await harness.read_sb(sb))["protected"] == 0
     await update(UPDATE_PROTECT, sb)
     assert (await harness.read_sb(sb))["protected"] == 1
     await update(UPDATE_STATE, sb, SB_COLLECTING)
-    await update(UPDATE_STATE, sb, SB_GATED)
     await update(UPDATE_UNPROTECT, sb)
     report = await harness.read_sb(sb)
     assert report["state"] == SB_GATED and report["protected"] == 0, report
-    await update(UPDATE_STATE, sb, SB_FREE)
+    assert int(dut.pool_count.value) == reserve, "a superblock passed a shut gate"
+    await harness.open_gate()
+    await harness.wait_freed([sb], GATE_OPEN_LIMIT, since=0)
     pool.append(sb)
     await ClockCycles(dut.clk, 2)
     assert int(dut.pool_count.value) == reserve + 1
 
-    # freed superblocks queue behind the ones already there
+    # freed superblocks queue behind the ones already there, in the order they reached the gate
+    mark = len(harness.gate.freed)
     for sb in granted[1:4]:
-        await update(UPDATE_STATE, sb, SB_FREE)
-        pool.append(sb)
+        await harness.close(sb)
+        await update(UPDATE_UNPROTECT, sb)
+    await harness.wait_freed(granted[1:4], 3 * GATE_OPEN_LIMIT, since=mark)
+    assert harness.freed_order(mark) == granted[1:4], f"gate order {harness.freed_order(mark)}"
+    pool += granted[1:4]
     harness.grants.clear()
     expected = []
     while len(pool) > reserve + 1:
@@ -547,8 +756,11 @@ async def pool_grants_and_reserve(dut):
     assert report["state"] == SB_OPEN and report["generation"] == 2, report
 
     # the rule follows the reserve register
+    mark = len(harness.gate.freed)
     for sb in expected:
-        await update(UPDATE_STATE, sb, SB_FREE)
+        await harness.close(sb)
+        await update(UPDATE_UNPROTECT, sb)
+    await harness.wait_freed(expected, len(expected) * GATE_OPEN_LIMIT, since=mark)
     await ClockCycles(dut.clk, 2)
     count = int(dut.pool_count.value)
     assert count == len(expected) + reserve
@@ -612,6 +824,7 @@ class RecordModel:
         self.closes = 0
         self.checked = 0
         self.accepted = []
+        self.leaves = []
 
     def after_format(self, dead=()):
         for sb in range(NUM_SBS):
@@ -622,7 +835,6 @@ class RecordModel:
     def check(self):
         """Walk the new events in order: each must start from the record the last one left."""
         events = self.harness.events
-        seen = []
         for event in events[self.checked :]:
             sb = event["sb"]
             assert event["previous"] == self.records[sb], (
@@ -631,8 +843,20 @@ class RecordModel:
             count, state, protected, epoch = event["previous"]
             kind = event["kind"]
             epoch_end = 0
+            if kind != OP_COUNT:
+                accepted = self.accepted[0] if self.accepted else None
+                # an operation's event leaves two cycles after its issue
+                if accepted is not None and accepted[:2] == (kind, sb) and accepted[3] + 15 == event["time"]:
+                    self.accepted.pop(0)
+                else:
+                    # the only operation the unit issues itself is a leave from the gate
+                    assert kind == OP_STATE, f"event {event} differs from the operations accepted {self.accepted}"
+                    accepted = (OP_STATE, sb, None)
+                    self.leaves.append(sb)
             if kind == OP_CLOSE:
-                state, epoch = SB_CLOSED, (self.closes // self.epoch_closes) % 256
+                # a superblock closed with no valid slot goes to the gate at once
+                state = SB_GATED if count == 0 else SB_CLOSED
+                epoch = (self.closes // self.epoch_closes) % 256
                 self.closes += 1
                 epoch_end = int(self.closes % self.epoch_closes == 0)
             elif kind == OP_UNPROTECT:
@@ -640,21 +864,28 @@ class RecordModel:
             elif kind == OP_PROTECT:
                 protected = 1
             elif kind == OP_OPEN:
-                state, protected = SB_OPEN, 1
+                state = SB_OPEN
             elif kind == OP_STATE:
-                state = event["info"][1]
+                requested = accepted[2]
+                if requested is None:
+                    if state == SB_GATED and not protected:
+                        state = SB_FREE
+                elif state == SB_GATED or requested == SB_FREE:
+                    pass
+                elif requested != SB_GATED or state in (SB_CLOSED, SB_COLLECTING, SB_CHECKPOINT):
+                    state = requested
             elif kind == OP_COUNT:
                 count = event["info"][0]
+                if count == 0 and state == SB_CLOSED:
+                    state = SB_GATED
             else:
                 raise AssertionError(f"unexpected event {event}")
-            assert event["info"] == (count, state, protected, epoch), f"event {event}, expected {(count, state, protected, epoch)}"
+            info = event["info"]
+            assert info == (count, state, protected, epoch), f"event {event}, expected {(count, state, protected, epoch)}"
             assert event["epoch_end"] == epoch_end, f"epoch end {event['epoch_end']} on {event}"
             self.records[sb] = event["info"]
-            if kind != OP_COUNT:
-                seen.append((kind, sb))
         self.checked = len(events)
-        assert seen == self.accepted, f"events {seen} differ from the operations accepted {self.accepted}"
-        self.accepted.clear()
+        assert not self.accepted, f"operations accepted with no event {self.accepted}"
 
 
 async def accept_monitor(harness, model):
@@ -667,11 +898,18 @@ async def accept_monitor(harness, model):
         if int(dut.rst_n.value) == 0:
             continue
         if int(dut.closed_valid.value) and int(dut.closed_ready.value):
-            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value)))
+            model.accepted.append((OP_CLOSE, int(dut.closed_sb.value), None, get_sim_time("ns")))
         if int(dut.update_valid.value) and int(dut.update_ready.value):
-            model.accepted.append((kinds[int(dut.update_kind.value)], int(dut.update_sb.value)))
+            model.accepted.append(
+                (
+                    kinds[int(dut.update_kind.value)],
+                    int(dut.update_sb.value),
+                    int(dut.update_state.value),
+                    get_sim_time("ns"),
+                )
+            )
         if int(dut.pool_grant_valid.value):
-            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value)))
+            model.accepted.append((OP_OPEN, int(dut.pool_grant_sb.value), None, get_sim_time("ns")))
 
 
 async def stream(harness, valid, ready, items, drive, gap=0.0):
@@ -736,9 +974,10 @@ async def close_epochs(dut):
     model.check()
     assert model.closes == len(opened)
     # the record, as a later enrolment reads it, holds the epoch of the close's own issue
+    # each was closed with a count of zero, so it waits at the gate, protected since its open
     for index, sb in enumerate(opened):
         report = await harness.read_sb(sb, reader=index % 3)
-        assert report["state"] == SB_CLOSED and report["epoch"] == index // 2, (
+        assert report["state"] == SB_GATED and report["epoch"] == index // 2, (
             f"close {index} of superblock {sb}: {report}"
         )
 
@@ -843,6 +1082,408 @@ async def event_room_burst(dut):
         assert report["count"] == bitmap.counts[sb], f"superblock {sb} count {report['count']}"
 
 
+
+async def queued_at(harness, sb, since=0):
+    """Cycle and bound of the one queueing of sb after the first since, waiting for its event."""
+    for _ in range(EVENT_LATENCY + 2):
+        entries = [(cycle, bound) for cycle, queued, bound in harness.gate.queue_log[since:] if queued == sb]
+        if entries:
+            break
+        await RisingEdge(harness.dut.clk)
+    assert len(entries) == 1, f"superblock {sb} queued {len(entries)} times"
+    return entries[0]
+
+
+async def gate_harness(dut, seed):
+    harness = await start(dut, seed)
+    model = RecordModel(harness, EPOCH_CLOSES)
+    model.after_format()
+    cocotb.start_soon(accept_monitor(harness, model))
+    return harness, model
+
+
+async def die_epochs(harness, hold):
+    """The die port's drained level: low for hold cycles after each flip, as reads of the old
+    epoch finish. The level follows a flip one cycle late, as through a register stage."""
+    dut = harness.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.epoch_flip.value):
+            await FallingEdge(dut.clk)
+            dut.epoch_drained.value = 0
+            await ClockCycles(dut.clk, hold)
+            await FallingEdge(dut.clk)
+            dut.epoch_drained.value = 1
+
+
+async def journal_barrier(harness, delay):
+    """Take the next gate barrier after holding ready low for delay cycles."""
+    dut = harness.dut
+    count = len(harness.gate.barriers)
+    while not harness.gate.requests or harness.gate.requests[-1][1] is not None:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, delay)
+    await FallingEdge(dut.clk)
+    dut.gate_barrier_ready.value = 1
+    while len(harness.gate.barriers) == count:
+        await FallingEdge(dut.clk)
+    dut.gate_barrier_ready.value = 0
+    return harness.gate.barriers[-1]
+
+
+async def journal_durable(harness, target):
+    """Durability reaches target, and the barrier done pulse follows a cycle later."""
+    dut = harness.dut
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = target
+    await FallingEdge(dut.clk)
+    dut.gate_barrier_done.value = 1
+    await FallingEdge(dut.clk)
+    dut.gate_barrier_done.value = 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def gate_count_to_zero(dut):
+    """A closed superblock whose last valid slot is cleared enters the gate and reaches the pool only
+    once its clearing records are durable and a flip made after it entered has drained."""
+    harness, model = await gate_harness(dut, 81)
+    [sb] = await harness.open_sbs(1)
+    slots = [ppa(die, 1, sb, 7, slot) for die in range(2) for slot in range(2)]
+    for value in slots:
+        await harness.send_op(None, value)
+    await harness.wait_idle()
+    await harness.close(sb)
+    await harness.update(UPDATE_UNPROTECT, sb)
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_CLOSED and report["count"] == len(slots), report
+
+    # the bound crosses zero, so only a modular compare takes it as newer than the durable sequence
+    bound = (SEQ_BASE + 0x140) & 0xFFFF_FFFF
+    await FallingEdge(dut.clk)
+    dut.seq_next.value = bound
+    for value in slots:
+        await harness.send_op(value, None)
+    await harness.wait_idle()
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_GATED and report["count"] == 0, report
+    assert [entered for _, entered in harness.gate.entered] == [sb]
+    assert (await queued_at(harness, sb))[1] == bound
+    assert int(dut.gated_count.value) == 1
+    pool = int(dut.pool_count.value)
+
+    # no drained epoch and nothing durable: no flip and no leave
+    await ClockCycles(dut.clk, 200)
+    assert harness.gate.flips == [] and harness.gate.freed == []
+
+    # the epoch drains: one flip, and the superblock still waits for durability
+    await FallingEdge(dut.clk)
+    dut.epoch_drained.value = 1
+    await ClockCycles(dut.clk, 200)
+    assert len(harness.gate.flips) == 1, f"flips in cycles {harness.gate.flips}"
+    assert harness.gate.freed == []
+
+    # one short of the bound is not durable, whatever the distance from zero
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = (bound - 1) & 0xFFFF_FFFF
+    await ClockCycles(dut.clk, 100)
+    assert harness.gate.freed == [] and int(dut.pool_count.value) == pool
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = bound
+    await harness.wait_freed([sb], GATE_LEAVE_LATENCY + 1, since=0)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.pool_count.value) == pool + 1
+    assert int(dut.gated_count.value) == 0
+    report = await harness.read_sb(sb)
+    assert report["state"] == SB_FREE and report["protected"] == 0, report
+    assert len(harness.gate.flips) == 1, "a flip with nothing waiting for it"
+    model.check()
+    assert model.leaves == [sb]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def gate_entries_and_protection(dut):
+    """Close with a count of zero, a victim emptied by GC clears, the GC engine's GATED and a
+    superseded checkpoint superblock all enter the gate. A protected superblock waits there without
+    holding up the others, and one protected again while queued is skipped."""
+    harness, model = await gate_harness(dut, 82)
+    closed_zero, victim, checkpoint, skipped, behind = await harness.open_sbs(5)
+    await harness.open_gate()
+    pool = int(dut.pool_count.value)
+
+    # closed with no valid slot while still protected from its open: it enters and waits
+    await harness.close(closed_zero)
+    report = await harness.read_sb(closed_zero)
+    assert report["state"] == SB_GATED and report["protected"] == 1, report
+
+    # a victim whose last valid slot GC clears stays COLLECTING, because the walk may still have
+    # reads and clears in flight, and reaches the gate by the engine's GATED at the walk end
+    slot = ppa(1, 2, victim, 11, 3)
+    await harness.send_op(None, slot)
+    await harness.wait_idle()
+    await harness.close(victim)
+    await harness.update(UPDATE_UNPROTECT, victim)
+    await harness.update(UPDATE_STATE, victim, SB_COLLECTING)
+    await harness.send_victim(slot)
+    await harness.wait_idle()
+    await ClockCycles(dut.clk, 20)
+    report = await harness.read_sb(victim)
+    assert report["state"] == SB_COLLECTING and report["count"] == 0, report
+    assert int(dut.pool_count.value) == pool, "an emptied victim left before its walk ended"
+    await harness.update(UPDATE_STATE, victim, SB_GATED)
+    await harness.wait_freed([victim], GATE_OPEN_LIMIT, since=0)
+    await ClockCycles(dut.clk, 20)
+    report = await harness.read_sb(victim)
+    assert report["state"] == SB_FREE, report
+    assert int(dut.pool_count.value) == pool + 1, "superblock pushed to the pool twice"
+
+    # a superseded checkpoint superblock
+    mark = len(harness.gate.freed)
+    await harness.update(UPDATE_STATE, checkpoint, SB_CHECKPOINT)
+    await harness.update(UPDATE_UNPROTECT, checkpoint)
+    await harness.update(UPDATE_STATE, checkpoint, SB_GATED)
+    await harness.wait_freed([checkpoint], GATE_OPEN_LIMIT, since=mark)
+    report = await harness.read_sb(closed_zero)
+    assert report["state"] == SB_GATED and report["protected"] == 1, "a protected superblock left the gate"
+
+    # one superblock is queued and protected again while records are not yet durable, and another
+    # is queued behind it. Once durable, the first is skipped and the second leaves.
+    durable = int(dut.durable_seq.value)
+    await FallingEdge(dut.clk)
+    dut.seq_next.value = (durable + 0x10) & 0xFFFF_FFFF
+    mark = len(harness.gate.freed)
+    await harness.close(skipped)
+    await harness.update(UPDATE_UNPROTECT, skipped)
+    await harness.update(UPDATE_PROTECT, skipped)
+    await harness.close(behind)
+    await harness.update(UPDATE_UNPROTECT, behind)
+    await ClockCycles(dut.clk, 100)
+    assert harness.freed_order(mark) == []
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = int(dut.seq_next.value)
+    await harness.wait_freed([behind], 2 * GATE_OPEN_LIMIT, since=mark)
+    await ClockCycles(dut.clk, 50)
+    assert harness.freed_order(mark) == [behind]
+    report = await harness.read_sb(skipped)
+    assert report["state"] == SB_GATED and report["protected"] == 1, report
+    assert int(dut.gated_count.value) == 2
+
+    # both protected ones leave once unprotected, in that order
+    mark = len(harness.gate.freed)
+    await harness.update(UPDATE_UNPROTECT, closed_zero)
+    await harness.update(UPDATE_UNPROTECT, skipped)
+    await harness.wait_freed([closed_zero, skipped], 2 * GATE_OPEN_LIMIT, since=mark)
+    assert harness.freed_order(mark) == [closed_zero, skipped]
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.gated_count.value) == 0
+    assert int(dut.pool_count.value) == pool + 5
+    model.check()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def gate_timeout_barrier(dut):
+    """A superblock that waits for durability longer than the timeout asks the journal for one
+    barrier with its bound as the target, and the next waits for that barrier's done."""
+    harness, model = await gate_harness(dut, 83)
+    first, second, third = await harness.open_sbs(3)
+    timeout = 40
+    await FallingEdge(dut.clk)
+    dut.gate_timeout.value = timeout
+    dut.epoch_drained.value = 1
+    bounds = [(SEQ_BASE + offset) & 0xFFFF_FFFF for offset in (0x80, 0x120, 0x200)]
+
+    dut.seq_next.value = bounds[0]
+    await harness.close(first)
+    await harness.update(UPDATE_UNPROTECT, first)
+    queued, _ = await queued_at(harness, first)
+    dut.seq_next.value = bounds[1]
+    await harness.close(second)
+    await harness.update(UPDATE_UNPROTECT, second)
+    cycle, target = await journal_barrier(harness, 10)
+    requested = harness.gate.requests[-1][0]
+    assert timeout < requested - queued <= timeout + GATE_BARRIER_LATENCY, (
+        f"barrier asked {requested - queued} cycles after the superblock was queued"
+    )
+    assert target == bounds[0]
+    assert cycle - requested >= 10, "barrier taken before ready"
+
+    # one barrier at a time: the second superblock has timed out too, but waits behind the first
+    await ClockCycles(dut.clk, 3 * timeout)
+    assert len(harness.gate.requests) == 1 and harness.gate.freed == []
+    await journal_durable(harness, bounds[0])
+    await harness.wait_freed([first], GATE_LEAVE_LATENCY + 2, since=0)
+    left = harness.gate.freed[-1][0]
+    cycle, target = await journal_barrier(harness, 0)
+    requested = harness.gate.requests[-1][0]
+    assert target == bounds[1]
+    assert requested > harness.gate.dones[-1], "second barrier before the first one's done"
+    assert requested - left <= GATE_NEXT_LATENCY + GATE_BARRIER_LATENCY, (
+        f"second barrier {requested - left} cycles after the first superblock left"
+    )
+    await journal_durable(harness, bounds[1])
+    await harness.wait_freed([second], GATE_LEAVE_LATENCY + 2, since=0)
+
+    # a timeout of zero acts as one
+    await FallingEdge(dut.clk)
+    dut.gate_timeout.value = 0
+    dut.seq_next.value = bounds[2]
+    mark = len(harness.gate.queue_log)
+    await harness.close(third)
+    await harness.update(UPDATE_UNPROTECT, third)
+    queued, _ = await queued_at(harness, third, since=mark)
+    cycle, target = await journal_barrier(harness, 0)
+    requested = harness.gate.requests[-1][0]
+    assert 1 < requested - queued <= 1 + GATE_BARRIER_LATENCY, f"barrier {requested - queued} cycles after queueing"
+    assert target == bounds[2]
+    await journal_durable(harness, bounds[2])
+    await harness.wait_freed([third], GATE_LEAVE_LATENCY + 2, since=0)
+    assert len(harness.gate.barriers) == 3
+    model.check()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def gate_read_epochs(dut):
+    """One flip serves every superblock queued before it, and a flip that has not drained holds
+    the gate, while a superblock queued after it waits for the next flip."""
+    harness, model = await gate_harness(dut, 84)
+    sbs = await harness.open_sbs(5)
+    early, late = sbs[:3], sbs[3]
+    hold = 300
+    cocotb.start_soon(die_epochs(harness, hold))
+    await FallingEdge(dut.clk)
+    dut.durable_seq.value = int(dut.seq_next.value)
+
+    # reads of the epoch before are still out, so nothing flips
+    for sb in early:
+        await harness.close(sb)
+        await harness.update(UPDATE_UNPROTECT, sb)
+    await ClockCycles(dut.clk, 100)
+    assert harness.gate.flips == [] and harness.gate.freed == []
+
+    await FallingEdge(dut.clk)
+    dut.epoch_drained.value = 1
+    await ClockCycles(dut.clk, FLIP_LATENCY + 2)
+    assert len(harness.gate.flips) == 1
+    flip = harness.gate.flips[0]
+
+    # queued after the flip: it needs a flip of its own
+    await harness.close(late)
+    await harness.update(UPDATE_UNPROTECT, late)
+    await ClockCycles(dut.clk, hold - 100)
+    assert harness.gate.freed == [], "superblock left before its flip drained"
+    assert len(harness.gate.flips) == 1, "second flip before the first drained"
+
+    await harness.wait_freed(early, 3 * GATE_OPEN_LIMIT + hold, since=0)
+    assert harness.freed_order()[:3] == early
+    assert all(cycle > flip + hold for cycle, _ in harness.gate.freed)
+    await harness.wait_freed([late], 2 * GATE_OPEN_LIMIT + hold, since=0)
+    assert len(harness.gate.flips) == 2, f"flips in cycles {harness.gate.flips}"
+    assert harness.gate.freed[-1][0] > harness.gate.flips[1] + hold
+    model.check()
+    assert model.leaves == early + [late]
+
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def gate_random(dut):
+    """Superblocks cycle through the pool, writes, close, clears and the gate while protection,
+    durability, read epochs, barriers and selector room change at random. Every leave obeys the
+    gate rules, and every queued superblock leaves once records are durable and reads drain."""
+    harness, model = await gate_harness(dut, 85)
+    harness.latency(0.2)
+    harness.reserve = 0
+    dut.reserve.value = 0
+    await FallingEdge(dut.clk)
+    dut.gate_timeout.value = 60
+    dut.epoch_drained.value = 1
+    cocotb.start_soon(die_epochs(harness, 40))
+    pool = int(dut.pool_count.value)
+    mask = 0xFFFF_FFFF
+
+    async def sequence():
+        while True:
+            await FallingEdge(dut.clk)
+            seq_next = int(dut.seq_next.value)
+            durable = int(dut.durable_seq.value)
+            dut.seq_next.value = (seq_next + random.randrange(3)) & mask
+            if random.random() < 0.02:
+                lag = (seq_next - durable) & mask
+                dut.durable_seq.value = (durable + random.randrange(lag + 1)) & mask
+
+    async def journal():
+        while True:
+            _, target = await journal_barrier(harness, random.randrange(20))
+            await ClockCycles(dut.clk, random.randrange(100))
+            durable = int(dut.durable_seq.value)
+            if not seq_reached(durable, target):
+                await journal_durable(harness, target)
+            else:
+                await FallingEdge(dut.clk)
+                dut.gate_barrier_done.value = 1
+                await FallingEdge(dut.clk)
+                dut.gate_barrier_done.value = 0
+
+    background = [cocotb.start_soon(sequence()), cocotb.start_soon(journal())]
+    room = cocotb.start_soon(room_pattern(harness, 30000, 0.3))
+    opened = 0
+    freed = 0
+    for _ in range(8):
+        mark = len(harness.gate.freed)
+        sbs = await harness.open_sbs(min(6, int(dut.pool_count.value)))
+        opened += len(sbs)
+        slots = {}
+        for sb in sbs:
+            places = random.sample([(die, plane, page) for die in range(NUM_DIES) for plane in range(2) for page in range(3)], 3)
+            slots[sb] = [ppa(die, plane, sb, page, random.randrange(4)) for die, plane, page in places][: random.randrange(4)]
+            for value in slots[sb]:
+                await harness.send_op(None, value)
+        await harness.wait_idle()
+        for sb in sbs:
+            await harness.close(sb)
+
+        # each superblock is unprotected, emptied and maybe protected again, in a random order
+        steps = []
+        for sb in sbs:
+            mine = [("unprotect", sb), ("empty", sb)]
+            random.shuffle(mine)
+            if random.random() < 0.3:
+                mine.insert(random.randrange(1, 3), ("protect", sb))
+                mine.append(("unprotect", sb))
+            steps.append(mine)
+        while any(steps):
+            mine = random.choice([item for item in steps if item])
+            action, sb = mine.pop(0)
+            if action == "unprotect":
+                await harness.update(UPDATE_UNPROTECT, sb)
+            elif action == "protect":
+                await harness.update(UPDATE_PROTECT, sb)
+            else:
+                for value in slots[sb]:
+                    if random.random() < 0.5:
+                        await harness.send_victim(value)
+                    else:
+                        await harness.send_op(value, None)
+            await ClockCycles(dut.clk, random.randrange(30))
+        await harness.wait_idle()
+        await harness.wait_freed(sbs, 4000, since=mark)
+        freed += len(sbs)
+
+    room.cancel()
+    for task in background:
+        task.cancel()
+    await FallingEdge(dut.clk)
+    dut.event_room.value = 1
+    await ClockCycles(dut.clk, 20)
+    assert harness.gate.queued == {}, f"superblocks left at the gate {harness.gate.queued}"
+    assert int(dut.gated_count.value) == len(harness.gate.gated) == 0
+    assert int(dut.pool_count.value) == pool - opened + freed
+    assert len(harness.gate.barriers) > 0 and len(harness.gate.flips) > 1
+    dut._log.info(
+        "%d leaves, %d flips, %d barriers", len(harness.gate.freed), len(harness.gate.flips), len(harness.gate.barriers)
+    )
+    model.check()
+
+
 def test_valid_tracker():
     runner = get_runner("verilator")
     sources = [REPO / "rtl" / "dcf_pkg.sv"]
@@ -867,5 +1508,5 @@ def test_valid_tracker():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 7, f"{num_tests} cocotb tests ran"
+    assert num_tests == 12, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
