@@ -243,7 +243,8 @@ Streams, GC and the erase gate
        both reads' die statuses (DR-1)
    * - ``overwrite_during_relocation`` (``dv/top/test_top_gc_race.py``)
      - host overwrite against relocation of the same LBA, counts checked against the model
-       (DR-4). GC is started by thresholds after format. The relocation window of an LBA runs from
+       (DR-4). 4,096 LBAs are written and overwritten once at random, and GC is then started by
+       setting GC_START one below the free pool. The relocation window of an LBA runs from
        the GC read of its victim page to the program of its GC copy, both seen at the die port. The
        longest window of 64 undisturbed relocations is measured, and then one overwrite is issued at
        every offset from 0 to that length after the victim read of a fresh LBA, so that the host

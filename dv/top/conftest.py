@@ -32,11 +32,11 @@ KNOWN_FAILURES = {
         "needs a checkpoint to end the victim's protection and GC to keep the pool from running out, so the "
         "victim is never erased again and the progress watchdog ends the test",
     ("test_top_gc_gate", "reserve_trim_flush"):
-        "needs the GC engine wired in, so host writes stop with the free pool at the reserve plus one and the "
-        "progress watchdog ends the test",
+        "the valid tracker's assertion that a pool request holds while stalled fires after the free pool has "
+        "reached the reserve plus one, which stops the simulation",
     ("test_top_gc_wa", "wa_random_overwrite"):
-        "needs the GC engine wired in, so host writes stop once the spare space is used and the progress "
-        "watchdog ends the test",
+        "the block hangs near the end of the sequential fill, before GC starts, with DRAM read data it no longer "
+        "takes, and the progress watchdog ends the test",
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",

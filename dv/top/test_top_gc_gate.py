@@ -2,7 +2,7 @@ import pytest
 import cocotb
 
 from tb.env import SB_INFO_POLLS, SB_STATES, Environment
-from tb.formats import OP_FLUSH, OP_READ, OP_TRIM, OP_WRITE, UNIT_FRONTEND, Ppa
+from tb.formats import OP_FLUSH, OP_READ, OP_TRIM, OP_WRITE, UNIT_ALLOC, UNIT_FRONTEND, Ppa
 from tb.model import Geometry
 from tb.regs import stream_fields
 from tb.runner import cocotb_cases, run_top
@@ -59,12 +59,16 @@ async def gate_read_epoch(dut):
     await env.reset()
     await env.format(thresholds={"CHECKPOINT_OPENS": 1})
 
-    # fill the hot stream's first superblock and move past it
-    victim = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    # fill the hot stream's first superblock and move past it; the superblock is the one that LBA 0 went to
     capacity = GEOMETRY.capacity
     await write_range(env, range(capacity + capacity // 4))
     await env.flush()
     await env.settle()
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))
+    first = [program for program in env.channels.programs if program.unit == UNIT_ALLOC and program.handles]
+    assert first, "the fill programmed nothing"
+    victim = min(first, key=lambda program: program.cycle).block
+    env.log.info(f"first hot superblock {victim}, STREAM_HOT now names superblock {hot['sb']} (open {hot['open']})")
     inside = live_lbas(env, victim)
     assert len(inside) > LEFT_IN_VICTIM, f"superblock {victim} holds only {len(inside)} live LBAs after the fill"
     state, count = await superblock_state(env, victim)

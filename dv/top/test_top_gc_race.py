@@ -20,18 +20,26 @@ WINDOW_LIMIT = 2048
 WRITES_PER_OFFSET = 16
 
 
-async def gc_drive(env, checkpoint_opens=1, below_pool=3):
-    """Reset and format, then thresholds that start GC after a few superblocks have been taken."""
+async def gc_drive(env, background, checkpoint_opens=1):
+    """Reset, format, fill the region and overwrite it once, then thresholds that start GC at once.
+
+    GC starts only once the region has been overwritten, because a victim that holds no stale slot
+    earns no pacing grant, and GC started on full superblocks would hold every host write.
+    """
     await env.start()
     await env.reset()
     await env.format(thresholds={"CHECKPOINT_OPENS": checkpoint_opens})
+    await background.fill()
+    for _ in range(background.region):
+        await background.step()
+    await env.drain()
     pool = await env.regs.read("FREE_POOL")
     reserve = await env.regs.read("RESERVE")
-    start = max(reserve + 2, pool - below_pool)
+    start = max(reserve + 2, pool - 1)
     stop = min(GEOMETRY.sbs - 2, start + 2)
     await env.regs.write("GC_STOP", stop)
     await env.regs.write("GC_START", start)
-    env.log.info(f"free pool {pool} after format, GC_START {start}, GC_STOP {stop}, RESERVE {reserve}")
+    env.log.info(f"free pool {pool} after the region was overwritten, GC_START {start}, GC_STOP {stop}, RESERVE {reserve}")
     return start, stop
 
 
@@ -185,10 +193,9 @@ async def calibrate(env, observer, background):
 async def sweep_case(dut, op):
     env = Environment(dut)
     env.keep_log()
-    await gc_drive(env)
-    observer = GcObserver(env)
     background = Background(env)
-    await background.fill()
+    await gc_drive(env, background)
+    observer = GcObserver(env)
     longest = await calibrate(env, observer, background)
 
     sweep = RelocationSweep(env, observer, background, op)
@@ -219,10 +226,9 @@ async def overwrite_during_relocation(dut):
 async def overwrite_pending_program_with_gc(dut):
     env = Environment(dut)
     env.keep_log()
-    await gc_drive(env)
-    observer = GcObserver(env)
     background = Background(env)
-    await background.fill()
+    await gc_drive(env, background)
+    observer = GcObserver(env)
     while not observer.victim_reads:
         assert background.writes < 8 * REGION, f"GC read no victim page in {background.writes} background writes"
         await background.step()
