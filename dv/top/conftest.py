@@ -20,17 +20,15 @@ KNOWN_FAILURES = {
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the health manager (holding table and re-drive), which is not yet built",
     ("test_top_gc_race", "trim_during_relocation"):
-        "needs the GC engine wired in and a checkpoint to end protection, so host writes stop once the spare space "
-        "is used and the progress watchdog ends the test before any relocation",
+        "same start as overwrite_during_relocation, whose run the DRAM model stops once GC begins",
     ("test_top_gc_race", "overwrite_during_relocation"):
-        "needs the GC engine wired in and a checkpoint to end protection, so host writes stop once the spare space "
-        "is used and the progress watchdog ends the test before any relocation",
+        "once GC begins, the GC engine's bitmap read overlaps a valid tracker bitmap write still awaiting its "
+        "response, which the DRAM model stops as an error",
     ("test_top_gc_race", "overwrite_pending_program_with_gc"):
-        "needs the GC engine wired in and a checkpoint to end protection, so host writes stop once the spare space "
-        "is used and the progress watchdog ends the test before GC reads a victim",
+        "same start as overwrite_during_relocation, whose run the DRAM model stops once GC begins",
     ("test_top_gc_gate", "gate_read_epoch"):
-        "needs a checkpoint to end the victim's protection and GC to keep the pool from running out, so the "
-        "victim is never erased again and the progress watchdog ends the test",
+        "the GC engine's bitmap read overlaps a valid tracker bitmap write still awaiting its response, which "
+        "the DRAM model stops as an error",
     ("test_top_gc_gate", "reserve_trim_flush"):
         "the valid tracker's assertion that a pool request holds while stalled fires after the free pool has "
         "reached the reserve plus one, which stops the simulation",
