@@ -1,3 +1,4 @@
+import logging
 import os
 import random
 from dataclasses import dataclass
@@ -205,12 +206,18 @@ class Environment:
         self.drive("i_rst_n", 0)
         for name in ("i_cmd_valid", "i_handle_valid", "i_status_valid", "i_result_ready", "i_cpl_ready", "i_buffer_ready"):
             self.drive(name, 0)
-        for name in ("i_cmd", "i_handle", "i_status", "i_die_ready", "i_die_idle"):
+        for name in ("i_cmd", "i_handle", "i_status", "i_die_ready", "i_die_idle", "i_pool_watch", "i_pool_reserve"):
             self.drive(name, 0)
         # a first edge at time 0 would come before the reset write is applied
         Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
         self.dram.start()
         cocotb.start_soon(self._run())
+
+    def keep_log(self, path="progress.log"):
+        """Copies the log to a file in the run directory, so that a long run can be followed."""
+        handler = logging.FileHandler(path)
+        handler.setFormatter(logging.Formatter("%(message)s"))
+        self.log.addHandler(handler)
 
     def handle(self, name):
         handle = self.handles.get(name)
@@ -743,8 +750,9 @@ class Environment:
                 if info["count"] or info["protected"]:
                     problems.append(f"{where}: back in the free pool through the erase gate, so empty and unprotected")
             else:
-                if state not in ("OPEN", "CLOSED", "GATED"):
-                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED, GATED or FREE")
+                # GC may still be walking a superblock at the end of a run
+                if state not in ("OPEN", "CLOSED", "COLLECTING", "GATED"):
+                    problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED, COLLECTING, GATED or FREE")
                 if state == "CLOSED" and not info["count"]:
                     problems.append(f"{where}: a closed superblock whose count is zero enters the erase gate")
                 if state == "GATED" and info["count"]:
