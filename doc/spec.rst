@@ -493,7 +493,8 @@ Write allocator
      - ``i_die_ready`` of the block and the die port's open dies
    * - ``pool_req``, ``pool_grant``
      - valid tracker
-     - {stream} and {sb}. The tracker enforces the reserve rules for the stream named.
+     - {stream} and {sb}. The tracker enforces the reserve rules for the stream named. A host
+       request that waits may be replaced by a GC request, which then holds until taken.
    * - ``pacing``, ``host_grant``
      - from GC engine
      - GC active and the 26-bit grant count, both registered

@@ -14,6 +14,10 @@ BEAT_BYTES = 16
 BEAT_SIZE = 4
 
 
+
+# AXI ID {1, client, sub} of the GC engine's reads (DRAM client 5)
+GC_READ_ID_PREFIX = 0b1101
+
 class DramError(AssertionError):
     pass
 
@@ -185,8 +189,11 @@ class DramModel:
             address = int(ar.araddr)
             beats = self._check_burst("read", address, int(ar.arlen), int(ar.arsize), int(ar.arburst))
             end = address + beats * BEAT_BYTES
+            # The GC engine reads victim bitmaps straight from DRAM and may meet a bitmap write in
+            # flight (design specification, Victim walk), so its reads may see either word.
+            racing_allowed = int(ar.arid) >> 2 == GC_READ_ID_PREFIX
             for write_low, write_high, write_id in self.pending_writes:
-                if write_low < end and address < write_high:
+                if write_low < end and address < write_high and not racing_allowed:
                     self.fail(
                         f"read at {address:#x} id {int(ar.arid):#x} overlaps a write at {write_low:#x} "
                         f"id {write_id:#x} that has not had its response"

@@ -503,10 +503,14 @@ module dcf_valid_tracker
   ))
   else $error("victim clear changed while stalled");
 
-  assert property (i_pool_req_valid && !o_pool_req_ready |=> i_pool_req_valid && $stable(
-      i_pool_req_stream
-  ))
-  else $error("pool request changed while stalled");
+  // A host request waiting at the reserve gives way to the GC stream's, so only a GC request
+  // must hold its stream while stalled.
+  assert property (i_pool_req_valid && !o_pool_req_ready |=> i_pool_req_valid)
+  else $error("pool request withdrawn while stalled");
+
+  assert property (i_pool_req_valid && !o_pool_req_ready && i_pool_req_stream == STREAM_GC |=>
+                   i_pool_req_stream == STREAM_GC)
+  else $error("GC pool request changed while stalled");
 
   assert property (i_sb_update_valid && !o_sb_update_ready |=> i_sb_update_valid && $stable(
       i_sb_update
