@@ -40,13 +40,33 @@ Deviations
      - A wait can pass through a read or a trim, so a looser rule let a younger write's handle
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
-   * - CI takes well over the ten minutes aimed at.
-     - ``.ci/run`` took 34 minutes on an 8-core machine, 23.5 of them in ``make test``. The top
-       level builds at two geometries (about 4 and 6.5 minutes at two compile jobs), and the
-       full-size read-rate runs take 5 to 15 minutes each. No compile cache is used.
+   * - CI takes well over the thirty minutes aimed at.
+     - The top level builds at four geometries (reduced, map-cache, write-amplification and full
+       size, about 4 to 7 minutes each), the full-size read-rate runs take 5 to 15 minutes each,
+       and the write-amplification run alone takes more than 15 minutes. No compile cache is used.
+       The time of the last run is given in the closing lines of this list.
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
+   * - A superblock is not protected when a stream opens it.
+     - Protection ends only when a checkpoint commits, and the checkpoint unit is not built, so
+       protection at open would keep every superblock from GC. Nothing relies on it yet, because
+       there is no power-loss recovery. It returns with the checkpoint unit (design
+       specification, Protection).
+   * - The erase gate takes the map cache's next sequence number at entry as the bound that its
+       clearing records must pass, not the newest clearing record's own number.
+     - Valid-tracker operations carry no sequence number. The bound is never below the true one,
+       so a superblock can only wait longer.
+   * - A GC victim whose count reaches zero during its walk stays ``COLLECTING`` until the walk
+       ends.
+     - Reads and clears of the walk may still be in flight, and they must not reach a superblock
+       that has been erased and opened again.
+   * - Pacing is off while the victim selector has no eligible superblock.
+     - Host writes would otherwise wait for grants that no victim can earn, while no superblock
+       could close to become one.
+   * - The write-amplification run does not fit fifteen minutes.
+     - The fill of the test plan's geometry alone takes about 850,000 cycles, 16 to 28 minutes
+       at the simulation rate of a shared machine.
 
 Not yet built
 =============
@@ -57,63 +77,40 @@ Not yet built
 
    * - feature
      - reason
-   * - GC engine wiring in ``dcf_top``, pacing in the allocator and the erase gate
-     - the GC engine is built and tested alone (``dv/unit/gc_engine``) but not yet connected, and
-       the allocator does not yet take its host grants; without them a drive that is overwritten
-       past its spare space stops taking writes
-   * - GC engine summary lookup and poison after an uncorrectable or erased victim read
-     - the slot is reported on the engine's lost-slot port, which has no consumer until the health
-       manager exists, so such a victim ends quarantined
-   * - Health manager (bad-block retirement, holding table, re-drive, poisoning, read disturb)
-     - not yet built; on a program failure the allocator keeps the die's slots and skips the
-       die, and the failed slots are never re-driven
    * - Checkpoint and roots, mount sequencer
-     - not yet built; there is no power-loss recovery, and format commits no root
-   * - Registers: error counters, statistics, interrupts and ``o_irq``
-     - those offsets answer ``PSLVERR`` and ``o_irq`` is tied low
-   * - Register header for firmware
-     - not yet built
-   * - Formal proofs, coverage, synthesis and layout runs
-     - not yet built
-   * - Write allocator: records journaled again after a failure, early close on a refresh,
-       resume after mount
-     - these wait for the health manager and the mount sequencer
-   * - Valid tracker: erase gate, mount replay and count rebuild, DRAM error handling
+     - not yet built; there is no power-loss recovery, format commits no root, and the GC
+       engine's checkpoint requests and the tracker's protections have no consumer or source
+   * - Holding table and re-drive after a program failure, early close of an open superblock on
+       a refresh
+     - they need the allocator and the journal's records journaled again; on a program failure
+       the health manager retires the block and journals RETIRE, and the allocator keeps the
+       failed slots and skips the die, so a flush that waits for the failed die word line hangs
+   * - Erase gate: the holding-table condition
+     - the holding table belongs to the re-drive, which is not built
+   * - Health manager: a failed poison of a lost GC slot does not clear the victim bit
+     - there is no path from the health manager to the tracker's victim clear, so such a victim
+       ends quarantined; the GC walk end also does not wait for a lost slot's poison
+   * - Register inputs without a source: ``ERR_SUMMARY_LOST``, ``SUMMARY_LOST``,
+       ``CHECKPOINT_DONE``, ``CHECKPOINT_FAIL``, mount done and fail
+     - the mount sequencer and checkpoint unit are not built, so the inputs are tied low
+   * - ``ERR_DRAM_READ``, ``ERR_DRAM_WRITE`` and ``DRAM_ERROR`` count only the map cache's error
+       responses
+     - the DRAM port has no error output, and the other clients' error outputs are left open
+   * - The erase gate's waiting count, the health manager's lost-slot report and dropped
+       read-count events have no register
+     - no register field is specified for them yet
+   * - Valid tracker: mount replay and count rebuild, DRAM error handling
      - the tracker flags a DRAM error response and uses the data as returned
    * - Journal: records journaled again after a program failure, barrier drain flip, DRAM
        error retry
      - a failed die word line's records stay non-durable and are reported for the health
        manager; barriers compare against the target sequence only
-   * - Mutants
-     - the shares of the health manager (1) and the mount sequencer are not yet drawn, because
-       those units are not built
+   * - Mutants of the mount sequencer and checkpoint unit
+     - those units are not built
+   * - Layout
+     - only synthesis and pre-placement timing are run (``doc/synthesis.rst``)
 
-Failing and held tests
-======================
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - test
-     - reason
-   * - ``dv/top/test_top_gc.py`` ``overwrite_into_gc``
-     - not started: it overwrites several times the spare space and needs the GC engine wired
-       in; host writes stop after about 70,000 cycles and the progress watchdog ends the test,
-       which costs more than a minute of wall time
-   * - ``dv/top/test_top_program_fail.py`` ``overwrite_while_program_fails``
-     - runs and fails: it needs the health manager's holding table and re-drive, so the failed
-       slot's handle is never released and the progress watchdog ends the test
-   * - Mutant M16 (map cache clean walk)
-     - survives: the fault only delays the report that a clean has finished, and the
-       specification gives no timing for it, so no test can tell
-   * - Mutant M20 (victim selector score tree)
-     - survives: generations differ in age, the low part of the compared key, so no tie reaches
-       this compare. An eqy run at a small geometry found the fault equivalent, and the table
-       already holds its two waivers.
-   * - Mutant M30 (victim selector place RAM enable)
-     - survives: the extra read of the place RAM falls in an idle cycle whose data no stage
-       uses, which is not yet shown equivalent
+@@FAIL@@
 
 Weaknesses found and not yet fixed
 ==================================
@@ -143,13 +140,11 @@ Weaknesses found and not yet fixed
        updates of its slots.
      - ``CLOSED`` is set only after the last die word line is confirmed, and no unit reports
        outstanding map updates per superblock.
-   * - A change of a GC candidate's state between the GC engine's read and its ``COLLECTING``
-       update is overwritten.
-     - The tracker's state update is unconditional. A compare-and-set update is needed once the
-       erase gate moves superblocks itself.
-   * - The GC grant counter is held at zero instead of going negative if both host streams take
-       more than it holds in one cycle.
-     - Each stream sees only the registered count. An assertion flags the case.
+   * - A GC candidate that reaches the erase gate between the GC engine's read and its
+       ``COLLECTING`` update is still walked.
+     - The tracker refuses the update, but the engine does not learn of it. Found by reading the
+       code, not by a test. The walk's compare-and-swaps can then only fail, and its clears meet
+       unset bits, so no valid slot is lost, but the reads may reach a reopened superblock.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.
@@ -164,24 +159,37 @@ Weaknesses found and not yet fixed
    * - Common FIFO assertions can fire at time 0 under random initial state.
      - They sample before the first reset edge when a testbench releases reset at time 0; every
        testbench holds reset from time 0.
-   * - The GC engine has not been synthesized or timed.
-     - No synthesis run has been made yet.
-
-Targets not yet measured
-========================
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - target
-     - reason
-   * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - needs the GC engine wired in. The model's own figure for the plan's run is 13.89 over the
-       last 2N blocks, with the free pool never below 3 (``make test``,
-       ``dv/tb/test_models.py``)
-   * - Mount reads
-     - needs the mount sequencer, and deviates as listed above. The model already computes the
-       reads a mount may issue, and the test plan gives the checks.
-   * - Read rate at full size with background writes
-     - needs the GC engine
+   * - While GC is active and every eligible victim is full, host writes wait.
+     - A victim with no stale slot earns no grant, so with GC_START set above the number of
+       superblocks that hold stale data, writes stop although the pool is well above the
+       reserve. Seen at the top level with GC_START 24 right after format.
+   * - The health manager drops read-count events when its queue of 16 is full.
+     - A sustained rate above one new count word per 25 cycles under-counts read disturb; the
+       drops are counted on an output that has no register yet.
+   * - The health manager deduplicates refresh requests over the last eight superblocks only,
+       and takes a lost slot's member planes from the current bad-block table.
+     - A repeat past eight is merged by the GC engine's queue. A die word line written before a
+       later retirement of its highest plane gives an unreadable summary and a quarantine.
+   * - ``POISONED`` does not count an entry of a dirty victim line written back poisoned after a
+       double-bit error.
+     - The execute stage gives no count of such lanes; ``ERR_ECC_DOUBLE`` counts the event.
+   * - The allocator does not reset its stream positions.
+     - The top level shows a stream's position as 0 unless the stream is open, so the registers
+       read 0 after reset.
+   * - The map pipeline Murphi model has no shared DRAM read channel or fill buffer.
+     - It could not find the read-data deadlock that the fill buffer removes.
+   * - GC progress is proved only by a bounded check of 60 cycles from reset, at one die, with
+       every ready high and answers arriving at once.
+     - With answers up to 3 cycles late, walks at two dies run past 60 cycles without a
+       relocation, and deeper or unbounded runs did not finish within minutes
+       (``doc/formal.rst``).
+   * - One map update per written block is proved only for the map cache's commit stage.
+     - The front end and allocator are checked in simulation only, by a bind module at the top
+       level that reports a lost update through the progress watchdog.
+   * - The compare-and-swap proof leaves out double-bit errors and fills or evictions of the
+       watched line, and draws entry values from 16 values.
+     - Without those limits the solver spent its time in the SECDED logic and did not finish.
+   * - A GC engine fault that keeps a finished walk in ``VICTIM_WALK`` passes every GC engine
+       unit test.
+     - Only the ``gc_progress`` proof catches it.
+@@TNM@@

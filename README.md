@@ -29,13 +29,16 @@ map and 256 host commands in flight. It is written in SystemVerilog for one 333 
 
 ## Status
 
-The main path is built and wired in `dcf_top`: command front end, map arbiter and map cache, write
-allocator, valid tracker, journal, die port, DRAM port, registers (without statistics and interrupts)
-and format, with the victim selector. Write, read, trim and flush run end to end under the top-level
-tests at reduced geometry and at full size, with backpressure, busy dies, reset in mid-traffic and an
-access in the first cycle after reset. The GC engine is built and tested alone but not yet wired in,
-so the block has no garbage collection yet, and the health manager, checkpoint unit and mount
-sequencer are not built, so there is no media-error recovery and no power-loss recovery.
+Every unit except the checkpoint unit and the mount sequencer is built and wired in `dcf_top`:
+command front end, map arbiter and map cache, write allocator with GC pacing, valid tracker with the
+erase gate, journal, victim selector, GC engine, health manager, die port, DRAM port, registers with
+statistics, error counters and interrupts, and format. Write, read, trim and flush run end to end
+under the top-level tests at reduced geometry and at full size, with backpressure, busy dies, reset in
+mid-traffic and an access in the first cycle after reset. GC runs at the top level, and the health
+manager retires blocks, poisons LBAs after uncorrectable reads and refreshes read-disturbed
+superblocks. There is no power-loss recovery yet, superblocks are not protected at open until the
+checkpoint unit exists, and the re-drive after a program failure is not built, so a program failure
+hangs a flush that waits for it. Several GC tests at the top level still fail.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
@@ -45,12 +48,14 @@ measured.
 | command front end | `rtl/frontend` | `dv/unit/frontend` | yes |
 | map arbiter and map cache | `rtl/map` | `dv/unit/map` | yes |
 | write allocator | `rtl/alloc` | `dv/unit/alloc` | yes |
-| valid tracker | `rtl/valid` | `dv/unit/valid` | yes |
+| valid tracker and erase gate | `rtl/valid` | `dv/unit/valid` | yes |
 | journal | `rtl/journal` | `dv/unit/journal` | yes |
 | die port, DRAM port | `rtl/port` | `dv/unit/port` | yes |
 | registers, format | `rtl/regs`, `rtl/mount` | `dv/unit/regs`, `dv/unit/mount` | yes |
-| victim selector | `rtl/gc` | `dv/unit/gc` | yes, unused until the GC engine is wired in |
-| GC engine | `rtl/gc` (`dcf_gc_*`) | `dv/unit/gc_engine` | no |
+| victim selector | `rtl/gc` | `dv/unit/gc` | yes |
+| GC engine | `rtl/gc` (`dcf_gc_*`) | `dv/unit/gc_engine` | yes |
+| health manager | `rtl/health` | `dv/unit/health` | yes |
+| checkpoint unit, mount sequencer | not built | | |
 
 ## Layout
 
@@ -61,9 +66,12 @@ measured.
 | `dv/top/` | top-level tests |
 | `dv/unit/` | unit testbenches |
 | `dv/murphi/` | Murphi models of the map-update protocol and of the map cache pipeline |
+| `dv/formal/`, `dv/sva/` | SymbiYosys proofs with their harnesses, and the same properties as concurrent SVA bound into the top-level build |
 | `dv/mutants.tsv` | the table of deliberate one-line test bugs run by `make mutants` |
 | `doc/` | design specification, interface, design review, test plan, known issues |
-| `scripts/` | Yosys elaboration check, mutant runner, victim weight table generator |
+| `include/` | C register header for firmware, generated from the register table of the interface specification |
+| `syn/` | OpenROAD-flow-scripts configuration and SDC for ASAP7 |
+| `scripts/` | Yosys elaboration check, mutant runner, victim weight table and register header generators |
 
 ## Use
 
@@ -72,7 +80,9 @@ measured.
 | `make lint` | Verilator `-Wall` and slang on every build; waivers in `rtl/lint/` with reasons |
 | `make test` | every cocotb test under `dv/` through pytest (Verilator, assertions on, random initial state) |
 | `make elab` | Yosys reads each build and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make formal` | the SymbiYosys proofs of `dv/formal/` (`doc/formal.rst`) |
 | `make mutants` | each row of `dv/mutants.tsv` applied to a copy of the tree and run against its test |
+| `make header` | regenerates `include/dcf_regs.h`; a unit test fails when the committed header differs |
 | `make model` | the Murphi models with rumur, each limited to five minutes (outside CI) |
 
 `make lint`, `make elab` and `make test` run `JOBS` builds or test processes at a time, by default
@@ -80,7 +90,8 @@ the machine's core count.
 
 CI runs `.ci/run`, which installs rumur from Debian and the Python packages the tests use (cocotb
 2.1.0, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist) and runs
-`make lint test elab mutants`. Verilator, slang and Yosys come from the machine image.
+`make lint test elab formal mutants`. Verilator, slang, Yosys and SymbiYosys come from the machine
+image.
 
 ## Measured results
 
