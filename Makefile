@@ -103,3 +103,33 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 	find dv -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# Synthesis with OpenROAD-flow-scripts, which must be installed with FLOW_HOME set. The flow works
+# in build/syn, and the netlist is then timed at the slow corner before placement. SYN_TOP picks a
+# unit that is not yet wired into dcf_top.
+STA ?= sta
+SYN_TOP ?= dcf_top
+SYN_CORES ?= 2
+SYN_WORK := $(abspath $(BUILD_DIR)/syn)
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
+SYN_SUMMARY = $(SYN_WORK)/$(SYN_TOP)_timing_summary.txt
+SYN_PATHS = $(SYN_WORK)/$(SYN_TOP)_timing_paths.txt
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) TMPDIR=/tmp
+
+.PHONY: synth synth-flow synth-sta
+
+synth: synth-sta
+	$(PYTHON) syn/report.py $(SYN_SUMMARY) $(SYN_PATHS)
+
+synth-flow:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME does not name an OpenROAD-flow-scripts flow folder"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	cd $(SYN_WORK) && $(SYN_FLOW) synth
+
+synth-sta: synth-flow
+	rm -f $(SYN_SUMMARY) $(SYN_PATHS)
+	SYN_TOP=$(SYN_TOP) SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_SDC=$(abspath syn/constraint.sdc) \
+	  SYN_LIBS="$$(cd $(SYN_WORK) && $(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  SYN_SUMMARY=$(SYN_SUMMARY) SYN_PATHS=$(SYN_PATHS) $(STA) -no_init -exit syn/sta.tcl
