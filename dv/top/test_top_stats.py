@@ -413,6 +413,8 @@ async def error_events_and_interrupts(dut):
     env.nand.inject_uncorrectable(ppa)
     second = await complete(env, host.submit(OP_READ, 0x100, 1))
     assert second.results[0][0] == STATUS_UNCORRECTABLE, f"{second.describe()} read {second.results}"
+    # the health manager poisons the LBA by compare-and-swap, one more change to a poisoned entry
+    tally.poisoned += 1
     await env.cycles(16)
     assert await read(env, "ERR_UNCORRECTABLE") == tally.statuses(DIE_UNCORRECTABLE) == 1
     await expect_interrupt(env, "UNCORRECTABLE")
