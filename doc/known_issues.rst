@@ -64,6 +64,10 @@ Deviations
    * - Pacing is off while the victim selector has no eligible superblock.
      - Host writes would otherwise wait for grants that no victim can earn, while no superblock
        could close to become one.
+   * - The read tracker's 256 x 31-bit PPA table is built from flops, and synthesis allows
+       arrays up to 8,192 bits in flops for it.
+     - Every entry's die field is read in each cycle to pick host die reads, so no macro can
+       hold the table.
    * - The write-amplification run does not fit fifteen minutes.
      - The fill of the test plan's geometry alone takes about 850,000 cycles, 16 to 28 minutes
        at the simulation rate of a shared machine.
@@ -110,7 +114,53 @@ Not yet built
    * - Layout
      - only synthesis and pre-placement timing are run (``doc/synthesis.rst``)
 
-@@FAIL@@
+Failing and held tests
+======================
+
+Every case below runs in CI as an expected failure, so a fix shows as an unexpected pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - test
+     - reason
+   * - ``dv/top/test_top_gc.py`` ``overwrite_into_gc``
+     - runs to its end with GC collecting, then fails the end checks: the GC stream still holds
+       read buffers for relocated slots in a die word line that is never padded once GC stops,
+       and the checks that follow from it
+   * - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch``
+     - ends with buffer references held and bitmap bits in the GC destination that no mapped
+       LBA holds; not yet diagnosed
+   * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``, ``dv/top/test_top_gc_race.py``
+       ``overwrite_during_relocation``, ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
+     - @@GCRUN@@
+   * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
+     - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
+       and GC never runs under the writes; the rate with writes and GC idle is printed
+   * - ``dv/top/test_top_program_fail.py`` ``overwrite_while_program_fails``,
+       ``dv/top/test_top_health.py`` ``program_failure_on_word_line``
+     - the holding table and re-drive are not built, so the failed slot's handle is never
+       released and the flush never completes; the progress watchdog ends the test
+   * - ``dv/top/test_top_health.py`` ``refresh_idle_open``
+     - the allocator has no early close on a refresh of an open superblock, so the GC engine
+       retries the refresh and never walks it (DR-9 stays open)
+   * - ``dv/top/test_top_map_errors.py`` ``errors_reported``
+     - ``ERR_DRAM_WRITE`` counts the map cache's ``DRAM_ERROR`` pulses, which come only at a
+       write-back's second refusal, so the first refused write-back is not counted
+   * - ``dv/top/test_top_map_errors.py`` ``orphans_cleared_by_gc``
+     - it asks for a checkpoint, which the block cannot commit without the checkpoint unit
+   * - Mutant M16 (map cache clean walk)
+     - survives: the fault only delays the report that a clean has finished, and the
+       specification gives no timing for it, so no test can tell
+   * - Mutant M20 (victim selector score tree)
+     - survives: generations differ in age, the low part of the compared key, so no tie reaches
+       this compare. An eqy run at a small geometry found the fault equivalent, and the table
+       already holds its two waivers.
+   * - Mutant M30 (victim selector place RAM enable)
+     - survives: the extra read of the place RAM falls in an idle cycle whose data no stage
+       uses, which is not yet shown equivalent
+
 
 Weaknesses found and not yet fixed
 ==================================
@@ -192,4 +242,29 @@ Weaknesses found and not yet fixed
    * - A GC engine fault that keeps a finished walk in ``VICTIM_WALK`` passes every GC engine
        unit test.
      - Only the ``gc_progress`` proof catches it.
-@@TNM@@
+Targets not yet measured or not met
+===================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - target
+     - state
+   * - Write amplification within 5% of the reference model, free pool never below the reserve
+     - @@WA@@
+   * - Read rate at full size with writes and GC underneath
+     - not measured with GC running, because no victim can be made at full size in a
+       simulation. With 512 writes underneath and GC idle, capacity timings, the block gave
+       4.12 M reads/s against 5.35 M reads only (``dv/top/test_top_gc_rate.py``, run on a
+       branch before the erase gate and pacing were merged)
+   * - Synthesis and timing of ``dcf_top`` at 333 MHz
+     - the first synthesis of the full-size top passed the flow's memory check, but its ABC
+       technology mapping ran past 45 minutes on a shared machine and was stopped, so the
+       top's cells, area and slack are not measured. Alone, ``dcf_gc_engine`` misses 3.0 ns
+       by 248.8 ps (``make synth SYN_TOP=dcf_gc_engine``): the path from ``i_dies_ready``
+       through the walk's die pick to ``o_die`` has 32 cells, and the fix is to register the
+       die read offer in ``dcf_gc_walk``, as the front end does (``doc/synthesis.rst``)
+   * - Mount reads
+     - needs the mount sequencer, and deviates as listed above. The model already computes the
+       reads a mount may issue, and the test plan gives the checks.

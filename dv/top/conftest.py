@@ -16,8 +16,8 @@ if str(DV) not in sys.path:
 # through the environment's progress watchdog.
 KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
-        "the map cache holds the DRAM read channel while its commit stage waits for the valid tracker, whose "
-        "bitmap read data is queued behind the held fill beat, so the block hangs after about 69,000 cycles",
+        "runs to its end with GC collecting, then fails the end checks: the GC stream holds read buffers for "
+        "relocated slots in a die word line that is not padded once GC stops",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the holding table and re-drive after a program failure, which are not yet built",
     ("test_top_health", "program_failure_on_word_line"):
@@ -30,16 +30,12 @@ KNOWN_FAILURES = {
     ("test_top_map_errors", "orphans_cleared_by_gc"):
         "needs a committed checkpoint, without which every superblock stays protected, and the GC engine "
         "wired in; format commits no root and the checkpoint request ends without one",
-    ("test_top_gc_race", "trim_during_relocation"):
-        "same start as overwrite_during_relocation, whose run the DRAM model stops once GC begins",
     ("test_top_gc_race", "overwrite_during_relocation"):
         "once GC begins, the GC engine's bitmap read overlaps a valid tracker bitmap write still awaiting its "
         "response, which the DRAM model stops as an error",
-    ("test_top_gc_race", "overwrite_pending_program_with_gc"):
-        "same start as overwrite_during_relocation, whose run the DRAM model stops once GC begins",
     ("test_top_gc_gate", "gate_read_epoch"):
-        "the GC engine's bitmap read overlaps a valid tracker bitmap write still awaiting its response, which "
-        "the DRAM model stops as an error",
+        "ends with buffer references held and bitmap bits in the GC destination that no mapped LBA holds; "
+        "not yet diagnosed",
     ("test_top_gc_gate", "reserve_trim_flush"):
         "the valid tracker's assertion that a pool request holds while stalled fires after the free pool has "
         "reached the reserve plus one, which stops the simulation",
