@@ -134,7 +134,13 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        LBA holds; not yet diagnosed
    * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``, ``dv/top/test_top_gc_race.py``
        ``overwrite_during_relocation``, ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - @@GCRUN@@
+     - ``overwrite_during_relocation`` ends with 20 GC read buffers held, as in
+       ``overwrite_into_gc``. ``reserve_trim_flush`` stopped on a tracker assertion that a
+       waiting pool request keeps its stream, which the allocator breaks on purpose so that the
+       GC stream is never held behind a host stream at the reserve; the assertion now applies
+       to GC requests only. ``wa_random_overwrite`` hung before GC started, on the map cache's
+       read-channel deadlock that the fill buffer has since removed. Neither of the last two has
+       been run to its end since.
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
@@ -252,7 +258,12 @@ Targets not yet measured or not met
    * - target
      - state
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - @@WA@@
+     - not measured. The block's run hung before GC started, on the map cache's read-channel
+       deadlock that the fill buffer has since removed, and it has not been run to its end
+       since. On the test's shortened trace (fill of N, then N/12 one-block overwrites, measured
+       over the last half) the model gives 16.19 with the free pool never below 3
+       (``dv/top/test_top_gc_wa.py``); the model's figure for the plan's run is 13.89 over the
+       last 2N blocks (``dv/tb/test_models.py``).
    * - Read rate at full size with writes and GC underneath
      - not measured with GC running, because no victim can be made at full size in a
        simulation. With 512 writes underneath and GC idle, capacity timings, the block gave
