@@ -132,15 +132,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch``
      - ends with buffer references held and bitmap bits in the GC destination that no mapped
        LBA holds; not yet diagnosed
-   * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``, ``dv/top/test_top_gc_race.py``
-       ``overwrite_during_relocation``, ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - ``overwrite_during_relocation`` ends with 20 GC read buffers held, as in
-       ``overwrite_into_gc``. ``reserve_trim_flush`` stopped on a tracker assertion that a
-       waiting pool request keeps its stream, which the allocator breaks on purpose so that the
-       GC stream is never held behind a host stream at the reserve; the assertion now applies
-       to GC requests only. ``wa_random_overwrite`` hung before GC started, on the map cache's
-       read-channel deadlock that the fill buffer has since removed. Neither of the last two has
-       been run to its end since.
+   * - ``dv/top/test_top_gc_race.py`` ``overwrite_during_relocation``
+     - ends with 20 GC read buffers held, as in ``overwrite_into_gc``
+   * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
+     - hung before GC started, on the map cache's read-channel deadlock that the fill buffer has
+       since removed; its outcome on the current design is given in the closing lines below
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

@@ -36,9 +36,6 @@ KNOWN_FAILURES = {
     ("test_top_gc_gate", "gate_read_epoch"):
         "ends with buffer references held and bitmap bits in the GC destination that no mapped LBA holds; "
         "not yet diagnosed",
-    ("test_top_gc_gate", "reserve_trim_flush"):
-        "the valid tracker's assertion that a pool request holds while stalled fires after the free pool has "
-        "reached the reserve plus one, which stops the simulation",
     ("test_top_gc_wa", "wa_random_overwrite"):
         "the block hangs near the end of the sequential fill, before GC starts, with DRAM read data it no longer "
         "takes, and the progress watchdog ends the test",
