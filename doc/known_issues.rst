@@ -136,7 +136,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - ends with 20 GC read buffers held, as in ``overwrite_into_gc``
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
      - hung before GC started, on the map cache's read-channel deadlock that the fill buffer has
-       since removed; its outcome on the current design is given in the closing lines below
+       since removed; it had not yet run to its end on the current design when this list was
+       written
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
