@@ -110,9 +110,9 @@ map update request, and the map cache commits each accepted request. The proof c
 step. Its harness drives ``dcf_map_commit`` with a free operation held at C while the stage stalls,
 as in the cache, and counts the handshakes of the operation at C. It proves that every operation
 leaves commit exactly once and returns a result one cycle later, and that one that changed its
-entry sends exactly one journal record and one valid-tracker operation, whatever the stalls of the
-two channels, and one that did not sends neither. The counts match the commit stage's own sent
-flags, which closes the induction at depth 3. The map cache's own assertion that accepted
+entry sends exactly one journal record, and one valid-tracker operation when its old or new entry
+is mapped, whatever the stalls of the two channels, and one that did not change sends neither. The
+counts match the commit stage's own sent flags, which closes the induction at depth 3. The map cache's own assertion that accepted
 operations equal returned ones plus those in flight covers the steps before commit in simulation.
 
 The front end and allocator steps have no proof yet. The chain is checked end to end in

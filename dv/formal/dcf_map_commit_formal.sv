@@ -23,6 +23,7 @@ module dcf_map_commit_formal
   logic                valid_op_valid;
   logic                entry_op;
   logic                changes;
+  logic                moves;
 
   // handshakes of the operation now at commit
   logic  [COUNT_W-1:0] records_r;
@@ -65,6 +66,7 @@ module dcf_map_commit_formal
 
   assign entry_op = c_r.valid && (c_r.path == PATH_HIT || c_r.path == PATH_REPLAY);
   assign changes = entry_op && c_r.changed;
+  assign moves = changes && (mapped(c_r.previous) || mapped(c_r.entry));
   assign records_now = records_r + COUNT_W'(record_valid && i_record_ready);
   assign valid_ops_now = valid_ops_r + COUNT_W'(valid_op_valid && i_valid_op_ready);
 
@@ -94,14 +96,14 @@ module dcf_map_commit_formal
     assume (!i_seq_load || !c_r.valid);
   end
 
-  // Every operation leaves commit once, with one record and one valid-tracker operation if it
-  // changed its entry and none otherwise, and its result follows one cycle later.
+  // Every operation leaves commit once, with one record if it changed its entry, one
+  // valid-tracker operation if that change moved a mapped PPA, and its result one cycle later.
   always_comb begin
     if (!init_r && i_rst_n) begin
       if (c_r.valid && !stall) begin
         assert (commit_return == entry_op);
         assert (records_now == COUNT_W'(changes));
-        assert (valid_ops_now == COUNT_W'(changes));
+        assert (valid_ops_now == COUNT_W'(moves));
       end
       if (stall) begin
         assert (changes);
@@ -112,7 +114,8 @@ module dcf_map_commit_formal
         assert (!commit_return && !record_valid && !valid_op_valid);
       end
       assert (records_r == COUNT_W'(u_commit.record_sent_r));
-      assert (valid_ops_r == COUNT_W'(u_commit.valid_op_sent_r));
+      // a change that moves no PPA counts as sent without a handshake
+      assert (valid_ops_r == COUNT_W'(u_commit.valid_op_sent_r && moves));
       assert (resp_valid == resp_due_r);
     end
   end
