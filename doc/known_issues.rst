@@ -135,9 +135,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_race.py`` ``overwrite_during_relocation``
      - ends with 20 GC read buffers held, as in ``overwrite_into_gc``
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - hung before GC started, on the map cache's read-channel deadlock that the fill buffer has
-       since removed; it had not yet run to its end on the current design when this list was
-       written
+     - runs to its end with the free pool never below the reserve, and fails its 5% check: the
+       block's write amplification is 14.06 against the model's 16.19 (see the targets below)
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
@@ -255,12 +254,13 @@ Targets not yet measured or not met
    * - target
      - state
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - not measured. The block's run hung before GC started, on the map cache's read-channel
-       deadlock that the fill buffer has since removed, and it has not been run to its end
-       since. On the test's shortened trace (fill of N, then N/12 one-block overwrites, measured
-       over the last half) the model gives 16.19 with the free pool never below 3
-       (``dv/top/test_top_gc_wa.py``); the model's figure for the plan's run is 13.89 over the
-       last 2N blocks (``dv/tb/test_models.py``).
+     - missed at the first attempt: on the test's shortened trace (fill of N, then N/12
+       one-block overwrites, measured over the last half) the block gives 14.06 and the model
+       16.19, 13% apart, with the free pool checked in every cycle and never below the reserve
+       (``make test``, ``dv/top/test_top_gc_wa.py``). The model's window includes 3,360
+       checkpoint slots (0.92 of its figure) that the block, without a checkpoint unit, does
+       not write; without them the model gives 15.27 and the gap is 8%. The model's figure for
+       the plan's run is 13.89 over the last 2N blocks (``dv/tb/test_models.py``).
    * - Read rate at full size with writes and GC underneath
      - not measured with GC running, because no victim can be made at full size in a
        simulation. With 512 writes underneath and GC idle, capacity timings, the block gave

@@ -103,12 +103,12 @@ image.
 | read rate at full size, reads only, nominal NAND timings | 95% of the NAND model alone under an ideal FTL | 2.28 M reads/s against 2.29 M (99.4%) | `make test` (`dv/top/test_top_full.py`, `read_rate_nominal`) |
 | block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
 | write amplification, reference model alone, plan geometry | none for the model | 13.89 over the last 2N blocks, free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
+| write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 14.06 against the model's 16.19 (missed; the model counts checkpoint slots the block does not yet write), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
 
 The read rate is measured in two runs because the NAND alone cannot reach 3.4 M random reads per
 second at its nominal 50 us array time with 256 commands in flight. The capacity run shortens the
 array time until the NAND model alone, driven by an ideal FTL on the same trace, passes 4.5 M reads
 per second, and the block must then sustain 3.4 M. The nominal run keeps the nominal timings and
 compares the block with the NAND model alone. Both runs read 2,048 mapped LBAs on one fixed-seed
-trace and count a window of 1,024 reads (design specification, Read rate). Write amplification of
-the block against the model, the read rate with writes and GC underneath, and mount reads are not
-measured yet.
+trace and count a window of 1,024 reads (design specification, Read rate). The read rate with writes
+and GC underneath and mount reads are not measured yet.
