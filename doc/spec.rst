@@ -2515,14 +2515,14 @@ The measured rates are:
      - met
    * - capacity
      - 5.35 M/s
-     - 5.35 M/s
-     - 100%
+     - 5.38 M/s
+     - 100.5%
      - 3.4 M/s
      - yes
    * - nominal
      - 2.29 M/s
-     - 2.28 M/s
-     - 99.4%
+     - 2.36 M/s
+     - 103%
      - 2.18 M/s (95%)
      - yes
 

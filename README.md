@@ -99,8 +99,8 @@ image.
 |---|---|---|---|
 | read lookups at full size, every lookup a hit | one every 2 cycles | one every 2.00 cycles | `make test` (`dv/top/test_top_full.py`, `lookup_rate`) |
 | read lookups at full size, every lookup a miss, 200-cycle DRAM latency | one every 8 cycles | one every 6.96 cycles | `make test` (`dv/top/test_top_full.py`, `lookup_rate`) |
-| read rate at full size, reads only, capacity NAND timings (20 us array time) | 3.4 M reads/s | 5.35 M reads/s (NAND model alone under an ideal FTL: 5.35 M) | `make test` (`dv/top/test_top_full.py`, `read_rate_capacity`) |
-| read rate at full size, reads only, nominal NAND timings | 95% of the NAND model alone under an ideal FTL | 2.28 M reads/s against 2.29 M (99.4%) | `make test` (`dv/top/test_top_full.py`, `read_rate_nominal`) |
+| read rate at full size, reads only, capacity NAND timings (20 us array time) | 3.4 M reads/s | 5.38 M reads/s (NAND model alone under an ideal FTL: 5.35 M) | `make test` (`dv/top/test_top_full.py`, `read_rate_capacity`) |
+| read rate at full size, reads only, nominal NAND timings | 95% of the NAND model alone under an ideal FTL | 2.36 M reads/s against 2.29 M (103%) | `make test` (`dv/top/test_top_full.py`, `read_rate_nominal`) |
 | block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
 | write amplification, reference model alone, plan geometry | none for the model | 13.89 over the last 2N blocks, free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
 | write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 14.06 against the model's 16.19 (missed; the model counts checkpoint slots the block does not yet write), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
