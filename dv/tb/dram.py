@@ -13,10 +13,9 @@ ADDRESS_SPACE = 1 << 34
 BEAT_BYTES = 16
 BEAT_SIZE = 4
 
-
-
 # AXI ID {1, client, sub} of the GC engine's reads (DRAM client 5)
 GC_READ_ID_PREFIX = 0b1101
+
 
 class DramError(AssertionError):
     pass
