@@ -859,9 +859,10 @@ Scratch
    The superblock table is at offset 0, 8 bytes per superblock (``NUM_SBS`` x 8 bytes). The 64-bit word of
    superblock *b* at ``SCRATCH_BASE`` + 8\ *b* holds ``sb_info_t`` in bits 41:0 (``count`` [41:20],
    ``state`` [19:17], ``is_protected`` [16], ``generation`` [15:8], ``close_epoch`` [7:0]) and 0 in bits
-   63:42. Mount takes only the ``QUARANTINE`` state from it and rebuilds the rest. The last 4 KiB page
-   of the region, at offset 0x1F_F000, takes the health manager's summary reads. The remainder of the
-   region is the block's own.
+   63:42. Mount takes only the ``QUARANTINE`` state from it and rebuilds the rest. The last four
+   4 KiB pages of the region are working pages (``SCRATCH_*`` in ``dcf_pkg``): mount's root reads at
+   offset 0x1F_C000, mount's summary reads at 0x1F_D000, the root being programmed at 0x1F_E000 and
+   the health manager's summary reads at 0x1F_F000. The remainder of the region is the block's own.
 
 Before it sets ``FORMAT``, firmware writes the factory bad blocks into the bad-block table. Format clears
 the map entries of LBAs 0 to ``NUM_LBAS`` - 1, the bitmap words that hold slots of the configured dies,

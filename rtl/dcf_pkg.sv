@@ -725,4 +725,44 @@ package dcf_pkg;
     logic mount_done;
   } irq_events_t;
 
+  // checkpoint, roots and mount
+
+  localparam logic [15:0] ROOT_MAGIC = 16'hd5f2;
+  localparam int CHECKPOINT_SBS = 4;
+  localparam int RESUME_POSITIONS = 8;
+  localparam int MEMBER_MASK_W = MAX_DIES * MAX_PLANES;
+
+  // scratch pages, offsets from SCRATCH_BASE in 4 KiB pages
+  localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_ROOT = DRAM_PAGE_W'(12'h1fc);
+  localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_SUMMARY = DRAM_PAGE_W'(12'h1fd);
+  localparam logic [DRAM_PAGE_W-1:0] SCRATCH_ROOT_STAGING = DRAM_PAGE_W'(12'h1fe);
+  localparam logic [DRAM_PAGE_W-1:0] SCRATCH_HEALTH_SUMMARY = DRAM_PAGE_W'(12'h1ff);
+
+  // a position entry of a root, with its member mask
+  typedef struct packed {
+    logic [SB_W-1:0]          sb;
+    logic [WL_W-1:0]          wl;
+    logic [DIE_W-1:0]         die;
+    logic                     valid;
+    logic [MEMBER_MASK_W-1:0] members;
+  } root_position_t;
+
+  // where the next root goes, found by mount's root search
+  typedef struct packed {
+    logic                root_sb;
+    logic [WL_W-1:0]     wl;
+    logic [DIE_W-1:0]    die;
+    logic                full;
+    logic [MAX_DIES-1:0] excluded;
+    logic [SEQ_W-1:0]    root_seq;
+  } root_cursor_t;
+
+  // the committed checkpoint, as the newest root names it
+  typedef struct packed {
+    logic [SEQ_W-1:0]                    s0;
+    logic [2:0]                          sbs_used;
+    logic [CHECKPOINT_SBS-1:0][SB_W-1:0] sbs;
+    root_position_t [STREAMS-1:0]        streams;
+  } checkpoint_info_t;
+
 endpackage
