@@ -74,6 +74,7 @@ class DramModel:
         self.read_beats = 0
         self.write_beats = 0
         self.tasks = []
+        self.epoch = 0
         self.error_listeners = []
         self.write_listeners = []
         self.read_listeners = []
@@ -160,6 +161,7 @@ class DramModel:
         """The interconnect resets with the block and abandons every outstanding transaction."""
         for task in self.tasks:
             task.cancel()
+        self.epoch += 1
         for channel in (self.aw, self.w, self.b, self.ar, self.r):
             channel.clear()
         self.read_queue.clear()
@@ -256,11 +258,14 @@ class DramModel:
                 self.error_log.append(("write", address, beats, int(aw.awid), resp))
                 for listener in self.error_listeners:
                     listener(True, address, beats, int(aw.awid))
-            cocotb.start_soon(self._respond(entry, resp))
+            cocotb.start_soon(self._respond(entry, resp, self.epoch))
 
-    async def _respond(self, entry, resp):
+    async def _respond(self, entry, resp, epoch):
         for _ in range(self.write_latency):
             await RisingEdge(self.clock)
+        # a write taken before a reset gets no response after it
+        if epoch != self.epoch:
+            return
         b = self.b._transaction_obj()
         b.bid = entry[2]
         b.bresp = resp
