@@ -26,10 +26,11 @@ from .formats import (
     UNIT_ALLOC,
     UNIT_CKPT,
     UNIT_FRONTEND,
+    UNIT_MOUNT,
     Ppa,
 )
 from .host import NvmeHost
-from .model import Geometry, ReferenceModel
+from .model import Geometry, ReferenceModel, expected_mount_reads
 from .nand import CHANNELS, SCALED, ChannelControllers, NandArray
 from .regs import (
     CONTROL_CHECKPOINT,
@@ -41,6 +42,7 @@ from .regs import (
     status_bit,
     stream_fields,
 )
+from .roots import newest_root, read_roots
 
 CLOCK_NS = 3
 MIB = 1 << 20
@@ -144,6 +146,7 @@ class Environment:
         self.status_cycles = []
         self.format_cycle = 0
         self.root_committed = False
+        self.root_seq_seen = 0
         self.host_read_slots = {}
         self.learned = None
         self.last_bitmap_write = 0
@@ -151,6 +154,8 @@ class Environment:
         self.quiet_cycles = 0
         self.powered_up = False
         self.first_cycle = None
+        self.cuts = 0
+        self.mount_reads = []
         self.nand.loss_listeners.append(self._media_loss)
         self.dram.error_listeners.append(self._dram_error)
         self.dram.write_listeners.append(self._dram_write)
@@ -399,16 +404,21 @@ class Environment:
             self.waiting.remove(what)
 
     # reset
-    async def reset(self, cycles=8, before_release=None):
+    async def reset(self, cycles=8, before_release=None, power_loss=False):
         self.drive("i_rst_n", 0)
         self.drive("i_status_valid", 0)
         await RisingEdge(self.dut.i_clk)
-        self.channels.reset()
+        if power_loss:
+            self.channels.power_cut()
+        else:
+            self.channels.reset()
         self.buffers.forfeit()
         self.host_read_slots.clear()
         self.host.reset()
         self.model.power_cut()
         self.dram.reset()
+        if power_loss:
+            self.dram.clear()
         self.since_reset = {"reads": 0, "programs": 0, "erases": 0, "slots": 0}
         self.host.tally = {key: 0 for key in self.host.tally}
         for _ in range(cycles - 2):
@@ -418,6 +428,13 @@ class Environment:
         await RisingEdge(self.dut.i_clk)
         self.drive("i_rst_n", 1)
         self.check()
+
+    async def power_cut(self, cycles=8):
+        """Power loss at this edge: unconfirmed programs and erases are torn, DRAM and every queue are lost,
+        and the block starts again from reset."""
+        self.cuts += 1
+        self.log.info(f"power cut {self.cuts} at cycle {self.cycle}")
+        await self.reset(cycles, power_loss=True)
 
     # firmware
     def clear_regions(self):
@@ -519,7 +536,8 @@ class Environment:
         self.host.model = self.model
         self.format_cycle = self.cycle
         await self.start_drive(CONTROL_FORMAT | (CONTROL_PRECLEARED if precleared else 0), thresholds, timeout)
-        self.root_committed = await self.regs.read("ROOT_SEQ") != 0
+        self.root_seq_seen = await self.regs.read("ROOT_SEQ")
+        self.root_committed = self.root_seq_seen != 0
 
     async def restart(self, thresholds=None):
         """Brings the drive back after a reset: mount when a root has committed, else format again."""
@@ -530,6 +548,32 @@ class Environment:
 
     async def mount(self, thresholds=None, timeout=None):
         await self.start_drive(CONTROL_MOUNT, thresholds, timeout)
+
+    async def mount_checked(self, thresholds=None, timeout=None):
+        """Mount with every page read of it checked against the reads that the media as it stands allows.
+
+        Returns the problems found; the counts are logged beside the mount-read target."""
+        roots = read_roots(self.nand, self.geometry)
+        if not roots:
+            raise AssertionError(f"no readable root on the media to mount from (ROOT_SEQ read {self.root_seq_seen} before the cut)")
+        expected = expected_mount_reads(self.geometry, self.nand.peek)
+        first = len(self.channels.page_reads)
+        start = self.cycle
+        await self.mount(thresholds, timeout)
+        reads = self.channels.page_reads[first:]
+        problems = expected.check(reads)
+        newest = newest_root(roots)
+        root_seq = await self.regs.read("ROOT_SEQ")
+        if root_seq != newest.root_seq + 1:
+            problems.append(f"mount from {newest.describe()} reports ROOT_SEQ {root_seq}, so its own root is not the next one")
+        self.root_seq_seen = root_seq
+        self.mount_reads.append(len(reads))
+        self.log.info(
+            f"mount {len(self.mount_reads)} from {newest.describe()} took {self.cycle - start} cycles and read {len(reads)} pages "
+            f"({expected.checkpoint_reads} image reads, {len(expected.summaries)} summary pages and {expected.tail_pages} "
+            f"tail-check pages allowed), {len(problems)} problems"
+        )
+        return problems
 
     async def checkpoint(self, timeout=None):
         before = await self.regs.read("ROOT_SEQ")
@@ -727,10 +771,17 @@ class Environment:
         geometry = self.geometry
         # a superblock may have been opened several times, so only programs after its last open count
         last_open = {}
+        image_erased = {}
         for cycle, die, planes, block, unit, failed in self.channels.erases:
-            if unit == UNIT_ALLOC and cycle >= self.format_cycle:
+            if cycle < self.format_cycle:
+                continue
+            if unit in (UNIT_ALLOC, UNIT_MOUNT):
                 last_open[block] = max(cycle, last_open.get(block, cycle))
-        opened = set(last_open)
+            elif unit == UNIT_CKPT:
+                image_erased[block] = max(cycle, image_erased.get(block, cycle))
+        opened = {sb for sb, cycle in last_open.items() if cycle >= image_erased.get(sb, -1)}
+        newest = newest_root(read_roots(self.nand, geometry))
+        current_image = {position.sb for position in newest.checkpoint} if newest is not None else set()
         fully_assigned = {
             program.block
             for program in self.channels.programs
@@ -743,6 +794,12 @@ class Environment:
             if sb < 2:
                 if state != "ROOT":
                     problems.append(f"{where}: root superblocks hold state ROOT")
+            elif sb in current_image and sb not in opened:
+                if state != "CHECKPOINT" or info["count"]:
+                    problems.append(f"{where}: holds the image of the newest root, so it must be CHECKPOINT and empty")
+            elif sb in image_erased and sb not in opened:
+                if state not in ("GATED", "FREE") or info["count"] or info["protected"]:
+                    problems.append(f"{where}: held an older checkpoint image, so it must be GATED or FREE, empty and unprotected")
             elif sb not in opened:
                 if state != "FREE" or info["count"] or info["protected"]:
                     problems.append(f"{where}: never opened since format, so it must be FREE, empty and unprotected")
@@ -759,9 +816,8 @@ class Environment:
                     problems.append(f"{where}: a gated superblock has count zero")
                 if state == "OPEN" and sb in fully_assigned:
                     problems.append(f"{where}: its last die word line was programmed, so it has closed")
-                # Opens do not protect until the checkpoint unit exists (known issues), so nothing may
-                # be protected.
-                if info["protected"]:
+                # Without a committed root nothing may be protected, because only a commit ends protection.
+                if info["protected"] and not self.root_committed:
                     problems.append(f"{where}: protected, though no unit protects a superblock yet")
         free = sum(info["state"] == "FREE" for info in infos.values())
         pool = await self.regs.read("FREE_POOL")

@@ -233,6 +233,7 @@ class ReferenceModel:
         self.errors = []
         self.pending_completion = []
         self.host_blocks_written = 0
+        self.version_listeners = []
 
     def fail(self, message):
         self.errors.append(message)
@@ -245,6 +246,8 @@ class ReferenceModel:
     def _append(self, lba, version):
         history = self.history.setdefault(lba, [])
         history.append(version)
+        for listener in self.version_listeners:
+            listener(lba, version)
         self._prune(history)
 
     @staticmethod

@@ -146,6 +146,22 @@ class NandArray:
         data, oob_lba, oob_seq = content
         return SlotRead(DIE_OK, data, oob_lba, oob_seq, self.corrected.get(packed, 0))
 
+    def peek(self, ppa):
+        """What a read of the slot would return now, without consuming a transient injection or reporting a loss."""
+        key = (ppa.die, ppa.plane, ppa.block)
+        if key in self.factory_bad:
+            return SlotRead(DIE_ERASED)
+        if key in self.erase_failed:
+            return SlotRead(DIE_UNCORRECTABLE)
+        page = self.pages.get((ppa.die, ppa.plane, ppa.block, ppa.page))
+        if page is None:
+            return SlotRead(DIE_ERASED)
+        packed = ppa.pack()
+        if page.uncorrectable or packed in self.sticky_uncorrectable or packed in self.transient_uncorrectable:
+            return SlotRead(DIE_UNCORRECTABLE)
+        data, oob_lba, oob_seq = page.slots[ppa.slot]
+        return SlotRead(DIE_OK, data, oob_lba, oob_seq, self.corrected.get(packed, 0))
+
     def slot(self, ppa):
         page = self.pages.get((ppa.die, ppa.plane, ppa.block, ppa.page))
         if page is None or page.uncorrectable:
@@ -843,6 +859,11 @@ class ChannelControllers:
                         self.nand.tear_page((die, plane, header["block"], page), None, self.rng)
         self.unconfirmed.clear()
         self.events.clear()
+
+        # read buffers not yet passed to the block go with the power
+        for status in self.statuses + ([self.presenting] if self.presenting else []):
+            if status.fields["handle"]:
+                self.buffers.channel_drop(status.fields["handle"])
         self.statuses.clear()
         self.presenting = None
         self.epoch += 1
