@@ -11,6 +11,15 @@ if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
 
+CHECKPOINT_UNIT_MISSING = (
+    "needs the checkpoint unit, which is not wired into dcf_top: format reports mounted with no root on the media "
+    "and ROOT_SEQ 0, so the case stops at its first root check"
+)
+MOUNT_MISSING = (
+    "needs the mount sequencer, which is not built into the block; while the checkpoint unit is not wired in, format "
+    "also leaves no root to mount from and the case stops right after format"
+)
+
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
 # through the environment's progress watchdog.
@@ -42,6 +51,52 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
+    ("test_top_checkpoint", "format_root"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "format_root_excluded_die"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "checkpoint_in_traffic"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "checkpoint_done_interrupt"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "checkpoint_opens_trigger"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "previous_checkpoint_freed"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "image_program_failure"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_checkpoint", "root_wrap"):
+        CHECKPOINT_UNIT_MISSING,
+    ("test_top_cut", "random_cuts"):
+        MOUNT_MISSING,
+    ("test_top_cut", "cut_during_checkpoint_segments"):
+        MOUNT_MISSING,
+    ("test_top_cut", "cut_during_checkpoint_barrier"):
+        MOUNT_MISSING,
+    ("test_top_cut", "cut_during_checkpoint_root"):
+        MOUNT_MISSING,
+    ("test_top_cut", "cut_after_summary_before_checkpoint"):
+        MOUNT_MISSING,
+    ("test_top_cut", "cut_during_mount"):
+        MOUNT_MISSING,
+    ("test_top_cut", "program_fail_flush_cut"):
+        MOUNT_MISSING + "; it also needs the holding table and re-drive after a program failure, which are not yet built",
+    ("test_top_cut", "cut_after_open"):
+        MOUNT_MISSING,
+    ("test_top_cut", "double_cut"):
+        MOUNT_MISSING,
+    ("test_top_cut", "unmapped_trim_span"):
+        MOUNT_MISSING,
+    ("test_top_cut", "cut_during_root_switch"):
+        MOUNT_MISSING,
+    ("test_top_cut", "lost_record_orphan"):
+        MOUNT_MISSING,
+    ("test_top_cut", "checkpoint_dram_error_cut"):
+        MOUNT_MISSING,
+    ("test_top_cut", "mount_bad_summary"):
+        MOUNT_MISSING,
+    ("test_top_cut", "full_size_cut"):
+        MOUNT_MISSING,
 }
 
 

@@ -1,0 +1,481 @@
+import pytest
+import cocotb
+from cocotbext.axi import AxiResp
+
+from tb.env import Environment
+from tb.formats import (
+    DIE_ERASE,
+    DIE_PROGRAM,
+    DIE_PROGRAM_FAIL,
+    OP_FLUSH,
+    OP_READ,
+    OP_TRIM,
+    OP_WRITE,
+    STATUS_UNWRITTEN,
+    UNIT_ALLOC,
+    UNIT_CKPT,
+    position_ppa,
+)
+from tb.model import Geometry, checkpoint_pages, member_positions
+from tb.regs import CONTROL_CHECKPOINT, CONTROL_MOUNT, int_bit, stream_fields
+from tb.roots import checkpoint_programs, committed_root, newest_root, note_request, read_roots, run_checkpoint, stream_dwls
+from tb.runner import cocotb_cases, run_top
+
+GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
+FULL = Geometry.full()
+FULL_CASES = ["full_size_cut"]
+RANDOM_SEEDS = (1, 2, 3)
+
+# cycle bounds, besides the progress watchdog
+CHECKPOINT_CYCLES = 200_000
+MOUNT_CYCLES = 400_000
+WAIT_CYCLES = 200_000
+PROGRAM_CYCLES = 1_500
+ERASE_CYCLES = 3_500
+CUT_ROUNDS = 3
+# a full-size mount rebuilds every count from the 256 MiB bitmap, 16.8 M beats of DRAM reads
+FULL_MOUNT_CYCLES = 20_000_000
+
+
+async def formatted(dut, thresholds=None, timeout=None):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format(thresholds, timeout)
+    assert read_roots(env.nand, env.geometry), f"format reported mounted with no readable root to mount from after a cut (ROOT_SEQ {env.root_seq_seen})"
+    return env
+
+
+async def submit(env, op, lba, count=1, cold=False, limit=32):
+    while len(env.host.in_flight) + len(env.host.queue) >= limit:
+        await env.cycles(1)
+    return env.host.submit(op, lba, count, cold=cold)
+
+
+async def write_blocks(env, lbas, cold=False):
+    return [await submit(env, OP_WRITE, lba, 1, cold) for lba in lbas]
+
+
+async def wait_for(env, condition, what, timeout=WAIT_CYCLES):
+    await env.wait_until(condition, timeout, what, step=4)
+
+
+async def mount_and_check(env, thresholds=None, timeout=MOUNT_CYCLES):
+    problems = await env.mount_checked(thresholds, timeout)
+    problems += await env.check_by_reads()
+    report(env, problems, f"mount {len(env.mount_reads)}")
+
+
+def report(env, problems, what):
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, f"{len(problems)} problems after {what}, first: {problems[0]}"
+
+
+def newest_seq(env):
+    root = newest_root(read_roots(env.nand, env.geometry))
+    return root.root_seq if root is not None else 0
+
+
+class Traffic:
+    """Random reads, writes, trims and flushes over a range of LBAs until stopped."""
+
+    def __init__(self, env, lbas=2048, mix=(3, 5, 1, 1), max_blocks=8):
+        self.env = env
+        self.lbas = lbas
+        self.ops = [OP_READ] * mix[0] + [OP_WRITE] * mix[1] + [OP_TRIM] * mix[2] + [OP_FLUSH] * mix[3]
+        self.max_blocks = max_blocks
+        self.running = True
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        env = self.env
+        while self.running:
+            op = env.rng.choice(self.ops)
+            count = env.rng.randint(1, self.max_blocks)
+            await submit(env, op, env.rng.randrange(0, self.lbas - count + 1), count, env.rng.random() < 0.25)
+            if env.rng.random() < 0.3:
+                await env.cycles(env.rng.randint(1, 20))
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+def arrivals(env, since, unit, kind=DIE_PROGRAM, block=None):
+    return [
+        command
+        for command in env.channels.die_commands
+        if command.arrival >= since
+        and command.kind == kind
+        and command.header["unit"] == unit
+        and (block is None or command.header["block"] == block)
+    ]
+
+
+def confirmed(env, command):
+    return command.applied and command not in env.channels.unconfirmed and not command.status_pending
+
+
+async def cut_within(env, command, span, traffic=None):
+    """Cuts power at a random cycle of a command's run on the die, so that it is torn or lost."""
+    await wait_for(env, lambda: command.started, "the command to start on its die")
+    await env.cycles(env.rng.randrange(1, span))
+    if traffic is not None:
+        await traffic.stop()
+    await env.power_cut()
+
+
+# random cuts
+
+
+@cocotb.test()
+async def random_cuts(dut):
+    thresholds = {"CHECKPOINT_OPENS": 2}
+    env = await formatted(dut, thresholds)
+    for round_number in range(CUT_ROUNDS):
+        traffic = Traffic(env)
+        await env.cycles(env.rng.randint(2_000, 60_000))
+        if env.rng.random() < 0.5:
+            await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
+            await env.cycles(env.rng.randint(1, 20_000))
+        await traffic.stop()
+        await env.power_cut()
+        await mount_and_check(env, thresholds)
+    await env.finish()
+
+
+# cuts during a checkpoint
+
+
+async def checkpoint_cut(dut, phase):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 1536, 2))
+    await env.drain()
+    await env.flush()
+    traffic = Traffic(env, lbas=1024)
+    previous = newest_seq(env)
+    since = env.cycle
+    await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
+
+    if phase == "segments":
+        await wait_for(env, lambda: checkpoint_programs(env, since), "the first image program")
+        await cut_within(env, checkpoint_programs(env, since)[0], PROGRAM_CYCLES, traffic)
+    elif phase == "barrier":
+        dwls = -(-checkpoint_pages(env.geometry) // (3 * env.geometry.planes))
+        await wait_for(
+            env,
+            lambda: len(checkpoint_programs(env, since)) >= dwls and all(confirmed(env, command) for command in checkpoint_programs(env, since)),
+            "every image program confirmed",
+        )
+        roots_written = checkpoint_programs(env, since, image=False)
+        env.log.info(f"image of {dwls} die word lines confirmed, {len(roots_written)} root programs issued at the cut")
+        await traffic.stop()
+        await env.power_cut()
+    else:
+        await wait_for(env, lambda: checkpoint_programs(env, since, image=False), "the root program")
+        await cut_within(env, checkpoint_programs(env, since, image=False)[0], PROGRAM_CYCLES, traffic)
+    found = newest_seq(env)
+    env.log.info(f"cut in the checkpoint's {phase}: newest readable root {found}, the one before the request {previous}")
+    if phase != "root":
+        assert found == previous, f"a root {found} is on the media though the cut came before the root program"
+    assert found in (previous, previous + 1), f"newest readable root {found} after a cut in checkpoint {previous + 1}"
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def cut_during_checkpoint_segments(dut):
+    await checkpoint_cut(dut, "segments")
+
+
+@cocotb.test()
+async def cut_during_checkpoint_barrier(dut):
+    await checkpoint_cut(dut, "barrier")
+
+
+@cocotb.test()
+async def cut_during_checkpoint_root(dut):
+    await checkpoint_cut(dut, "root")
+
+
+@cocotb.test()
+async def cut_after_summary_before_checkpoint(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 600))
+    await env.drain()
+    flush = await env.flush()
+    root_seq = await env.regs.read("ROOT_SEQ")
+    await write_blocks(env, range(300, 340))
+    await env.cycles(env.rng.randint(1, 400))
+    assert await env.regs.read("ROOT_SEQ") == root_seq, "a checkpoint committed before the cut"
+    summaries = [command for command in arrivals(env, env.format_cycle, UNIT_ALLOC) if confirmed(env, command)]
+    env.log.info(f"flush completed at cycle {flush.completed}, {len(summaries)} stream programs confirmed, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def cut_during_mount(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 900))
+    await env.drain()
+    await env.flush()
+    await write_blocks(env, range(2000, 2040))
+    await env.cycles(500)
+    await env.power_cut()
+
+    first = len(env.channels.page_reads)
+    await env.program_layout()
+    await env.regs.write("CONTROL", CONTROL_MOUNT)
+    await wait_for(env, lambda: len(env.channels.page_reads) - first >= 8, "eight page reads of the first mount", timeout=MOUNT_CYCLES)
+    await env.cycles(env.rng.randint(1, 20_000))
+    assert not await env.regs.read("STATUS") & 1, "the first mount finished before the cut meant for it"
+    env.log.info(f"cut during mount after {len(env.channels.page_reads) - first} page reads")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+# cuts after failures and at stream changes
+
+
+@cocotb.test()
+async def program_fail_flush_cut(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 200))
+    await env.drain()
+    await env.flush()
+    failed = []
+
+    def fail_next_stream_program(command, cycle):
+        if failed or command.kind != DIE_PROGRAM or command.header["unit"] != UNIT_ALLOC:
+            return
+        header = command.header
+        env.nand.fail_program(command.die, header["planes"] & -header["planes"], block=header["block"], wl=header["page"] // 3)
+        failed.append(command)
+
+    env.channels.listeners["command"].append(fail_next_stream_program)
+    await write_blocks(env, range(400, 430))
+    await env.drain()
+    flush = env.host.submit(OP_FLUSH, 0, 1)
+    await wait_for(env, lambda: failed and any(status.command is failed[0] and status.fields["result"] == DIE_PROGRAM_FAIL for _, status in env.status_cycles), "the failed program's status")
+    await wait_for(env, lambda: flush.completed is not None, "the flush behind the failed program")
+    env.channels.listeners["command"].remove(fail_next_stream_program)
+    env.log.info(f"program of die {failed[0].die} block {failed[0].header['block']} failed, flush completed at {flush.completed}, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def cut_after_open(dut):
+    thresholds = {"RESERVE": 2, "GC_START": 4, "GC_STOP": 5}
+    env = await formatted(dut, thresholds)
+    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    lba = 0
+    while stream_fields(await env.regs.read("STREAM_HOT"))["sb"] == first:
+        assert lba < 4 * env.geometry.lbas, f"the hot stream kept superblock {first} through {lba} writes"
+        await submit(env, OP_WRITE, lba % 4096, 1)
+        if lba % 97 == 0:
+            await submit(env, OP_TRIM, (lba * 7) % 4096, 4)
+        if lba % 211 == 0:
+            await submit(env, OP_FLUSH, 0, 1)
+        lba += 1
+    env.log.info(f"hot stream left superblock {first} after {lba} writes, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
+    await env.finish()
+
+
+@cocotb.test()
+async def double_cut(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 700))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+    await mount_and_check(env)
+
+    root_seq = await env.regs.read("ROOT_SEQ")
+    await write_blocks(env, range(100, 400))
+    await env.drain()
+    await env.flush()
+    assert await env.regs.read("ROOT_SEQ") == root_seq, "a checkpoint committed between the mount and the second cut"
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def unmapped_trim_span(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 64))
+    await env.drain()
+    before = await env.regs.read("NEXT_SEQ")
+    for lba in range(4096, 8192, 256):
+        await submit(env, OP_TRIM, lba, 256)
+    await env.drain()
+    after_trim = await env.regs.read("NEXT_SEQ")
+    assert after_trim == before, f"a trim of 4,096 unmapped LBAs moved NEXT_SEQ from {before:#x} to {after_trim:#x}"
+    await write_blocks(env, range(4100, 4108))
+    await env.drain()
+    await env.flush()
+    after_write = await env.regs.read("NEXT_SEQ")
+    assert after_write == before + 8, f"eight one-block writes moved NEXT_SEQ from {before:#x} to {after_write:#x}"
+    await env.power_cut()
+    await mount_and_check(env)
+    resumed = await env.regs.read("NEXT_SEQ")
+    assert (resumed - after_write) % (1 << 32) < 1 << 31, f"NEXT_SEQ resumed at {resumed:#x}, below {after_write:#x}"
+    await env.finish()
+
+
+@cocotb.test()
+async def cut_during_root_switch(dut):
+    env = await formatted(dut)
+    per_superblock = env.geometry.dies * env.geometry.wls
+    lba = 0
+    while newest_seq(env) < per_superblock:
+        await write_blocks(env, range(lba, lba + 2))
+        lba += 2
+        await env.drain()
+        request = await note_request(env)
+        await committed_root(env, request, CHECKPOINT_CYCLES)
+    assert all(root.block == 0 for root in read_roots(env.nand, env.geometry)), "a root reached root superblock 1 before 0 was full"
+
+    since = env.cycle
+    await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
+    await wait_for(env, lambda: arrivals(env, since, UNIT_CKPT, DIE_ERASE, block=1), "the erase of root superblock 1")
+    erase = arrivals(env, since, UNIT_CKPT, DIE_ERASE, block=1)[0]
+    await cut_within(env, erase, ERASE_CYCLES + PROGRAM_CYCLES)
+    found = newest_seq(env)
+    env.log.info(f"cut during the switch to root superblock 1: newest readable root {found}")
+    assert found in (per_superblock, per_superblock + 1), f"newest readable root {found} after a cut at root {per_superblock + 1}"
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def lost_record_orphan(dut):
+    env = await formatted(dut)
+    target = 77
+    await write_blocks(env, [target])
+    await env.drain()
+    await env.flush()
+    request = await note_request(env)
+    await committed_root(env, request, CHECKPOINT_CYCLES)
+
+    # the hot record moving the target stays in an unprogrammed die word line, the cold one programs
+    since = env.cycle
+    await write_blocks(env, [target])
+    await env.drain()
+    await write_blocks(env, [target] + list(range(5000, 5000 + 2 * 12 * env.geometry.planes)), cold=True)
+    await env.drain()
+    await wait_for(env, lambda: any(confirmed(env, command) for command in arrivals(env, since, UNIT_ALLOC)), "a confirmed cold stream program")
+    env.log.info(f"{len(arrivals(env, since, UNIT_ALLOC))} stream programs since the hot overwrite, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def checkpoint_dram_error_cut(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 500))
+    await env.drain()
+    await env.flush()
+    root_seq = await env.regs.read("ROOT_SEQ")
+
+    # both write-backs of the line holding LBA 100 fail, so the drain cannot complete
+    await write_blocks(env, [100])
+    await env.drain()
+    line = env.layout.MAP_BASE + 4 * (100 & ~15)
+    env.dram.inject_error(True, line, line + 64, AxiResp.SLVERR, count=2)
+    await env.regs.write("INT_STATUS", 0xFFFF)
+    await run_checkpoint(env, CHECKPOINT_CYCLES)
+    status = await env.regs.read("INT_STATUS")
+    problems = []
+    if not status & int_bit("CHECKPOINT_FAIL"):
+        problems.append(f"INT_STATUS {status:#06x} lacks CHECKPOINT_FAIL after two write-back errors in the drain")
+    if await env.regs.read("ROOT_SEQ") != root_seq or newest_seq(env) != root_seq:
+        problems.append("a root committed over a failed write-back")
+    report(env, problems, "a checkpoint with a failed drain")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def mount_bad_summary(dut):
+    env = await formatted(dut)
+    hot = newest_root(read_roots(env.nand, env.geometry)).streams[0]
+    await write_blocks(env, range(0, 1200))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    # the summary of word line 1 on the first member die reads uncorrectable, later word lines do not
+    wl, die = stream_dwls(env.geometry, hot.mask)[env.geometry.dies]
+    positions = member_positions(hot.mask >> 4 * die & 0xF)
+    env.nand.inject_uncorrectable(position_ppa(die, hot.sb, wl, positions[-1]))
+    lost = set()
+    for position in positions:
+        content = env.nand.slot(position_ppa(die, hot.sb, wl, position))
+        if content is not None and content[0] is not None and content[0].tag is not None:
+            lost.add(content[1])
+    for lba in lost:
+        version = env.model.current(lba)
+        version.outcomes = frozenset(set(version.outcomes) | {(STATUS_UNWRITTEN, None)})
+    env.log.info(f"summary of die {die} word line {wl} in superblock {hot.sb} made uncorrectable, {len(lost)} LBAs may lose their records")
+
+    await env.regs.write("INT_STATUS", 0xFFFF)
+    lost_before = await env.regs.read("ERR_SUMMARY_LOST")
+    problems = await env.mount_checked()
+    if await env.regs.read("ERR_SUMMARY_LOST") <= lost_before:
+        problems.append("ERR_SUMMARY_LOST did not count the skipped summary")
+    if not await env.regs.read("INT_STATUS") & int_bit("SUMMARY_LOST"):
+        problems.append("SUMMARY_LOST not raised for the skipped summary")
+    problems += await env.check_by_reads()
+    report(env, problems, "a mount over an uncorrectable summary")
+    await env.finish()
+
+
+# full size
+
+
+@cocotb.test()
+async def full_size_cut(dut):
+    env = await formatted(dut)
+    dies = env.geometry.dies
+    lbas = list(range(0, 47 * dies, 1))
+    await write_blocks(env, lbas)
+    await env.drain()
+    await env.flush()
+    since = env.cycle
+    more = list(range(1_000_000, 1_000_000 + 23 * dies))
+    await write_blocks(env, more)
+    await wait_for(env, lambda: arrivals(env, since, UNIT_ALLOC), "a program of the second batch", timeout=2_000_000)
+    await cut_within(env, arrivals(env, since, UNIT_ALLOC)[0], PROGRAM_CYCLES)
+    problems = await env.mount_checked(timeout=FULL_MOUNT_CYCLES)
+    problems += await env.check_by_reads(lbas + more)
+    report(env, problems, "a mount at full size")
+    await env.finish(lbas=lbas + more)
+
+
+SMALL_CASES = [
+    (case, seed)
+    for case in cocotb_cases(__file__)
+    if case not in FULL_CASES
+    for seed in (RANDOM_SEEDS if case == "random_cuts" else (1,))
+]
+
+
+@pytest.mark.parametrize("case,seed", SMALL_CASES)
+def test_top_cut(case, seed):
+    run_top("test_top_cut", "cut", GEOMETRY, testcase=case, seeds=(seed,))
+
+
+@pytest.mark.parametrize("case", FULL_CASES)
+def test_top_cut_full(case):
+    run_top("test_top_cut", "cut_full", FULL, testcase=case)
