@@ -52,8 +52,9 @@ First review
      - A failed slot stays unconfirmed until its re-driven copy programs, reads of it are served
        from the handle, and a barrier waits for the copies, whose die word lines are padded and
        issued at once. (Program failure, Barriers)
-     - not yet written: ``test_program_fail_flush_cut``, ``test_program_fail_gc_erase_cut``,
-       ``test_read_failed_slot``
+     - ``dv/top/test_top_cut.py`` ``program_fail_flush_cut`` (cut once the flush behind the
+       failed program completes), an expected failure until mount is built; not yet written:
+       ``test_program_fail_gc_erase_cut``, ``test_read_failed_slot``
    * - DR-4
      - The host moves X from P to Q, clearing P, while GC's compare-and-swap for P is in flight.
        It fails and GC clears P again, so the count drops by two. Repeated, a superblock reaches
@@ -77,8 +78,8 @@ First review
      - unit level: ``dv/unit/alloc/test_alloc.py`` checks the successor and its OPEN records
        before the last word line, and ``dv/unit/valid/test_valid_tracker.py``
        ``pool_grants_and_reserve`` checks the reserve-plus-one rule; top level:
-       ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``; ``test_cut_after_open`` not yet
-       written
+       ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``; the cut: ``dv/top/test_top_cut.py``
+       ``cut_after_open``, an expected failure until mount is built
    * - DR-6
      - After a mount the streams open fresh superblocks whose open records have nowhere to go. A
        write flushed there is lost at a second cut before the next checkpoint.
@@ -86,7 +87,7 @@ First review
      - Mount commits a root before it reports mounted, and that root names, as a resume
        position, the superblock where each stream continues, fresh or not, so the next mount
        scans it. (Resume)
-     - not yet written: ``test_double_cut``
+     - ``dv/top/test_top_cut.py`` ``double_cut``, an expected failure until mount is built
    * - DR-7
      - A deallocate of an unmapped range takes a sequence number per LBA without records, so
        neither the record-count trigger nor the throttle fires, and a later flushed record falls
@@ -94,7 +95,8 @@ First review
      - data loss
      - Only changes take sequence numbers, so they are dense, and the trigger and throttle use
        the span from the last committed S0. (Sequence numbers, Throttle)
-     - not yet written: ``test_unmapped_trim_span``, ``test_throttle``
+     - ``dv/top/test_top_cut.py`` ``unmapped_trim_span`` (NEXT_SEQ unchanged by the trim, then
+       cut and mount), an expected failure until mount is built; ``test_throttle`` not yet written
    * - DR-8
      - Reset cuts a program between its header and its slot beats. A mount read is taken as the
        next slot beat, and queued programs later fetch buffers that were forfeited and reused.
@@ -126,7 +128,9 @@ First review
      - wear-out, then hang
      - Checkpoint images go to superblocks from the free pool. Superblocks 0 and 1 hold an
        append-only log of roots, one die word line each, searched at mount. (Checkpoint, Roots)
-     - not yet written: ``test_root_wrap``, ``test_cut_during_root``
+     - ``dv/top/test_top_checkpoint.py`` ``root_wrap`` (49 roots at ``small``, both switches);
+       ``dv/top/test_top_cut.py`` ``cut_during_checkpoint_root`` and ``cut_during_root_switch``.
+       The first fails until the checkpoint unit is wired in, the cuts until mount is built
    * - DR-12
      - Pacing counted only data slots while summary and padding slots also use space, so the
        pool lost about one superblock every 47 victims and the GC stream's opens then ate the
@@ -152,7 +156,9 @@ First review
        clears P1 and sets P2, and P0, set in the checkpoint's bitmap, stays set.
      - count invariant broken after most cuts
      - Replay clears both the record's old PPA and the PPA the map holds. (Replay)
-     - not yet written: ``test_random_cuts``
+     - ``dv/top/test_top_cut.py`` ``random_cuts`` (three seeds, three cuts each) and
+       ``lost_record_orphan``, with the counts checked after every mount; expected failures until
+       mount is built
    * - DR-15
      - A second write-back error during the checkpoint drain leaves DRAM stale and the checkpoint
        commits anyway. Separately, an uncorrectable summary ends a die's scan and loses the
@@ -161,7 +167,8 @@ First review
      - A write-back error during the drain abandons the checkpoint without a root. Mount counts
        and skips an uncorrectable summary and ends a superblock only at a word line that reads
        erased on every die. (Checkpoint, Scan)
-     - not yet written: ``test_ckpt_dram_error_cut``, ``test_mount_bad_summary``
+     - ``dv/top/test_top_cut.py`` ``checkpoint_dram_error_cut`` and ``mount_bad_summary``,
+       expected failures until mount is built
 
 Second review
 =============

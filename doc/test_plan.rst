@@ -205,8 +205,6 @@ Map cache
        orphan is cleared later by GC
    * - ``test_throttle``
      - a run that reaches the span limit holds changes but not lookups (DR-7)
-   * - ``test_unmapped_trim_span``
-     - a large trim of unmapped LBAs takes no sequence numbers; write, flush, cut, mount (DR-7)
    * - ``test_map_refetch_spare``
      - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
        takes the spare MSHR with no stall and no hang
@@ -293,9 +291,6 @@ Streams, GC and the erase gate
 
    * - test
      - stimulus and check
-   * - ``test_gate_zero_count_cut``
-     - overwrite the last valid slot of a closed superblock, force its reuse, cut before the
-       record's word line programs, mount, read back (DR-1)
    * - ``gate_read_epoch`` (``dv/top/test_top_gc_gate.py``)
      - the hot stream's first superblock is filled, overwritten down to 12 live LBAs and then
        emptied by host overwrites while die 0 is held not ready. One host read of die 0 is accepted
@@ -332,8 +327,6 @@ Streams, GC and the erase gate
        reserve plus one, then an uncorrectable slot in every closed superblock and 3,000 writes,
        trims and flushes. No hang, every trim and flush completes, the pool never falls below
        RESERVE in any cycle, and the end checks pass (DR-5)
-   * - ``test_cut_after_open``
-     - cut right after a stream moves to its successor, mount, read back (DR-5)
    * - ``test_refresh_during_gc``
      - refresh requested while the same superblock is collected, then the superblock reused and
        filled; the stale request is dropped (DR-2)
@@ -356,8 +349,6 @@ Media errors
 
    * - test
      - stimulus and check
-   * - ``test_program_fail_flush_cut``
-     - program failure while a flush waits, then cut, mount, read back (DR-3)
    * - ``test_program_fail_gc_erase_cut``
      - program failure on a GC destination word line, the victim's erase, cut, mount (DR-3)
    * - ``test_read_failed_slot``
@@ -385,8 +376,169 @@ Media errors
    * - ``test_erase_fail_open``
      - erase failure at open; the superblock opens without the block and the OPEN mask says so
 
-Checkpoint, roots and mount
----------------------------
+Checkpoints and roots
+---------------------
+
+The checkpoint cases (``dv/top/test_top_checkpoint.py``, at ``small``) read roots and image pages
+straight from the NAND model's arrays and decode them by the formats of the interface
+specification (Checkpoint and root). The decoder is ``dv/tb/roots.py``, and ``dv/tb/test_roots.py``
+checks it on hand-built media. Before each request the testbench notes ROOT_SEQ, NEXT_SEQ, the
+stream registers, the roots on the media and, for every LBA, the versions that a change numbered
+below S0 may still show: the newest completed one and every one accepted after it. Once the root
+has committed it checks the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - item
+     - check
+   * - root header
+     - magic, the build's parameters, root sequence one above ROOT_SEQ before the request, S0 not
+       below NEXT_SEQ before the request (exactly it with no traffic), ``fresh`` only from format
+   * - root place
+     - root n at the n-th die word line of the log after format: word line 0 on dies 0 to D-1, then
+       word line 1, skipping excluded dies, then the other root superblock from word line 0
+   * - checkpoint list
+     - 1 to 4 distinct data superblocks, none of them in the previous root's list, each with
+       word line and die 0 and the mask of its good blocks, and no more than the image needs
+   * - stream positions
+     - a superblock that the stream held between request and commit, with the mask of its good
+       blocks, every earlier die word line in stream order confirmed at the commit, and its own
+       die word line not confirmed before the request
+   * - other entries
+     - no resume positions, the exclusion mask of the root superblock, zero reserved bits and
+       zero entries past entry 94
+   * - image
+     - every slot reads ``OK``. Each map entry is unmapped, poisoned or a slot whose data and
+       out-of-band LBA belong to one of the noted versions. The bad-block part equals the table
+       firmware wrote plus any block the case retired. With no map change after the request the
+       bitmap holds exactly the slots of the image map, and the superblock table's counts equal
+       the image bitmap. A fresh image has zero read counts and counts
+   * - registers
+     - ROOT_SEQ and CHECKPOINT_SEQ of the new root, ``ROOT_SB`` naming the superblock of the next
+       root, ``CHECKPOINTING`` low
+
+A checkpoint that has not ended after 200,000 cycles fails, besides the progress watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - stimulus and check
+   * - ``format_root``
+     - after format exactly one root, root 1 at word line 0 of die 0 in root superblock 0, with S0
+       1 and ``fresh``. Its stream positions name the superblocks of the stream registers at their
+       first die word line, its checkpoint superblocks read ``CHECKPOINT``, the fresh image takes
+       one die word line, and NEXT_SEQ is 1
+   * - ``format_root_excluded_die``
+     - the same with plane 0 of die 0 factory bad in root superblock 0; root 1 goes to die 1 and
+       the exclusion mask has bit 0 set
+   * - ``checkpoint_in_traffic``
+     - a checkpoint requested in random reads, writes, trims and flushes over 2,048 LBAs; the
+       next root sequence and an image that matches the model
+   * - ``checkpoint_done_interrupt``
+     - a checkpoint with no traffic; the exact image checks, S0 equal to NEXT_SEQ, and the
+       registers. ``CHECKPOINT_DONE`` is set and ``CHECKPOINT_FAIL`` is not, ``o_irq`` follows
+       ``INT_ENABLE`` and falls when the bit is cleared by writing 1
+   * - ``checkpoint_opens_trigger``
+     - CHECKPOINT_OPENS 2 and sequential writes with no request; a root follows once the streams
+       have opened two superblocks since format, and not before
+   * - ``previous_checkpoint_freed``
+     - a second checkpoint; the superblocks of the first go from ``CHECKPOINT`` through the erase
+       gate to ``FREE`` within 100,000 cycles, are not erased on the way, and FREE_POOL changes by
+       the superblocks freed less those taken
+   * - ``image_program_failure``
+     - a program failure on one plane of the first image program; ``CHECKPOINT_FAIL`` and not
+       ``CHECKPOINT_DONE``, ROOT_SEQ, CHECKPOINT_SEQ and the roots on the media unchanged. The
+       next checkpoint commits, with the failed block in its bad-block part
+   * - ``root_wrap``
+     - 48 checkpoints after format at ``small`` (24 roots per root superblock), each after a few
+       writes and checked in full. Root superblock 1 is erased only between roots 24 and 25 and
+       root superblock 0 only between roots 48 and 49, which leaves root 49 alone in superblock 0
+       and roots 25 to 48 in superblock 1 (DR-11)
+
+Power cuts and mount
+--------------------
+
+A cut (``Environment.power_cut``) falls on a clock edge. The NAND model loses every program and
+erase whose status has not transferred to the block and tears the pages of any that had started,
+read buffers still at the channel controllers are dropped, DRAM is cleared, and the block is reset.
+Firmware then programs the layout and sets MOUNT (``Environment.mount_checked``).
+
+Before each mount the model computes from the media the reads allowed: root probes (slot 0 of a
+lower page of plane 0 in superblocks 0 and 1, at most 2D x (ceil(log2 W) + 4) of them), one read
+per image part on each page of the checkpoint named by the newest root, the summary slots of the
+scanned superblocks, and every page of each die's tail word line (and of the programmed word line
+below a tail whose summary is unreadable). Every page read between the MOUNT write and
+``MOUNTED`` is checked against this set. A read outside it fails, and so does an image part,
+summary slot or tail page left unread. ROOT_SEQ after mount must be one above the newest root
+on the media. The number of reads and of tail-check pages is logged beside the mount-read target.
+Then every LBA is read back against the model, in which each LBA may give its newest outcome
+acknowledged before a completed flush or that of any later write or trim, and the map, bitmap and
+counts are checked as at the end of every test.
+
+A mount that has not ended after 400,000 cycles at ``small`` (20,000,000 at ``full``, where the
+count rebuild alone reads 16.8 million bitmap beats) fails, besides the progress watchdog, and so
+does a wait of a case for its cut point after 200,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case (``dv/top/test_top_cut.py``)
+     - stimulus and check
+   * - ``random_cuts``
+     - seeds 1 to 3, CHECKPOINT_OPENS 2. Three rounds of random traffic over 2,048 LBAs, now and
+       then a checkpoint request, and a cut 2,000 to 80,000 cycles in, each followed by a mount
+       and the checks above (DR-14)
+   * - ``cut_during_checkpoint_segments``
+     - cut at a random cycle of the first image program; no new root is on the media and mount
+       uses the previous one
+   * - ``cut_during_checkpoint_barrier``
+     - cut once every image program is confirmed, before or while the root is programmed
+   * - ``cut_during_checkpoint_root``
+     - cut at a random cycle of the root program; mount uses the previous root or the new one if
+       it reads whole (DR-11)
+   * - ``cut_after_summary_before_checkpoint``
+     - 600 writes and a flush, 40 more writes, cut up to 400 cycles later with no checkpoint
+       since format; mount replays the journal
+   * - ``cut_during_mount``
+     - cut, then a second cut at a random cycle after the first mount's eighth page read, then a
+       full mount
+   * - ``program_fail_flush_cut``
+     - a program failure on one plane of the next stream program, a flush behind it, and a cut
+       as soon as the flush completes (DR-3)
+   * - ``cut_after_open``
+     - RESERVE 2, GC_START 4, GC_STOP 5; writes with trims and flushes until the hot stream moves
+       to its successor, then a cut (DR-5)
+   * - ``double_cut``
+     - cut, mount, 300 writes and a flush, a second cut with no checkpoint since the mount, and
+       mount again (DR-6)
+   * - ``unmapped_trim_span``
+     - a trim of 4,096 unmapped LBAs leaves NEXT_SEQ unchanged, eight writes move it by eight,
+       then flush, cut and mount; NEXT_SEQ resumes at or above its value at the cut (DR-7)
+   * - ``cut_during_root_switch``
+     - checkpoints until root superblock 0 is full, then a cut at a random cycle of the erase of
+       root superblock 1 or of the root program after it; mount finds root 24 or 25 (DR-11)
+   * - ``lost_record_orphan``
+     - LBA 77 written, flushed and checkpointed, overwritten in the hot stream, whose die word
+       line stays open, and again in the cold stream, whose die word line programs; cut. The
+       counts must equal the set bits after mount (DR-14)
+   * - ``checkpoint_dram_error_cut``
+     - both write-backs of one dirty map line fail during the drain; ``CHECKPOINT_FAIL`` and no
+       new root, then cut and mount (DR-15)
+   * - ``mount_bad_summary``
+     - 1,200 writes and a flush, a cut, then the primary summary of word line 1 on the first die
+       of the hot stream's superblock made uncorrectable. Mount skips it, counts it in
+       ERR_SUMMARY_LOST and raises ``SUMMARY_LOST``. The LBAs of that die word line may read
+       unwritten, and every other flushed LBA reads back (DR-15)
+   * - ``full_size_cut``
+     - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
+       the first program among them, then mount and a read of every LBA written
+
+Not yet written:
 
 .. list-table::
    :header-rows: 1
@@ -394,39 +546,18 @@ Checkpoint, roots and mount
 
    * - test
      - stimulus and check
-   * - ``test_cut_during_checkpoint``
-     - cut at random points of a checkpoint, image and root included; mount uses the previous
-       root
-   * - ``test_ckpt_dram_error_cut``
-     - DRAM write error twice during the drain abandons the checkpoint; cut, mount (DR-15)
-   * - ``test_mount_bad_summary``
-     - uncorrectable summary in the middle of a die's log is skipped and later word lines are
-       replayed (DR-15)
-   * - ``test_root_wrap``
-     - many checkpoints at ``small`` so the root log moves between superblocks 0 and 1 (DR-11)
-   * - ``test_cut_during_root``
-     - cut during a root program, the torn root is ignored (DR-11)
+   * - ``test_gate_zero_count_cut``
+     - overwrite the last valid slot of a closed superblock, force its reuse, cut before the
+       record's word line programs, mount, read back (DR-1)
    * - ``test_root_search_excluded_die``
      - a root superblock with an excluded die and with stale roots in a block that failed its
        erase; mount picks the newest root (R2-3)
    * - ``test_cut_torn_tail``
      - cut during a program with the summary page readable; the tail check drops the word line,
        a second mount still drops it through PREV_DROPPED (R2-1)
-   * - ``test_double_cut``
-     - cut, mount, write and flush, cut again before any checkpoint, mount, read back (DR-6)
    * - ``test_repeated_short_mounts``
      - twenty cuts each shortly after mount reports mounted; the free pool does not shrink, and
        the ninth mount without a checkpoint takes one (R2-4)
-   * - ``test_mount_reads``
-     - cuts at random cycles on ``small``, each followed by a mount whose reads are counted from
-       the channel controllers' read log. Before the mount the model computes from the media the
-       reads allowed: root probes (slot 0 of a lower page of plane 0 in superblocks 0 and 1, at
-       most 2D x (ceil(log2 W) + 4) of them), one read per image part on each page of the
-       checkpoint named by the newest root, the summary slots of the scanned superblocks, and
-       every page of each die's tail word line (and of the programmed word line below a tail
-       whose summary is unreadable). A read outside this set fails, and so does an image part,
-       summary slot or tail page left unread. The number of reads and of tail-check pages is
-       reported beside the mount-read target
    * - ``test_format``
      - format on a fresh NAND model, cut at once, mount finds the first root; format with
        ``PRECLEARED`` on a zeroed DRAM; format of a used NAND model whose root superblock 1 holds
@@ -472,8 +603,9 @@ Random tests
        seeds
    * - ``test_random_errors``
      - the same with random program, erase, uncorrectable and DRAM errors
-   * - ``test_random_cuts``
-     - cuts at random cycles followed by mount, invariants checked after every mount (DR-14)
+   * - ``random_cuts`` (``dv/top/test_top_cut.py``)
+     - cuts at random cycles followed by mount, invariants checked after every mount (DR-14), as
+       described under Power cuts and mount
    * - ``wa_random_overwrite`` (``dv/top/test_top_gc_wa.py``)
      - ``wa`` geometry: sequential fill, then uniform random 4 KiB overwrites of 3N blocks;
        write amplification over the last 2N blocks within 5% of the model's on the same trace, and
