@@ -1,11 +1,15 @@
 import random
+from types import SimpleNamespace
 
 from tb.buffers import SlotData
-from tb.formats import OOB_NONE, POSITION, ROOT_HEADER, ROOT_MAGIC, SLOT_BYTES, Ppa
-from tb.model import Geometry, checkpoint_parts
+from tb.formats import OOB_NONE, POSITION, ROOT_HEADER, ROOT_MAGIC, SLOT_BYTES, UNIT_ALLOC, Ppa
+from tb.model import Geometry, ReferenceModel, checkpoint_parts
 from tb.nand import NandArray
 from tb.roots import (
+    Request,
     bad_block_table,
+    check_image,
+    check_root,
     decode_root,
     expected_location,
     image_dwls,
@@ -15,6 +19,7 @@ from tb.roots import (
     read_image,
     read_roots,
     root_ppa,
+    versions_in_effect,
 )
 
 GEOMETRY = Geometry(dies=2, planes=2, sbs=16, wls=6, lbas=2000)
@@ -117,3 +122,78 @@ def test_bad_block_table_bits():
     table = bad_block_table(GEOMETRY, {(1, 1, 3)})
     index = 3 * 256 + 1 * 4 + 1
     assert table[index // 8] == 1 << index % 8 and sum(table) == table[index // 8]
+
+
+def image_slots(parts):
+    slots = []
+    for name in part_names(GEOMETRY, False):
+        raw = bytes(parts.get(name, b""))
+        count = checkpoint_parts(GEOMETRY)[part_names(GEOMETRY, False).index(name)]
+        raw = raw + bytes(count * SLOT_BYTES - len(raw))
+        slots += [raw[SLOT_BYTES * index : SLOT_BYTES * (index + 1)] for index in range(count)]
+    return slots
+
+
+def test_image_checked_against_the_model():
+    nand = NandArray(GEOMETRY.dies, GEOMETRY.planes, GEOMETRY.sbs, GEOMETRY.wls)
+    model = ReferenceModel(GEOMETRY)
+    placed = {5: (Ppa(0, 0, 4, 0, 0), 0x55), 6: (Ppa(1, 1, 4, 1, 2), 0x66)}
+    for lba, (ppa, tag) in placed.items():
+        model.complete(model.accept_write(lba, [tag]), 10)
+        nand.store(ppa, SlotData(tag=tag), lba, lba)
+
+    entries = bytearray(4 * GEOMETRY.lbas)
+    bitmap = bytearray(3 * GEOMETRY.wls * 128)
+    for lba, (ppa, _) in placed.items():
+        entries[4 * lba : 4 * lba + 4] = ppa.pack().to_bytes(4, "little")
+        index = ppa.bitmap_index & ((1 << 21) - 1)
+        bitmap[index // 8] |= 1 << index % 8
+    table = bytearray(8 * GEOMETRY.sbs)
+    for sb, word in ((0, 6 << 17), (1, 6 << 17), (4, 2 << 20 | 2 << 17)):
+        table[8 * sb : 8 * sb + 8] = word.to_bytes(8, "little")
+    parts = {"map": entries, ("bitmap", 4): bitmap, "bad_blocks": bad_block_table(GEOMETRY, set()), "sb_table": table}
+
+    def checked(parts):
+        media = NandArray(GEOMETRY.dies, GEOMETRY.planes, GEOMETRY.sbs, GEOMETRY.wls)
+        media.pages = dict(nand.pages)
+        root = decode_root(root_bytes(2, 3, [(3, ALL_GOOD)]))
+        slots = image_slots(parts)
+        for index, page in enumerate(image_pages(GEOMETRY, root)):
+            for slot in range(4):
+                if 4 * index + slot < len(slots):
+                    media.store(Ppa(*page, slot), SlotData(payload=slots[4 * index + slot]), OOB_NONE, 0)
+        request = Request(0, model.order, 3, 1, 1, {}, {lba: versions_in_effect(history) for lba, history in model.history.items()}, {}, [])
+        bench = SimpleNamespace(geometry=GEOMETRY, nand=media, model=model)
+        return check_image(bench, root, request, fresh=False, exact=True)[1]
+
+    assert checked(parts) == []
+
+    # LBA 7 pointing at LBA 5's slot, a stray bitmap bit, and a wrong count
+    wrong = dict(parts, map=bytearray(entries))
+    wrong["map"][28:32] = placed[5][0].pack().to_bytes(4, "little")
+    assert any("LBA 0x7" in problem for problem in checked(wrong))
+    stray = dict(parts)
+    stray[("bitmap", 4)] = bytearray(bitmap)
+    stray[("bitmap", 4)][100] |= 1
+    problems = checked(stray)
+    assert any("no LBA of the image map" in problem for problem in problems)
+    assert any("count 2, its image bitmap 3" in problem for problem in problems)
+
+
+def test_format_root_checked():
+    nand = NandArray(GEOMETRY.dies, GEOMETRY.planes, GEOMETRY.sbs, GEOMETRY.wls)
+    streams = [(stream, (5 + stream, 0, 0, ALL_GOOD)) for stream in range(3)]
+    erases = [(5, die, 0b11, 5 + stream, UNIT_ALLOC, 0) for stream in range(3) for die in range(GEOMETRY.dies)]
+    bench = SimpleNamespace(geometry=GEOMETRY, nand=nand, channels=SimpleNamespace(erases=erases), status_cycles=[])
+    request = Request(0, 0, 0, 0, 0, {}, {}, {}, [])
+
+    def checked(data, location=(0, 0, 0)):
+        root = decode_root(data, *location)
+        return check_root(bench, root, request, 100, fresh=True)
+
+    assert checked(root_bytes(1, 1, [(3, ALL_GOOD)], streams, fresh=True)) == []
+    assert any("root sequence" in problem for problem in checked(root_bytes(2, 1, [(3, ALL_GOOD)], streams, fresh=True)))
+    assert any("expected at root superblock 0 word line 0 die 0" in problem for problem in checked(root_bytes(1, 1, [(3, ALL_GOOD)], streams, fresh=True), (0, 0, 1)))
+    assert any("mask" in problem for problem in checked(root_bytes(1, 1, [(3, 0x11)], streams, fresh=True)))
+    assert any("not one of" in problem for problem in checked(root_bytes(1, 1, [(3, ALL_GOOD)], [(0, (9, 0, 0, ALL_GOOD))] + streams[1:], fresh=True)))
+    assert any("fresh flag" in problem for problem in checked(root_bytes(1, 1, [(3, ALL_GOOD)], streams)))
