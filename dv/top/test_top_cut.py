@@ -117,12 +117,14 @@ def confirmed(env, command):
     return command.applied and command not in env.channels.unconfirmed and not command.status_pending
 
 
-async def cut_within(env, command, span, traffic=None):
+async def cut_within(env, command, span, traffic=None, before_cut=None):
     """Cuts power at a random cycle of a command's run on the die, so that it is torn or lost."""
     await wait_for(env, lambda: command.started, "the command to start on its die")
     await env.cycles(env.rng.randrange(1, span))
     if traffic is not None:
         await traffic.stop()
+    if before_cut is not None:
+        before_cut()
     await env.power_cut()
 
 
@@ -158,9 +160,14 @@ async def checkpoint_cut(dut, phase):
     since = env.cycle
     await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
 
+    root_started = []
+
+    def note_root():
+        root_started.append(any(command.started for command in checkpoint_programs(env, since, image=False)))
+
     if phase == "segments":
         await wait_for(env, lambda: checkpoint_programs(env, since), "the first image program")
-        await cut_within(env, checkpoint_programs(env, since)[0], PROGRAM_CYCLES, traffic)
+        await cut_within(env, checkpoint_programs(env, since)[0], PROGRAM_CYCLES, traffic, note_root)
     elif phase == "barrier":
         dwls = -(-checkpoint_pages(env.geometry) // (3 * env.geometry.planes))
         await wait_for(
@@ -168,17 +175,16 @@ async def checkpoint_cut(dut, phase):
             lambda: len(checkpoint_programs(env, since)) >= dwls and all(confirmed(env, command) for command in checkpoint_programs(env, since)),
             "every image program confirmed",
         )
-        roots_written = checkpoint_programs(env, since, image=False)
-        env.log.info(f"image of {dwls} die word lines confirmed, {len(roots_written)} root programs issued at the cut")
         await traffic.stop()
+        note_root()
         await env.power_cut()
     else:
         await wait_for(env, lambda: checkpoint_programs(env, since, image=False), "the root program")
-        await cut_within(env, checkpoint_programs(env, since, image=False)[0], PROGRAM_CYCLES, traffic)
+        await cut_within(env, checkpoint_programs(env, since, image=False)[0], PROGRAM_CYCLES, traffic, note_root)
     found = newest_seq(env)
-    env.log.info(f"cut in the checkpoint's {phase}: newest readable root {found}, the one before the request {previous}")
-    if phase != "root":
-        assert found == previous, f"a root {found} is on the media though the cut came before the root program"
+    env.log.info(f"cut in the checkpoint's {phase} (root program started: {root_started[0]}): newest readable root {found}, the one before the request {previous}")
+    if not root_started[0]:
+        assert found == previous, f"root {found} is on the media though its program had not started at the cut"
     assert found in (previous, previous + 1), f"newest readable root {found} after a cut in checkpoint {previous + 1}"
     await mount_and_check(env)
     await env.finish()
