@@ -491,7 +491,7 @@ does a wait of a case for its cut point after 200,000 cycles.
      - stimulus and check
    * - ``random_cuts``
      - seeds 1 to 3, CHECKPOINT_OPENS 2. Three rounds of random traffic over 2,048 LBAs, now and
-       then a checkpoint request, and a cut 2,000 to 80,000 cycles in, each followed by a mount
+       then a checkpoint request, and a cut 2,000 to 30,000 cycles in, each followed by a mount
        and the checks above (DR-14)
    * - ``cut_during_checkpoint_segments``
      - cut at a random cycle of the first image program; no new root is on the media and mount

@@ -555,7 +555,7 @@ class Environment:
         Returns the problems found; the counts are logged beside the mount-read target."""
         roots = read_roots(self.nand, self.geometry)
         if not roots:
-            raise AssertionError(f"no readable root on the media to mount from (ROOT_SEQ read {self.root_seq_seen} before the cut)")
+            raise AssertionError(f"no readable root on the media to mount from (ROOT_SEQ read {self.root_seq_seen} after the last format or mount)")
         expected = expected_mount_reads(self.geometry, self.nand.peek)
         first = len(self.channels.page_reads)
         start = self.cycle

@@ -16,8 +16,8 @@ CHECKPOINT_UNIT_MISSING = (
     "and ROOT_SEQ 0, so the case stops at its first root check"
 )
 MOUNT_MISSING = (
-    "needs the mount sequencer, which is not built into the block; while the checkpoint unit is not wired in, format "
-    "also leaves no root to mount from and the case stops right after format"
+    "needs the mount sequencer, which is not built into the block, and a root from format, which needs the checkpoint "
+    "unit; a case that takes checkpoints stops after format, the others at their first mount"
 )
 
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
