@@ -1,7 +1,9 @@
 module dcf_dram_port
   import dcf_pkg::*;
 #(
-    parameter int WRITE_ORDER_DEPTH = 4
+    parameter int WRITE_ORDER_DEPTH = 4,
+    parameter int READS_TRACKED = 64,
+    parameter int WRITES_TRACKED = 32
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -20,6 +22,10 @@ module dcf_dram_port
     output logic        [DRAM_PORTS-1:0] o_b_valid,
     input  logic        [DRAM_PORTS-1:0] i_b_ready,
     output dram_bresp_t                  o_b,
+    output logic                         o_read_error_valid,
+    output dram_error_t                  o_read_error,
+    output logic                         o_write_error_valid,
+    output dram_error_t                  o_write_error,
     output logic        [  AXI_ID_W-1:0] o_axi_awid,
     output logic        [AXI_ADDR_W-1:0] o_axi_awaddr,
     output logic        [ AXI_LEN_W-1:0] o_axi_awlen,
@@ -54,36 +60,55 @@ module dcf_dram_port
   localparam int CLIENT_W = AXI_ID_W - 1 - DRAM_SUB_W;
   localparam int ORDER_COUNT_W = $clog2(WRITE_ORDER_DEPTH + 1);
   localparam logic [DRAM_PORT_W:0] PORT_LIMIT = (DRAM_PORT_W + 1)'(DRAM_PORTS);
+  localparam int BEAT_W = $clog2(AXI_STRB_W);
+  localparam int DIRECTIONS = 2;
+  localparam int DIR_READ = 0;
+  localparam int DIR_WRITE = 1;
 
-  logic        [   DRAM_PORTS-1:0] ar_grant;
-  logic        [  DRAM_PORT_W-1:0] ar_index;
-  logic                            ar_load;
-  logic                            ar_valid_r;
-  logic        [     AXI_ID_W-1:0] ar_id_r;
-  logic        [   AXI_ADDR_W-1:0] ar_addr_r;
-  logic        [    AXI_LEN_W-1:0] ar_len_r;
-  logic        [   DRAM_PORTS-1:0] aw_grant;
-  logic        [  DRAM_PORT_W-1:0] aw_index;
-  logic                            aw_load;
-  logic                            aw_valid_r;
-  logic        [     AXI_ID_W-1:0] aw_id_r;
-  logic        [   AXI_ADDR_W-1:0] aw_addr_r;
-  logic        [    AXI_LEN_W-1:0] aw_len_r;
-  logic                            order_ready;
-  logic                            order_valid;
-  logic        [  DRAM_PORT_W-1:0] order_head;
-  logic        [ORDER_COUNT_W-1:0] order_count;
-  logic                            w_load;
-  logic                            w_valid_r;
-  dram_wbeat_t                     w_r;
-  logic                            r_valid_r;
-  logic        [  DRAM_PORT_W-1:0] r_port_r;
-  logic                            r_known_r;
-  dram_rbeat_t                     r_r;
-  logic                            b_valid_r;
-  logic        [  DRAM_PORT_W-1:0] b_port_r;
-  logic                            b_known_r;
-  dram_bresp_t                     b_r;
+  logic        [   DRAM_PORTS-1:0]                 ar_grant;
+  logic        [  DRAM_PORT_W-1:0]                 ar_index;
+  logic                                            ar_load;
+  logic                                            ar_valid_r;
+  logic        [     AXI_ID_W-1:0]                 ar_id_r;
+  logic        [   AXI_ADDR_W-1:0]                 ar_addr_r;
+  logic        [    AXI_LEN_W-1:0]                 ar_len_r;
+  logic        [   DRAM_PORTS-1:0]                 aw_grant;
+  logic        [  DRAM_PORT_W-1:0]                 aw_index;
+  logic                                            aw_load;
+  logic                                            aw_valid_r;
+  logic        [     AXI_ID_W-1:0]                 aw_id_r;
+  logic        [   AXI_ADDR_W-1:0]                 aw_addr_r;
+  logic        [    AXI_LEN_W-1:0]                 aw_len_r;
+  logic                                            order_ready;
+  logic                                            order_valid;
+  logic        [  DRAM_PORT_W-1:0]                 order_head;
+  logic        [ORDER_COUNT_W-1:0]                 order_count;
+  logic                                            w_load;
+  logic                                            w_valid_r;
+  dram_wbeat_t                                     w_r;
+  logic                                            r_valid_r;
+  logic        [  DRAM_PORT_W-1:0]                 r_port_r;
+  logic                                            r_known_r;
+  dram_rbeat_t                                     r_r;
+  logic                                            b_valid_r;
+  logic        [  DRAM_PORT_W-1:0]                 b_port_r;
+  logic                                            b_known_r;
+  dram_bresp_t                                     b_r;
+  logic                                            r_take;
+  logic                                            b_take;
+
+  // requests and responses seen by the trackers, by direction
+  logic        [   DIRECTIONS-1:0]                 reserve;
+  logic        [   DIRECTIONS-1:0]                 room;
+  logic        [   DIRECTIONS-1:0]                 issue_r;
+  logic        [   DIRECTIONS-1:0][  AXI_ID_W-1:0] issue_id;
+  logic        [   DIRECTIONS-1:0][AXI_ADDR_W-1:0] issue_addr;
+  logic        [   DIRECTIONS-1:0]                 answer;
+  logic        [   DIRECTIONS-1:0]                 answer_end;
+  logic        [   DIRECTIONS-1:0]                 answer_error;
+  logic        [   DIRECTIONS-1:0][  AXI_ID_W-1:0] answer_id;
+  logic        [   DIRECTIONS-1:0]                 error_valid;
+  dram_error_t [   DIRECTIONS-1:0]                 error;
 
   // id of a port's request
   function automatic logic [AXI_ID_W-1:0] axi_id(input logic [DRAM_PORT_W-1:0] port,
@@ -112,7 +137,7 @@ module dcf_dram_port
   endfunction
 
   // read address
-  assign ar_load = (|i_ar_valid) && (!ar_valid_r || i_axi_arready);
+  assign ar_load = (|i_ar_valid) && (!ar_valid_r || i_axi_arready) && room[DIR_READ];
 
   dcf_rr_arb #(
       .N(DRAM_PORTS)
@@ -153,7 +178,8 @@ module dcf_dram_port
   assign o_axi_arburst = AXI_BURST_INCR;
 
   // write address; its data burst follows in the same order
-  assign aw_load = (|i_aw_valid) && (!aw_valid_r || i_axi_awready) && order_ready;
+  assign aw_load = (|i_aw_valid) && (!aw_valid_r || i_axi_awready) && order_ready &&
+      room[DIR_WRITE];
 
   dcf_rr_arb #(
       .N(DRAM_PORTS)
@@ -265,6 +291,7 @@ module dcf_dram_port
   end
 
   assign o_r = r_r;
+  assign r_take = r_valid_r && r_known_r && i_r_ready[r_port_r] && i_rst_n;
 
   // write responses by id
   assign o_axi_bready = i_rst_n && (!b_valid_r || !b_known_r || i_b_ready[b_port_r]);
@@ -292,6 +319,182 @@ module dcf_dram_port
   end
 
   assign o_b = b_r;
+  assign b_take = b_valid_r && b_known_r && i_b_ready[b_port_r] && i_rst_n;
+
+  // address of each outstanding burst, for error reports
+  // A response belongs to the oldest outstanding burst of its id, because AXI keeps order only
+  // within an id. Each entry holds its rank among the entries of its id, and the entry of rank 0
+  // answers. An entry is reserved when its request is loaded and written a cycle later from the
+  // address register, so the id compare and rank count start from flops.
+  assign reserve[DIR_READ] = ar_load;
+  assign reserve[DIR_WRITE] = aw_load;
+  assign issue_id[DIR_READ] = ar_id_r;
+  assign issue_id[DIR_WRITE] = aw_id_r;
+  assign issue_addr[DIR_READ] = ar_addr_r;
+  assign issue_addr[DIR_WRITE] = aw_addr_r;
+
+  assign answer[DIR_READ] = r_take;
+  assign answer_end[DIR_READ] = r_take && r_r.last;
+  assign answer_error[DIR_READ] = r_take && (r_r.resp != AXI_RESP_OKAY);
+  assign answer_id[DIR_READ] = axi_id(r_port_r, r_r.tag);
+  assign answer[DIR_WRITE] = b_take;
+  assign answer_end[DIR_WRITE] = b_take;
+  assign answer_error[DIR_WRITE] = b_take && (b_r.resp != AXI_RESP_OKAY);
+  assign answer_id[DIR_WRITE] = axi_id(b_port_r, b_r.tag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+    end else begin
+      issue_r <= reserve;
+    end
+  end
+
+  for (genvar dir = 0; dir < DIRECTIONS; dir++) begin : g_track
+    localparam int ENTRIES = (dir == DIR_WRITE) ? WRITES_TRACKED : READS_TRACKED;
+    localparam int SLOT_INDEX_W = $clog2(ENTRIES);
+    localparam int RESERVED_W = $clog2(ENTRIES + 1);
+
+    logic [          ENTRIES-1:0] busy_r;
+    logic [         AXI_ID_W-1:0] id_r         [ENTRIES];
+    logic [     SLOT_INDEX_W-1:0] rank_r       [ENTRIES];
+    logic [       RESERVED_W-1:0] reserved_r;
+    logic                         room_r;
+    logic [       RESERVED_W-1:0] reserved_nxt;
+    logic [          ENTRIES-1:0] same;
+    logic [          ENTRIES-1:0] head;
+    logic [          ENTRIES-1:0] leave;
+    logic [          ENTRIES-1:0] peers;
+    logic [     SLOT_INDEX_W-1:0] free_index;
+    logic [     SLOT_INDEX_W-1:0] head_index;
+    logic [     SLOT_INDEX_W-1:0] issue_rank;
+    logic                         error_r;
+    logic [         AXI_ID_W-1:0] error_id_r;
+    logic [AXI_ADDR_W-BEAT_W-1:0] error_addr;
+
+    // lowest free entry and the answering entry
+    always_comb begin
+      free_index = '0;
+      for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+        if (!busy_r[entry]) begin
+          free_index = SLOT_INDEX_W'(unsigned'(entry));
+        end
+      end
+    end
+
+    always_comb begin
+      head_index = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        same[entry]  = busy_r[entry] && (id_r[entry] == answer_id[dir]);
+        head[entry]  = same[entry] && (rank_r[entry] == '0);
+        leave[entry] = head[entry] && answer_end[dir];
+        peers[entry] = busy_r[entry] && !leave[entry] && (id_r[entry] == issue_id[dir]);
+        if (head[entry]) begin
+          head_index = SLOT_INDEX_W'(unsigned'(entry));
+        end
+      end
+    end
+
+    assign issue_rank   = SLOT_INDEX_W'(unsigned'($countones(peers)));
+
+    // reservations
+    assign reserved_nxt = reserved_r + RESERVED_W'(reserve[dir]) - RESERVED_W'(answer_end[dir]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        reserved_r <= '0;
+        room_r <= 1'b1;
+      end else begin
+        reserved_r <= reserved_nxt;
+        room_r <= reserved_nxt != RESERVED_W'(unsigned'(ENTRIES));
+      end
+    end
+
+    assign room[dir] = room_r;
+
+    // entries
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        busy_r <= '0;
+      end else begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (issue_r[dir] && (free_index == SLOT_INDEX_W'(unsigned'(entry)))) begin
+            busy_r[entry] <= 1'b1;
+          end else if (leave[entry]) begin
+            busy_r[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (issue_r[dir] && (free_index == SLOT_INDEX_W'(unsigned'(entry)))) begin
+          id_r[entry]   <= issue_id[dir];
+          rank_r[entry] <= issue_rank;
+        end else if (answer_end[dir] && same[entry] && !head[entry]) begin
+          rank_r[entry] <= rank_r[entry] - 1'b1;
+        end
+      end
+    end
+
+    dcf_ram_1r1w #(
+        .DEPTH(ENTRIES),
+        .WIDTH(AXI_ADDR_W - BEAT_W)
+    ) u_addr (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_re   (answer_error[dir]),
+        .i_raddr(head_index),
+        .o_rdata(error_addr),
+        .i_we   (issue_r[dir]),
+        .i_waddr(free_index),
+        .i_wdata(issue_addr[dir][AXI_ADDR_W-1:BEAT_W])
+    );
+
+    // error report, a cycle after the response reaches its client
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        error_r <= 1'b0;
+      end else begin
+        error_r <= answer_error[dir];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (answer_error[dir]) begin
+        error_id_r <= answer_id[dir];
+      end
+    end
+
+    assign error_valid[dir] = error_r && i_rst_n;
+    assign error[dir] = '{
+            write: dir == DIR_WRITE,
+            id: error_id_r,
+            addr: {error_addr, BEAT_W'(0)}
+        };
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) answer[dir] |-> $onehot(head))
+    else $error("DRAM response %0d with no single outstanding burst of its id", dir);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     int'(reserved_r) <= ENTRIES && $countones(
+        busy_r
+    ) <= int'(reserved_r))
+    else $error("DRAM tracker %0d holds more bursts than it reserved", dir);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_r[dir] |-> !(&busy_r))
+    else $error("DRAM tracker %0d written while full", dir);
+
+    cover property (@(posedge i_clk) !room_r);
+`endif
+  end
+
+  assign o_read_error_valid = error_valid[DIR_READ];
+  assign o_read_error = error[DIR_READ];
+  assign o_write_error_valid = error_valid[DIR_WRITE];
+  assign o_write_error = error[DIR_WRITE];
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

@@ -32,13 +32,15 @@ def random_tag(port):
 
 
 class Bench:
-    def __init__(self, dut):
+    def __init__(self, dut, ram=True):
         self.dut = dut
-        self.ram = AxiRam(
-            AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n, reset_active_level=False, mem=SparseMemory(2**34)
-        )
-        self.ram.write_if.log.setLevel("WARNING")
-        self.ram.read_if.log.setLevel("WARNING")
+        self.ram = None
+        if ram:
+            self.ram = AxiRam(
+                AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n, reset_active_level=False, mem=SparseMemory(2**34)
+            )
+            self.ram.write_if.log.setLevel("WARNING")
+            self.ram.read_if.log.setLevel("WARNING")
         self.ar = [deque() for _ in range(PORTS)]
         self.aw = [deque() for _ in range(PORTS)]
         self.w = [deque() for _ in range(PORTS)]
@@ -46,6 +48,7 @@ class Bench:
         self.b_seen = [[] for _ in range(PORTS)]
         self.ar_ids = []
         self.aw_ids = []
+        self.errors = {False: [], True: []}
         self.response_ready = 0.7
 
     def latency(self, busy):
@@ -112,6 +115,15 @@ class Bench:
                 self.ar_ids.append((int(dut.axi_arid.value), int(dut.axi_araddr.value)))
             if int(dut.axi_awvalid.value) and int(dut.axi_awready.value):
                 self.aw_ids.append((int(dut.axi_awid.value), int(dut.axi_awaddr.value)))
+            for write, prefix in ((False, "read_error"), (True, "write_error")):
+                if int(getattr(dut, f"{prefix}_valid").value):
+                    self.errors[write].append(
+                        (
+                            int(getattr(dut, f"{prefix}_write").value),
+                            int(getattr(dut, f"{prefix}_id").value),
+                            int(getattr(dut, f"{prefix}_addr").value),
+                        )
+                    )
 
             await RisingEdge(dut.clk)
             for name, queues in (("ar", self.ar), ("aw", self.aw), ("w", self.w)):
@@ -127,12 +139,119 @@ class Bench:
         raise AssertionError("DRAM port traffic did not complete")
 
 
-async def start(dut, seed, busy=0.3):
+class Interconnect:
+    """Pin-level AXI slave that holds responses back, interleaves read beats of different ids and
+    reorders responses across ids, keeping order within an id, with random error responses."""
+
+    def __init__(self, dut, error_rate=0.3, answer_rate=0.25):
+        self.dut = dut
+        self.error_rate = error_rate
+        self.answer_rate = answer_rate
+        self.reads = {}
+        self.writes = {}
+        self.write_order = deque()
+        self.read_beat = None
+        self.write_answer = None
+        self.expected = {False: [], True: []}
+        self.read_bursts = 0
+        self.write_bursts = 0
+        self.peak_same_id = 0
+        self.data_beats = 0
+        self.data_lengths = []
+        for name in ("axi_arready", "axi_awready", "axi_wready", "axi_rvalid", "axi_bvalid"):
+            getattr(dut, name).value = 0
+
+    def outstanding(self):
+        return sum(len(queue) for queue in self.reads.values()) + sum(len(queue) for queue in self.writes.values())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            dut.axi_arready.value = int(random.random() < 0.8)
+            dut.axi_awready.value = int(random.random() < 0.8)
+            dut.axi_wready.value = int(random.random() < 0.8)
+
+            # a read beat of any id with a burst outstanding
+            if self.read_beat is None:
+                ready = [axi_id for axi_id, queue in self.reads.items() if queue]
+                if ready and random.random() < self.answer_rate:
+                    axi_id = random.choice(ready)
+                    burst = self.reads[axi_id][0]
+                    resp = 2 if random.random() < self.error_rate else 0
+                    self.read_beat = (axi_id, burst, resp, burst["sent"] == burst["len"])
+            if self.read_beat is not None:
+                axi_id, burst, resp, last = self.read_beat
+                dut.axi_rid.value = axi_id
+                dut.axi_rresp.value = resp
+                dut.axi_rlast.value = int(last)
+                dut.axi_rdata.value = burst["addr"] + burst["sent"]
+            dut.axi_rvalid.value = int(self.read_beat is not None)
+
+            # a write response for any id whose oldest burst has all its data
+            if self.write_answer is None:
+                ready = [
+                    axi_id
+                    for axi_id, queue in self.writes.items()
+                    if queue and len(self.data_lengths) > queue[0]["order"]
+                ]
+                if ready and random.random() < self.answer_rate:
+                    axi_id = random.choice(ready)
+                    resp = random.choice((2, 3)) if random.random() < self.error_rate else 0
+                    self.write_answer = (axi_id, self.writes[axi_id][0], resp)
+            if self.write_answer is not None:
+                axi_id, _, resp = self.write_answer
+                dut.axi_bid.value = axi_id
+                dut.axi_bresp.value = resp
+            dut.axi_bvalid.value = int(self.write_answer is not None)
+
+            await ReadOnly()
+            if int(dut.axi_arvalid.value) and int(dut.axi_arready.value):
+                axi_id = int(dut.axi_arid.value)
+                burst = {"addr": int(dut.axi_araddr.value), "len": int(dut.axi_arlen.value), "sent": 0}
+                self.reads.setdefault(axi_id, deque()).append(burst)
+                self.read_bursts += 1
+                self.peak_same_id = max(self.peak_same_id, len(self.reads[axi_id]))
+            if int(dut.axi_awvalid.value) and int(dut.axi_awready.value):
+                axi_id = int(dut.axi_awid.value)
+                burst = {"addr": int(dut.axi_awaddr.value), "len": int(dut.axi_awlen.value), "order": self.write_bursts}
+                self.writes.setdefault(axi_id, deque()).append(burst)
+                self.write_order.append(burst)
+                self.write_bursts += 1
+                self.peak_same_id = max(self.peak_same_id, len(self.writes[axi_id]))
+            # the port may send a burst's data before its address
+            if int(dut.axi_wvalid.value) and int(dut.axi_wready.value):
+                self.data_beats += 1
+                if int(dut.axi_wlast.value):
+                    self.data_lengths.append(self.data_beats)
+                    self.data_beats = 0
+            while self.write_order and len(self.data_lengths) > self.write_order[0]["order"]:
+                burst = self.write_order.popleft()
+                beats = self.data_lengths[burst["order"]]
+                assert beats == burst["len"] + 1, f"write of {burst['addr']:#x} carried {beats} beats"
+            if self.read_beat is not None and int(dut.axi_rready.value):
+                axi_id, burst, resp, last = self.read_beat
+                if resp:
+                    self.expected[False].append((0, axi_id, burst["addr"]))
+                burst["sent"] += 1
+                if last:
+                    self.reads[axi_id].popleft()
+                self.read_beat = None
+            if self.write_answer is not None and int(dut.axi_bready.value):
+                axi_id, burst, resp = self.write_answer
+                if resp:
+                    self.expected[True].append((1, axi_id, burst["addr"]))
+                self.writes[axi_id].popleft()
+                self.write_answer = None
+
+
+async def start(dut, seed, busy=0.3, ram=True):
     random.seed(seed)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    bench = Bench(dut)
+    bench = Bench(dut, ram)
     await bench.reset()
-    bench.latency(busy)
+    if ram:
+        bench.latency(busy)
     cocotb.start_soon(bench.drive())
     return bench
 
@@ -157,6 +276,7 @@ async def reads_routed_by_id(dut):
     await bench.wait_for(lambda: sum(len(items) for items in bench.r_seen) == total)
     for port in range(PORTS):
         assert bench.r_seen[port] == expected[port], f"read data of port {port} misrouted or reordered"
+    assert bench.errors == {False: [], True: []}, f"error reports with no error response: {bench.errors}"
     for axi_id, addr in bench.ar_ids:
         assert axi_id == requests[addr], f"read of {addr:#x} carried id {axi_id:#x}"
 
@@ -183,6 +303,7 @@ async def writes_follow_their_address(dut):
     await bench.wait_for(lambda: sum(len(items) for items in bench.b_seen) == total)
     for port in range(PORTS):
         assert bench.b_seen[port] == responses[port], f"write responses of port {port}"
+    assert bench.errors == {False: [], True: []}, f"error reports with no error response: {bench.errors}"
     for addr, data in expected.items():
         value = int.from_bytes(bench.ram.read(addr, 16), "little")
         assert value == data, f"DRAM word {addr:#x} holds {value:#x}, expected {data:#x}"
@@ -272,5 +393,49 @@ async def reset_in_traffic(dut):
     assert [addr for _, addr in bench.aw_ids] == [0x3_0000], f"AXI writes {bench.aw_ids}"
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def error_responses_reported(dut):
+    """Every error beat and write response gives one report with its id and the address of its
+    burst, in the order the responses reach their clients, while bursts of one id are outstanding
+    together and responses of different ids overtake each other."""
+    slave = Interconnect(dut)
+    bench = await start(dut, 5, ram=False)
+    cocotb.start_soon(slave.run())
+    expected_bursts = 0
+    for number in range(40):
+        for port in range(PORTS):
+            # few tags, so that several bursts share an id
+            tag = random.randrange(2)
+            bench.ar[port].append(cmd(tag, (port << 28) | (number << 12) | (random.randrange(16) << 4), random.choice((0, 1, 3))))
+            length = random.choice((0, 1, 3))
+            bench.aw[port].append(cmd(tag, (1 << 33) | (port << 28) | (number << 12) | (random.randrange(16) << 4), length))
+            for index in range(length + 1):
+                bench.w[port].append(wbeat(random.getrandbits(128), int(index == length)))
+            expected_bursts += 1
+    peak = 0
+    for _ in range(60000):
+        await RisingEdge(dut.clk)
+        peak = max(peak, slave.outstanding())
+        done = slave.read_bursts == slave.write_bursts == expected_bursts and not slave.outstanding()
+        if done:
+            break
+    assert done, f"{slave.read_bursts} reads and {slave.write_bursts} writes issued, {slave.outstanding()} outstanding"
+    await ClockCycles(dut.clk, 4)
+    dut._log.info("peak outstanding %d, error reads %d, error writes %d", peak, len(slave.expected[False]), len(slave.expected[True]))
+    assert slave.peak_same_id >= 2, "no two bursts of one id were outstanding together"
+    for write in (False, True):
+        kind = "write" if write else "read"
+        assert slave.expected[write], f"no {kind} error was injected"
+        assert bench.errors[write] == slave.expected[write], (
+            f"{kind} error reports {[(hex(i), hex(a)) for _, i, a in bench.errors[write][:6]]}..., "
+            f"expected {[(hex(i), hex(a)) for _, i, a in slave.expected[write][:6]]}..."
+        )
+
+
 def test_dram_port():
-    run("tb_dram_port", "test_dram_port", "dram_port", {}, expected_tests=4, extra=("tb_dram_port.sv",))
+    run("tb_dram_port", "test_dram_port", "dram_port", {}, expected_tests=5, extra=("tb_dram_port.sv",))
+
+
+def test_dram_port_small_tables():
+    parameters = {"READS_TRACKED": 4, "WRITES_TRACKED": 3}
+    run("tb_dram_port", "test_dram_port", "dram_port_small", parameters, expected_tests=5, extra=("tb_dram_port.sv",))
