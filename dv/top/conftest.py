@@ -24,9 +24,6 @@ KNOWN_FAILURES = {
         "needs the holding table and re-drive after a program failure, which are not yet built",
     ("test_top_health", "refresh_idle_open"):
         "needs the allocator's early close on a refresh of an open superblock, which is not yet built",
-    ("test_top_map_errors", "errors_reported"):
-        "ERR_DRAM_WRITE counts the map cache's DRAM_ERROR pulses, which come only at a write-back's second "
-        "refusal, not every error response; the DRAM port has no error output of its own",
     ("test_top_map_errors", "orphans_cleared_by_gc"):
         "needs a committed checkpoint, without which every superblock stays protected, and the GC engine "
         "wired in; format commits no root and the checkpoint request ends without one",

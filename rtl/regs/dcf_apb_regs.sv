@@ -37,8 +37,10 @@ module dcf_apb_regs
     input  logic                           i_checkpoint_fail,
     input  logic                           i_stop_valid,
     input  fatal_cause_e                   i_stop_cause,
-    input  logic                           i_dram_error_valid,
-    input  dram_error_t                    i_dram_error,
+    input  logic                           i_dram_read_error_valid,
+    input  dram_error_t                    i_dram_read_error,
+    input  logic                           i_dram_write_error_valid,
+    input  dram_error_t                    i_dram_write_error,
     input  logic                           i_media_error_valid,
     input  media_error_t                   i_media_error,
     output logic                           o_command_error,
@@ -319,8 +321,11 @@ module dcf_apb_regs
       dram_error_r  <= '0;
       media_error_r <= '0;
     end else begin
-      if (i_dram_error_valid) begin
-        dram_error_r <= i_dram_error;
+      // a write error in the same cycle as a read error is the one kept
+      if (i_dram_write_error_valid) begin
+        dram_error_r <= i_dram_write_error;
+      end else if (i_dram_read_error_valid) begin
+        dram_error_r <= i_dram_read_error;
       end
       if (i_media_error_valid) begin
         media_error_r <= i_media_error;
@@ -461,8 +466,8 @@ module dcf_apb_regs
       .i_rst_n           (i_rst_n),
       .i_stat_events     (i_stat_events),
       .i_error_events    (i_error_events),
-      .i_dram_error_valid(i_dram_error_valid),
-      .i_dram_error_write(i_dram_error.write),
+      .i_dram_read_error (i_dram_read_error_valid),
+      .i_dram_write_error(i_dram_write_error_valid),
       .i_addr            (i_apb_paddr),
       .o_read_data       (counter_data),
       .o_read_mapped     (counter_mapped)
@@ -489,7 +494,7 @@ module dcf_apb_regs
         (mount_running_r && i_mount_fail);
     irq_events.checkpoint_done = i_checkpoint_done;
     irq_events.checkpoint_fail = i_checkpoint_fail;
-    irq_events.dram_error = i_dram_error_valid;
+    irq_events.dram_error = i_dram_read_error_valid || i_dram_write_error_valid;
     irq_events.ecc_corrected = i_error_events.ecc_corrected;
     irq_events.ecc_double = i_error_events.ecc_double;
     irq_events.program_fail = i_error_events.program_fail;

@@ -5,8 +5,8 @@ module dcf_regs_counters
     input  logic                           i_rst_n,
     input  stat_events_t                   i_stat_events,
     input  error_events_t                  i_error_events,
-    input  logic                           i_dram_error_valid,
-    input  logic                           i_dram_error_write,
+    input  logic                           i_dram_read_error,
+    input  logic                           i_dram_write_error,
     input  logic          [APB_ADDR_W-1:0] i_addr,
     output logic          [APB_DATA_W-1:0] o_read_data,
     output logic                           o_read_mapped
@@ -68,8 +68,8 @@ module dcf_regs_counters
       error_step_r  <= '0;
     end else begin
       stat_events_r <= i_stat_events;
-      error_step_r[ERR_DRAM_READ] <= i_dram_error_valid && !i_dram_error_write;
-      error_step_r[ERR_DRAM_WRITE] <= i_dram_error_valid && i_dram_error_write;
+      error_step_r[ERR_DRAM_READ] <= i_dram_read_error;
+      error_step_r[ERR_DRAM_WRITE] <= i_dram_write_error;
       error_step_r[ERR_ECC_CORRECTED] <= i_error_events.ecc_corrected;
       error_step_r[ERR_ECC_DOUBLE] <= i_error_events.ecc_double;
       error_step_r[ERR_PROGRAM_FAIL] <= i_error_events.program_fail;
@@ -161,7 +161,9 @@ module dcf_regs_counters
     else $error("error counter %0d moved by other than its event", error);
   end
 
-  assert property (!$isunknown({i_stat_events, i_error_events, i_dram_error_valid}))
+  assert property (!$isunknown(
+      {i_stat_events, i_error_events, i_dram_read_error, i_dram_write_error}
+  ))
   else $error("unknown statistics event");
 `endif
 

@@ -67,10 +67,12 @@ module tb_apb_regs
     output logic                             checkpoint_start,
     input  logic                             stop_valid,
     input  logic [                      3:0] stop_cause,
-    input  logic                             dram_error_valid,
-    input  logic                             dram_error_write,
-    input  logic [             AXI_ID_W-1:0] dram_error_id,
-    input  logic [           AXI_ADDR_W-1:0] dram_error_addr,
+    input  logic                             dram_read_error_valid,
+    input  logic [             AXI_ID_W-1:0] dram_read_error_id,
+    input  logic [           AXI_ADDR_W-1:0] dram_read_error_addr,
+    input  logic                             dram_write_error_valid,
+    input  logic [             AXI_ID_W-1:0] dram_write_error_id,
+    input  logic [           AXI_ADDR_W-1:0] dram_write_error_addr,
     input  logic                             media_error_valid,
     input  logic [                      2:0] media_error_unit,
     input  logic [                      2:0] media_error_result,
@@ -95,7 +97,8 @@ module tb_apb_regs
 
   regs_config_t config_bits;
   regs_status_t status_bits;
-  dram_error_t  dram_error;
+  dram_error_t  dram_read_error;
+  dram_error_t  dram_write_error;
   media_error_t media_error;
   sb_report_t   report;
   logic         hold_r = 1'b1;
@@ -126,7 +129,8 @@ module tb_apb_regs
     status_bits.next_seq = next_seq;
   end
 
-  assign dram_error = '{write: dram_error_write, id: dram_error_id, addr: dram_error_addr};
+  assign dram_read_error = '{write: 1'b0, id: dram_read_error_id, addr: dram_read_error_addr};
+  assign dram_write_error = '{write: 1'b1, id: dram_write_error_id, addr: dram_write_error_addr};
   assign media_error = '{
           unit: die_unit_e'(media_error_unit),
           result: die_result_e'(media_error_result),
@@ -151,49 +155,51 @@ module tb_apb_regs
       .NUM_WLS   (NUM_WLS),
       .NUM_LBAS  (NUM_LBAS)
   ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (unit_rst_n),
-      .i_apb_psel         (apb_psel),
-      .i_apb_penable      (apb_penable),
-      .i_apb_pwrite       (apb_pwrite),
-      .i_apb_paddr        (apb_paddr),
-      .i_apb_pwdata       (apb_pwdata),
-      .i_apb_pstrb        (apb_pstrb),
-      .i_apb_pprot        (apb_pprot),
-      .o_apb_prdata       (apb_prdata),
-      .o_apb_pready       (apb_pready),
-      .o_apb_pslverr      (apb_pslverr),
-      .o_config           (config_bits),
-      .i_status           (status_bits),
-      .i_tables_ready     (tables_ready),
-      .o_mounted          (mounted),
-      .o_format_start     (format_start),
-      .o_format_precleared(format_precleared),
-      .i_format_done      (format_done),
-      .i_format_fail      (format_fail),
-      .i_format_cause     (fatal_cause_e'(format_cause)),
-      .o_mount_start      (mount_start),
-      .i_mount_done       (mount_done),
-      .i_mount_fail       (mount_fail),
-      .i_mount_cause      (fatal_cause_e'(mount_cause)),
-      .o_checkpoint_start (checkpoint_start),
-      .i_stop_valid       (stop_valid),
-      .i_stop_cause       (fatal_cause_e'(stop_cause)),
-      .i_dram_error_valid (dram_error_valid),
-      .i_dram_error       (dram_error),
-      .i_media_error_valid(media_error_valid),
-      .i_media_error      (media_error),
-      .o_command_error    (command_error),
-      .o_sb_read_valid    (sb_read_valid),
-      .i_sb_read_ready    (sb_read_ready),
-      .o_sb_read_sb       (sb_read_sb),
-      .i_sb_report_valid  (sb_report_valid),
-      .i_sb_report        (report),
-      .i_checkpoint_done  (checkpoint_done),
-      .i_checkpoint_fail  (checkpoint_fail),
-      .i_stat_events      (stat_events_t'(stat_events)),
-      .i_error_events     (error_events_t'(error_events)),
-      .o_irq              (irq)
+      .i_clk                   (clk),
+      .i_rst_n                 (unit_rst_n),
+      .i_apb_psel              (apb_psel),
+      .i_apb_penable           (apb_penable),
+      .i_apb_pwrite            (apb_pwrite),
+      .i_apb_paddr             (apb_paddr),
+      .i_apb_pwdata            (apb_pwdata),
+      .i_apb_pstrb             (apb_pstrb),
+      .i_apb_pprot             (apb_pprot),
+      .o_apb_prdata            (apb_prdata),
+      .o_apb_pready            (apb_pready),
+      .o_apb_pslverr           (apb_pslverr),
+      .o_config                (config_bits),
+      .i_status                (status_bits),
+      .i_tables_ready          (tables_ready),
+      .o_mounted               (mounted),
+      .o_format_start          (format_start),
+      .o_format_precleared     (format_precleared),
+      .i_format_done           (format_done),
+      .i_format_fail           (format_fail),
+      .i_format_cause          (fatal_cause_e'(format_cause)),
+      .o_mount_start           (mount_start),
+      .i_mount_done            (mount_done),
+      .i_mount_fail            (mount_fail),
+      .i_mount_cause           (fatal_cause_e'(mount_cause)),
+      .o_checkpoint_start      (checkpoint_start),
+      .i_stop_valid            (stop_valid),
+      .i_stop_cause            (fatal_cause_e'(stop_cause)),
+      .i_dram_read_error_valid (dram_read_error_valid),
+      .i_dram_read_error       (dram_read_error),
+      .i_dram_write_error_valid(dram_write_error_valid),
+      .i_dram_write_error      (dram_write_error),
+      .i_media_error_valid     (media_error_valid),
+      .i_media_error           (media_error),
+      .o_command_error         (command_error),
+      .o_sb_read_valid         (sb_read_valid),
+      .i_sb_read_ready         (sb_read_ready),
+      .o_sb_read_sb            (sb_read_sb),
+      .i_sb_report_valid       (sb_report_valid),
+      .i_sb_report             (report),
+      .i_checkpoint_done       (checkpoint_done),
+      .i_checkpoint_fail       (checkpoint_fail),
+      .i_stat_events           (stat_events_t'(stat_events)),
+      .i_error_events          (error_events_t'(error_events)),
+      .o_irq                   (irq)
   );
 
   assign map_base = config_bits.map_base;

@@ -186,8 +186,9 @@ MOUNTED, FORMATTING, MOUNTING, CHECKPOINTING, CHECKPOINT_PENDING, STOPPED = 1, 2
 INPUTS = (
     "root_sb dies_idle gc_active throttled checkpointing free_pool quarantined stream_open hot_wl hot_sb "
     "cold_wl cold_sb gc_wl gc_sb checkpoint_seq root_seq next_seq tables_ready format_done format_fail "
-    "format_cause mount_done mount_fail mount_cause stop_valid stop_cause dram_error_valid dram_error_write "
-    "dram_error_id dram_error_addr media_error_valid media_error_unit media_error_result media_error_ppa "
+    "format_cause mount_done mount_fail mount_cause stop_valid stop_cause dram_read_error_valid "
+    "dram_read_error_id dram_read_error_addr dram_write_error_valid dram_write_error_id dram_write_error_addr "
+    "media_error_valid media_error_unit media_error_result media_error_ppa "
     "checkpoint_done checkpoint_fail stat_events error_events"
 ).split()
 
@@ -455,10 +456,11 @@ async def ro_registers(dut):
     # error details hold the last report
     dram_info = REGISTERS[offset_of("ERR_DRAM_INFO")]
     media_info = REGISTERS[offset_of("ERR_MEDIA_INFO")]
-    for _ in range(4):
-        write, ident, addr = random.getrandbits(1), random.getrandbits(6), random.getrandbits(34)
-        await bench.pulse("dram_error_valid", dram_error_write=write, dram_error_id=ident, dram_error_addr=addr)
-        dut.dram_error_addr.value = random.getrandbits(34)
+    for number in range(6):
+        write, ident, addr = number % 2, random.getrandbits(6), random.getrandbits(34)
+        prefix = "dram_write_error" if write else "dram_read_error"
+        await bench.pulse(f"{prefix}_valid", **{f"{prefix}_id": ident, f"{prefix}_addr": addr})
+        getattr(dut, f"{prefix}_addr").value = random.getrandbits(34)
         await bench.expect("ERR_DRAM_ADDR", addr & 0xFFFF_FFFF)
         await bench.expect("ERR_DRAM_INFO", place(dram_info, write=write, id=ident, addr=addr >> 32))
 
@@ -467,6 +469,15 @@ async def ro_registers(dut):
         dut.media_error_ppa.value = random.getrandbits(31)
         await bench.expect("ERR_MEDIA_PPA", ppa)
         await bench.expect("ERR_MEDIA_INFO", place(media_info, unit=unit, result=result))
+
+    # a read and a write error in one cycle: the write's details are kept
+    ident, addr = random.getrandbits(6), random.getrandbits(34)
+    dut.dram_read_error_id.value = random.getrandbits(6)
+    dut.dram_read_error_addr.value = random.getrandbits(34)
+    await bench.pulse("dram_read_error_valid", dram_write_error_valid=1, dram_write_error_id=ident, dram_write_error_addr=addr)
+    dut.dram_write_error_valid.value = 0
+    await bench.expect("ERR_DRAM_ADDR", addr & 0xFFFF_FFFF)
+    await bench.expect("ERR_DRAM_INFO", place(dram_info, write=1, id=ident, addr=addr >> 32))
     await bench.check_pulses()
     bench.finish()
 
@@ -875,22 +886,24 @@ async def statistics(dut):
                 if random.random() < 0.4:
                     stats[field] = random.randrange(1 << width)
             errors = {field: int(random.random() < 0.2) for field, _ in ERROR_EVENTS}
-            dram = int(random.random() < 0.2)
-            dram_write = random.getrandbits(1)
+            dram_read = int(random.random() < 0.2)
+            dram_write = int(random.random() < 0.2)
             dut.stat_events.value = pack_stats(stats)
             dut.error_events.value = pack_errors(errors)
-            dut.dram_error_valid.value = dram
-            dut.dram_error_write.value = dram_write
+            dut.dram_read_error_valid.value = dram_read
+            dut.dram_write_error_valid.value = dram_write
             for name, field, _ in STATS:
                 counts[name] = (counts[name] + stats.get(field, 0)) & 0xFFFF_FFFF
             for field, name in ERROR_EVENTS:
                 counts[name] += errors[field]
-            counts["ERR_DRAM_WRITE" if dram_write else "ERR_DRAM_READ"] += dram
+            counts["ERR_DRAM_READ"] += dram_read
+            counts["ERR_DRAM_WRITE"] += dram_write
             history.append(dict(counts))
         await FallingEdge(dut.clk)
         dut.stat_events.value = 0
         dut.error_events.value = 0
-        dut.dram_error_valid.value = 0
+        dut.dram_read_error_valid.value = 0
+        dut.dram_write_error_valid.value = 0
 
     # reads in mid-traffic give a count between the one before the read and the one after it
     driver = cocotb.start_soon(drive())
@@ -913,12 +926,14 @@ async def statistics(dut):
     dut.rst_n.value = 0
     dut.stat_events.value = pack_stats({field: (1 << width) - 1 for _, field, width in STATS})
     dut.error_events.value = pack_errors({field: 1 for field, _ in ERROR_EVENTS})
-    dut.dram_error_valid.value = 1
+    dut.dram_read_error_valid.value = 1
+    dut.dram_write_error_valid.value = 1
     await ClockCycles(dut.clk, 4, rising=False)
     dut.rst_n.value = 1
     dut.stat_events.value = 0
     dut.error_events.value = 0
-    dut.dram_error_valid.value = 0
+    dut.dram_read_error_valid.value = 0
+    dut.dram_write_error_valid.value = 0
     for name in counts:
         await bench.expect(name, 0)
         counts[name] = 0
@@ -972,7 +987,7 @@ async def interrupts(dut):
         elif name == "CHECKPOINT_FAIL":
             await bench.pulse("checkpoint_fail")
         elif name == "DRAM_ERROR":
-            await bench.pulse("dram_error_valid", dram_error_write=random.getrandbits(1))
+            await bench.pulse(random.choice(("dram_read_error_valid", "dram_write_error_valid")))
         elif name in ("ECC_CORRECTED", "ECC_DOUBLE", "PROGRAM_FAIL", "ERASE_FAIL", "UNCORRECTABLE",
                       "SUMMARY_LOST"):
             await pulse_events(errors={name.lower(): 1})
