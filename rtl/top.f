@@ -5,6 +5,7 @@ rtl/common/dcf_secded_dec.sv
 rtl/common/dcf_ram_sp.sv
 rtl/common/dcf_ram_1r1w.sv
 rtl/common/dcf_fifo.sv
+rtl/common/dcf_ram_fifo.sv
 rtl/common/dcf_rr_arb.sv
 rtl/alloc/dcf_alloc_merge.sv
 rtl/alloc/dcf_sb_opener.sv
