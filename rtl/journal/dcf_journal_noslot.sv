@@ -18,80 +18,34 @@ module dcf_journal_noslot
     input  logic                             i_poison_return
 );
 
-  localparam int ADDR_W = $clog2(NOSLOT_ENTRIES);
+  logic                      push_ready;
+  logic [NOSLOT_COUNT_W-1:0] count;
+  logic [      RECORD_W-1:0] head_bits;
+  logic                      pop;
+  logic                      pop_poison;
+  logic [NOSLOT_COUNT_W-1:0] trim_credit_r;
+  logic [NOSLOT_COUNT_W-1:0] poison_credit_r;
 
-  logic        [        ADDR_W-1:0] write_addr_r;
-  logic        [        ADDR_W-1:0] read_addr_r;
-  logic        [NOSLOT_COUNT_W-1:0] count_r;
-  logic        [NOSLOT_COUNT_W-1:0] stored_r;
-  logic                             head_valid_r;
-  map_record_t                      head_r;
-  logic                             fetch_r;
-  logic        [      RECORD_W-1:0] ram_data;
-  logic                             visible;
-  logic                             head_free;
-  logic                             fetch;
-  logic                             bypass;
-  logic                             store;
-  logic                             pop;
-  logic                             pop_poison;
-  logic        [NOSLOT_COUNT_W-1:0] trim_credit_r;
-  logic        [NOSLOT_COUNT_W-1:0] poison_credit_r;
-
-  // head register in front of the RAM
-  assign visible = fetch_r || head_valid_r;
-  assign o_head_valid = visible && i_rst_n;
-  assign o_head = fetch_r ? map_record_t'(ram_data) : head_r;
-  assign pop = o_head_valid && i_pop;
-  assign head_free = !visible || pop;
-
-  // A push goes straight to the head when nothing waits in the RAM, so a nonempty queue always
-  // shows its oldest record at the head.
-  assign fetch = head_free && stored_r != '0;
-  assign bypass = i_push_valid && head_free && stored_r == '0;
-  assign store = i_push_valid && !bypass;
-
-  dcf_ram_1r1w #(
-      .DEPTH(NOSLOT_ENTRIES),
-      .WIDTH(RECORD_W)
-  ) u_ram (
+  // Pushes take no ready, because the credits keep the queue from overflowing.
+  dcf_ram_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(NOSLOT_ENTRIES)
+  ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_re   (fetch),
-      .i_raddr(read_addr_r),
-      .o_rdata(ram_data),
-      .i_we   (store),
-      .i_waddr(write_addr_r),
-      .i_wdata(i_push)
+      .i_valid(i_push_valid),
+      .o_ready(push_ready),
+      .i_data (i_push),
+      .o_valid(o_head_valid),
+      .i_ready(i_pop),
+      .o_data (head_bits),
+      .o_count(count)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_addr_r <= '0;
-      read_addr_r <= '0;
-      count_r <= '0;
-      stored_r <= '0;
-      head_valid_r <= 1'b0;
-      fetch_r <= 1'b0;
-    end else begin
-      write_addr_r <= write_addr_r + ADDR_W'(store);
-      read_addr_r <= read_addr_r + ADDR_W'(fetch);
-      count_r <= count_r + NOSLOT_COUNT_W'(i_push_valid) - NOSLOT_COUNT_W'(pop);
-      stored_r <= stored_r + NOSLOT_COUNT_W'(store) - NOSLOT_COUNT_W'(fetch);
-      head_valid_r <= head_free ? bypass : 1'b1;
-      fetch_r <= fetch;
-    end
-  end
+  assign o_head = map_record_t'(head_bits);
+  assign pop = o_head_valid && i_pop;
 
-  always_ff @(posedge i_clk) begin
-    if (fetch_r && !pop) begin
-      head_r <= map_record_t'(ram_data);
-    end else if (bypass) begin
-      head_r <= i_push;
-    end
-  end
-
-  assign o_empty = count_r == '0;
+  assign o_empty = count == '0;
 
   // credits by pool, a poison record gives its entry back to the poison pool
   assign pop_poison = o_head.desired.poison;
@@ -144,30 +98,20 @@ module dcf_journal_noslot
   assert property (poisons_r + int'(poison_credit_r) <= NOSLOT_POISON_CREDITS)
   else $error("poison pool holds more than its share");
 
-  assert property (i_push_valid |-> int'(count_r) < NOSLOT_ENTRIES)
+  assert property (i_push_valid |-> push_ready)
   else $error("side queue overflow");
 
   assert property (i_push_valid |-> !i_push.control && (i_push.desired == ENTRY_UNMAPPED ||
                                                          i_push.desired.poison))
   else $error("record that sets a slot in the side queue");
 
-  assert property (count_r != '0 |-> visible)
-  else $error("side queue hides its oldest record");
-
-  assert property (int'(count_r) == int'(stored_r) + int'(visible))
-  else $error("side queue count out of step");
-
-  assert property (!(fetch_r && head_valid_r))
-  else $error("side queue read into a full head");
-
   assert property (i_pop |-> o_head_valid)
   else $error("side queue popped while empty");
 
   // oldest first, by sequence
-  assert property (visible && $past(visible) && !$past(pop) |-> $stable(o_head))
-  else $error("side queue head changed while waiting");
-
-  assert property (pop && int'(count_r) > 1 |=> visible && seq_older($past(o_head.seq), o_head.seq))
+  assert property (pop && int'(count) > 1 |=> o_head_valid && seq_older(
+      $past(o_head.seq), o_head.seq
+  ))
   else $error("side queue out of sequence order");
 `endif
 
