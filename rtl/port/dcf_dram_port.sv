@@ -321,11 +321,11 @@ module dcf_dram_port
   assign o_b = b_r;
   assign b_take = b_valid_r && b_known_r && i_b_ready[b_port_r] && i_rst_n;
 
-  // address of each outstanding burst, for error reports
-  // A response belongs to the oldest outstanding burst of its id, because AXI keeps order only
-  // within an id. Each entry holds its rank among the entries of its id, and the entry of rank 0
-  // answers. An entry is reserved when its request is loaded and written a cycle later from the
-  // address register, so the id compare and rank count start from flops.
+  // burst addresses for error reports
+  // AXI keeps order only within an id, so a response belongs to the oldest outstanding burst of
+  // its id. Each entry keeps its rank among the entries of its id, and rank 0 answers. Entries
+  // are written a cycle after the request is loaded, from the address registers, which keeps the
+  // id compare and the rank count off the arbiter's path.
   assign reserve[DIR_READ] = ar_load;
   assign reserve[DIR_WRITE] = aw_load;
   assign issue_id[DIR_READ] = ar_id_r;
