@@ -778,7 +778,10 @@ returns poisoned results to the waiting operations, and raises ``DRAM_ERROR``. A
 an error is retried once. A second error raises ``DRAM_ERROR`` and fails any checkpoint in progress, and
 the block keeps the line's data and writes it again later (design specification, Victims and
 write-back). Error handling for the other clients is given in the design specification. Every
-error response is counted in ``ERR_DRAM_READ`` or ``ERR_DRAM_WRITE``.
+error response is counted in ``ERR_DRAM_READ`` (each failing read beat) or ``ERR_DRAM_WRITE``, and
+raises ``DRAM_ERROR``. ``ERR_DRAM_ADDR`` and ``ERR_DRAM_INFO`` hold the ID and the start address of
+the burst of the last error response. When a read and a write error reach their clients in the same
+cycle, both are counted and the write's details are kept.
 
 DRAM layout
 -----------

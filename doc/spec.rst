@@ -732,6 +732,12 @@ DRAM port
 The map cache's IDs 0 to 31 pass through, and every other client gets ID {1, client 3 bits, sub 2
 bits}. An AW and its W burst are granted together. R and B are routed by ID.
 
+The port keeps the start address of up to 64 outstanding read bursts and 32 write bursts, and holds
+new requests of a direction whose table is full. A response is matched to the oldest burst of its
+ID, because the AXI interconnect returns the bursts of one ID in order. Every response that is not
+``OKAY`` is reported on the port's read or write error channel one cycle after it reaches its
+client, with the ID and the burst's start address, and the register block counts both channels.
+
 Registers
 ---------
 
