@@ -115,6 +115,7 @@ class DieWordLine:
     data: list = field(default_factory=list)
     records: int = 0
     padded: bool = False
+    first_seq: int | None = None
 
     @property
     def slots(self):
@@ -492,7 +493,7 @@ class TraceSuperblock:
     close_epoch: int = 0
     confirmed_dwls: int = 0
     confirmed_order: int = 0
-    clearing: dict = field(default_factory=dict)
+    bound: int = 0
     list_key: tuple | None = None
 
 
@@ -502,9 +503,7 @@ class TraceStream:
     sb: TraceSuperblock | None = None
     next_dwl: int = 0
     dwl: DieWordLine | None = None
-    dwl_serial: int = 0
     dwl_index: int = 0
-    programmed_serial: int = 0
     successor: TraceSuperblock | None = None
 
 
@@ -522,6 +521,9 @@ class TraceResult:
     abandoned_checkpoints: int
     window_slots: dict | None = None
     window_blocks: int | None = None
+    window_counts: dict | None = None
+    checkpoint_unit: bool = True
+    first_gc_block: int | None = None
 
     def by_source(self, slots=None):
         """Slots grouped as the NAND log shows them: from a handle, from DRAM, or padding."""
@@ -536,13 +538,16 @@ class TraceResult:
 class WriteAmplificationRun:
     """Applies the allocation, pacing and victim rules to a host trace, one operation at a time.
 
-    Walks, programs and checkpoints complete at once, a gated superblock is freed when the die word
-    lines holding its clearing records have programmed, and the erase gate timeout is not modelled.
+    Walks, programs and checkpoints complete at once, and the erase gate timeout is not modelled.
+    With checkpoint_unit False the run follows a build without the checkpoint unit: no superblock
+    is protected, no checkpoint is written, and a closed superblock is listed once its last program
+    is confirmed.
     """
 
-    def __init__(self, geometry, policy=Policy()):
+    def __init__(self, geometry, policy=Policy(), checkpoint_unit=True):
         self.geometry = geometry
         self.policy = policy
+        self.checkpoint_unit = checkpoint_unit
         self.positions = member_positions((1 << geometry.planes) - 1)
         self.dwl_slots = len(self.positions)
         self.dwls_per_sb = geometry.dies * geometry.wls
@@ -552,7 +557,7 @@ class WriteAmplificationRun:
         for sb in self.superblocks[:ROOT_SUPERBLOCKS]:
             sb.state = "ROOT"
         self.pool = list(self.superblocks[ROOT_SUPERBLOCKS:])
-        self.gated = set()
+        self.gate_queue = []
         self.streams = [TraceStream(index) for index in range(3)]
         self.mapping = {}
         self.valid = {sb.number: {} for sb in self.superblocks}
@@ -566,6 +571,9 @@ class WriteAmplificationRun:
         self.opens_since_checkpoint = 0
         self.lists = {epoch: [dict() for _ in range(BUCKETS)] for epoch in range(1 - GENERATIONS, 1)}
         self.gc_active = False
+        self.walking = False
+        self.no_victim = False
+        self.first_gc_block = None
         self.grant = 0
         self.checkpoint_sbs = []
         self.checkpoints = 0
@@ -574,7 +582,9 @@ class WriteAmplificationRun:
         self.abandon_reason = None
         self.confirm_counter = 0
         self.victims = 0
+        self.victim_valid = 0
         self.relocations = 0
+        self.opened = 0
         self.pool_min = len(self.pool)
         self.window = None
         self.format()
@@ -600,18 +610,18 @@ class WriteAmplificationRun:
     def open_superblock(self):
         sb = self.take()
         sb.state = "OPEN"
-        sb.protected = True
+        sb.protected = self.checkpoint_unit
         sb.count = 0
         sb.confirmed_dwls = 0
-        sb.clearing = {}
         self.opens_since_checkpoint += 1
+        self.opened += 1
         return sb
 
     def format(self):
         for stream in self.streams:
             stream.sb = self.open_superblock()
         self.opens_since_checkpoint = 0
-        if not self.checkpoint(fresh=True):
+        if self.checkpoint_unit and not self.checkpoint(fresh=True):
             raise TraceStall("format could not commit its checkpoint")
 
     # die word lines
@@ -627,15 +637,14 @@ class WriteAmplificationRun:
         if open_dwl and stream.successor is None:
             if not self.may_take(stream.index):
                 return False
-        host = stream.index != STREAM_GC
-        if host and self.gc_active and self.grant < self.dwl_slots:
+        paced = stream.index != STREAM_GC and self.pacing
+        if paced and self.grant < self.dwl_slots:
             return False
         if open_dwl and stream.successor is None:
             stream.successor = self.open_superblock()
-        if host and self.gc_active:
+        if paced:
             self.grant -= self.dwl_slots
         stream.dwl = DieWordLine(self.positions)
-        stream.dwl_serial += 1
         stream.dwl_index = stream.next_dwl
         if open_dwl:
             for _ in range(OPEN_RECORDS):
@@ -666,12 +675,13 @@ class WriteAmplificationRun:
         self.slots["padding"] += dwl.slots - data - summaries
         self.programs += 1
         stream.dwl = None
-        stream.programmed_serial = stream.dwl_serial
         sb = stream.sb
         sb.confirmed_dwls += 1
         if sb.confirmed_dwls == self.dwls_per_sb:
             self.confirm_counter += 1
             sb.confirmed_order = self.confirm_counter
+            if not sb.protected and sb.state == "CLOSED" and sb.count:
+                self.enlist(sb, sb.close_epoch)
         self.release_gated()
 
     def close(self, sb):
@@ -690,10 +700,9 @@ class WriteAmplificationRun:
         self.valid[sb.number][slot] = lba
         self.count_change(sb, +1)
 
-    def clear_slot(self, slot, stream):
+    def clear_slot(self, slot):
         sb = self.superblocks[slot[0]]
         del self.valid[sb.number][slot]
-        sb.clearing[stream.index] = stream.dwl_serial
         self.count_change(sb, -1)
 
     def count_change(self, sb, delta):
@@ -705,25 +714,38 @@ class WriteAmplificationRun:
             elif bucket(sb.count, self.nominal_capacity) != old:
                 self.unlist(sb)
                 self.enlist(sb, epoch)
-        if sb.count == 0 and sb.state in ("CLOSED", "COLLECTING"):
+        if sb.count == 0 and sb.state == "CLOSED":
             self.gate(sb)
 
     def gate(self, sb):
         if sb.list_key is not None:
             self.unlist(sb)
         sb.state = "GATED"
-        self.gated.add(sb)
+        if not sb.protected:
+            self.queue_gate(sb)
         self.release_gated()
 
+    def queue_gate(self, sb):
+        sb.bound = self.seq
+        self.gate_queue.append(sb)
+
+    @property
+    def durable_seq(self):
+        """The lowest sequence number whose record is not yet programmed."""
+        held = [stream.dwl.first_seq for stream in self.streams if stream.dwl is not None and stream.dwl.first_seq is not None]
+        return min(held, default=self.seq)
+
+    def note_record(self, stream):
+        if stream.dwl.first_seq is None:
+            stream.dwl.first_seq = self.seq
+
     def release_gated(self):
-        for sb in sorted(self.gated, key=lambda sb: sb.number):
-            if sb.protected:
+        # only the head of the gate queue is examined, and its bound covers every clearing record
+        while self.gate_queue and self.durable_seq >= self.gate_queue[0].bound:
+            sb = self.gate_queue.pop(0)
+            if sb.state != "GATED" or sb.protected:
                 continue
-            if any(self.streams[index].programmed_serial < serial for index, serial in sb.clearing.items()):
-                continue
-            self.gated.discard(sb)
             sb.state = "FREE"
-            sb.clearing = {}
             self.pool.append(sb)
         self.update_gc()
 
@@ -733,6 +755,7 @@ class WriteAmplificationRun:
         b = bucket(sb.count, self.nominal_capacity)
         self.lists[epoch][b][sb.number] = sb
         sb.list_key = (epoch, b)
+        self.no_victim = False
 
     def unlist(self, sb):
         epoch, b = sb.list_key
@@ -767,11 +790,17 @@ class WriteAmplificationRun:
         return next(iter(best[1].values()))
 
     # garbage collection
+    @property
+    def pacing(self):
+        return self.gc_active and not self.no_victim
+
     def update_gc(self):
         if not self.gc_active and self.free <= self.policy.gc_start:
             self.gc_active = True
             self.grant = 0
-        elif self.gc_active and self.free >= self.policy.gc_stop:
+            if self.first_gc_block is None:
+                self.first_gc_block = self.host_blocks
+        elif self.gc_active and not self.walking and self.free >= self.policy.gc_stop:
             self.gc_active = False
             self.grant = 0
 
@@ -779,14 +808,20 @@ class WriteAmplificationRun:
         """Selects one victim and walks it; False when none is eligible even after a checkpoint."""
         victim = self.choose_victim()
         if victim is None:
+            # one checkpoint request for each time the lists run empty
+            if self.no_victim:
+                return False
+            self.no_victim = True
             self.checkpoint()
             victim = self.choose_victim()
             if victim is None:
                 return False
         self.unlist(victim)
         victim.state = "COLLECTING"
+        self.walking = True
         self.grant += pacing_grant(self.sb_capacity, victim.count, self.free, self.policy.gc_start)
         self.victims += 1
+        self.victim_valid += victim.count
         gc = self.streams[STREAM_GC]
         dies = self.geometry.dies
 
@@ -802,22 +837,25 @@ class WriteAmplificationRun:
             if new is None:
                 raise TraceStall(f"GC stream found no superblock with {self.free} free")
             self.mapping[lba] = new
+            self.note_record(gc)
             self.set_slot(new, lba)
-            self.clear_slot(old, gc)
+            self.clear_slot(old)
             self.seq += 1
             self.relocations += 1
             if gc.dwl.full:
                 self.program(gc)
         if victim.count:
             raise ModelError(f"victim {victim.number} ends its walk with count {victim.count}")
-        if victim.state == "COLLECTING":
-            self.gate(victim)
-        self.update_gc()
+        self.walking = False
+        self.gate(victim)
         return True
 
     # checkpoint
     def checkpoint(self, fresh=False):
         """Runs one checkpoint at once; True when its root commits."""
+        if not self.checkpoint_unit:
+            self.checkpoint_problem = "the build has no checkpoint unit"
+            return False
         pages = checkpoint_pages(self.geometry, fresh)
         pages_per_dwl = 3 * self.geometry.planes
         pages_per_sb = pages_per_dwl * self.dwls_per_sb
@@ -843,23 +881,27 @@ class WriteAmplificationRun:
             self.checkpoint_problem = self.abandon_reason
             for sb in sbs:
                 sb.state = "GATED"
-                self.gated.add(sb)
+                self.queue_gate(sb)
             self.release_gated()
             return False
         self.checkpoints += 1
         self.committed_s0 = s0
         for sb in self.checkpoint_sbs:
             sb.state = "GATED"
-            self.gated.add(sb)
+            self.queue_gate(sb)
         self.checkpoint_sbs = sbs
         for sb in sorted(closed, key=lambda sb: sb.confirmed_order):
             sb.protected = False
             if sb.state == "CLOSED" and sb.count:
                 self.enlist(sb, sb.close_epoch)
+            elif sb.state == "GATED":
+                self.queue_gate(sb)
         self.release_gated()
         return True
 
     def checkpoint_due(self):
+        if not self.checkpoint_unit:
+            return False
         if self.policy.checkpoint_opens and self.opens_since_checkpoint >= self.policy.checkpoint_opens:
             return True
         return self.seq - self.committed_s0 >= self.policy.seq_span_mark
@@ -870,21 +912,27 @@ class WriteAmplificationRun:
         while True:
             if self.gc_active and hot.dwl is None:
                 self.collect()
+            paced = self.pacing
             slot = self.take_slot(hot)
             if slot is not None:
                 break
-            if not self.gc_active or not self.collect():
-                cause = "GC is idle" if not self.gc_active else "no superblock is eligible as a victim"
-                if self.gc_active and self.checkpoint_problem:
-                    cause += f", and the checkpoint that would end protections cannot commit: {self.checkpoint_problem}"
-                if self.abandoned_checkpoints:
-                    cause += f" ({self.abandoned_checkpoints} checkpoints abandoned because {self.abandon_reason})"
-                raise TraceStall(f"host write {self.host_blocks} (LBA {lba}) stalls with {self.free} free: {cause}")
+            if self.gc_active and self.collect():
+                continue
+            # pacing ends while no superblock is eligible, so the host may go on without a grant
+            if paced and not self.pacing:
+                continue
+            cause = "GC is idle" if not self.gc_active else "no superblock is eligible as a victim"
+            if self.gc_active and self.checkpoint_problem:
+                cause += f", and the checkpoint that would end protections cannot commit: {self.checkpoint_problem}"
+            if self.abandoned_checkpoints:
+                cause += f" ({self.abandoned_checkpoints} checkpoints abandoned because {self.abandon_reason})"
+            raise TraceStall(f"host write {self.host_blocks} (LBA {lba}) stalls with {self.free} free: {cause}")
         old = self.mapping.get(lba)
         self.mapping[lba] = slot
+        self.note_record(hot)
         self.set_slot(slot, lba)
         if old is not None:
-            self.clear_slot(old, hot)
+            self.clear_slot(old)
         self.seq += 1
         self.host_blocks += 1
         if hot.dwl.full:
@@ -892,8 +940,18 @@ class WriteAmplificationRun:
         if self.checkpoint_due():
             self.checkpoint()
 
+    def counts(self):
+        return {
+            "free": self.free,
+            "programs": self.programs,
+            "victims": self.victims,
+            "victim_valid": self.victim_valid,
+            "relocations": self.relocations,
+            "opened": self.opened,
+        }
+
     def start_window(self):
-        self.window = {"slots": dict(self.slots), "host_blocks": self.host_blocks, "pool_min": self.free}
+        self.window = {"slots": dict(self.slots), "host_blocks": self.host_blocks, "pool_min": self.free, "counts": self.counts()}
 
     def run(self, trace, window_start=None, check_every=None):
         for index, lba in enumerate(trace):
@@ -914,6 +972,7 @@ class WriteAmplificationRun:
         window_wa = None
         pool_min_window = None
         window_slots = None
+        window_counts = None
         blocks = None
         if self.window is not None:
             blocks = self.host_blocks - self.window["host_blocks"]
@@ -921,6 +980,8 @@ class WriteAmplificationRun:
             window_wa = slots / blocks if blocks else None
             pool_min_window = self.window["pool_min"]
             window_slots = {kind: self.slots[kind] - self.window["slots"][kind] for kind in self.slots}
+            window_counts = {name: value - self.window["counts"][name] for name, value in self.counts().items()}
+            window_counts["free"] = self.window["counts"]["free"]
         return TraceResult(
             self.host_blocks,
             dict(self.slots),
@@ -934,6 +995,9 @@ class WriteAmplificationRun:
             self.abandoned_checkpoints,
             window_slots,
             blocks,
+            window_counts,
+            self.checkpoint_unit,
+            self.first_gc_block,
         )
 
     def check(self):
@@ -952,7 +1016,8 @@ class WriteAmplificationRun:
             if sb.state == "GATED" and sb.count:
                 problems.append(f"gated superblock {sb.number} has count {sb.count}")
             listed = sb.list_key is not None
-            eligible = sb.state == "CLOSED" and not sb.protected and sb.count > 0
+            confirmed = sb.confirmed_dwls == self.dwls_per_sb
+            eligible = sb.state == "CLOSED" and confirmed and not sb.protected and sb.count > 0
             if listed != eligible:
                 problems.append(f"superblock {sb.number} listed {listed}, eligible {eligible}")
             if listed and sb.list_key[1] != bucket(sb.count, self.nominal_capacity):

@@ -492,6 +492,87 @@ def test_write_amplification_short_trace():
     assert 1 < result.wa < result.window_wa
 
 
+def test_write_amplification_without_checkpoint_unit():
+    geometry = seven_percent(dies=4, planes=2, sbs=256, wls=4)
+    policy = Policy()
+    run = WriteAmplificationRun(geometry, policy, checkpoint_unit=False)
+    trace = overwrite_trace(geometry, geometry.lbas // 16, seed=3)
+    result = run.run(trace, window_start=geometry.lbas)
+    check_trace_run(run, result, trace, policy)
+    assert result.victims > 0 and result.relocations > 0
+    assert result.checkpoints == 0 and result.slots["checkpoint"] == 0 and result.slots["padding"] == 0
+    assert not any(sb.protected for sb in run.superblocks)
+    assert not any(sb.state == "CHECKPOINT" for sb in run.superblocks)
+    assert not result.checkpoint_unit and result.window_counts["victims"] > 0
+
+
+def test_closed_superblock_listed_once_confirmed():
+    geometry = seven_percent(dies=2, planes=2, sbs=32, wls=4)
+    run = WriteAmplificationRun(geometry, checkpoint_unit=False)
+    hot = run.streams[STREAM_HOT]
+    first = hot.sb
+    lba = 0
+    while first.state == "OPEN":
+        run.write(lba)
+        lba += 1
+
+    # closed at its last assignment, listed only once that die word line has programmed
+    assert first.state == "CLOSED" and first.list_key is None and hot.dwl is not None
+    while hot.dwl is not None and hot.sb is first:
+        run.write(lba)
+        lba += 1
+    assert first.list_key is not None and not first.protected
+    assert run.check() == []
+
+
+def test_gate_waits_for_older_records_of_every_stream():
+    geometry = seven_percent(dies=2, planes=2, sbs=32, wls=4)
+    run = WriteAmplificationRun(geometry, checkpoint_unit=False)
+    gc = run.streams[STREAM_GC]
+    assert run.take_slot(gc) is not None
+    run.note_record(gc)
+    held = run.seq
+    run.seq += 1
+
+    # a record of the GC stream older than the bound holds the superblock at the gate
+    victim = run.pool[0]
+    run.open_superblock()
+    victim.state = "CLOSED"
+    run.gate(victim)
+    assert victim.state == "GATED" and victim.bound > held and run.durable_seq == held
+    run.program(gc, padded=True)
+    assert victim.state == "FREE" and victim in run.pool
+
+
+def test_pacing_off_while_no_superblock_is_eligible():
+    geometry = seven_percent(dies=2, planes=2, sbs=32, wls=4)
+    for checkpoint_unit in (True, False):
+        run = WriteAmplificationRun(geometry, checkpoint_unit=checkpoint_unit)
+        run.gc_active = True
+        run.grant = 0
+        run.write(0)
+        assert run.no_victim and not run.pacing and run.host_blocks == 1
+        assert run.checkpoints == (2 if checkpoint_unit else 0)
+
+        # one checkpoint request until a superblock is listed again
+        run.write(1)
+        assert run.checkpoints == (2 if checkpoint_unit else 0)
+
+
+def test_gc_stays_active_while_walking():
+    geometry = seven_percent(dies=2, planes=2, sbs=32, wls=4)
+    policy = Policy()
+    run = WriteAmplificationRun(geometry, policy, checkpoint_unit=False)
+    run.gc_active = True
+    run.walking = True
+    assert run.free >= policy.gc_stop
+    run.update_gc()
+    assert run.gc_active
+    run.walking = False
+    run.update_gc()
+    assert not run.gc_active
+
+
 def test_write_amplification_fill_only():
     geometry = seven_percent(dies=4, planes=2, sbs=256, wls=4)
     policy = Policy()

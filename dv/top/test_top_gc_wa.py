@@ -4,9 +4,10 @@ import pytest
 import cocotb
 
 from tb.env import Environment
-from tb.formats import OP_WRITE
+from tb.formats import OP_WRITE, UNIT_ALLOC, UNIT_GC
 from tb.model import Policy, WriteAmplificationRun, overwrite_trace, wa_geometry
 from tb.nand import Timing
+from tb.regs import status_bit
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = wa_geometry()
@@ -36,6 +37,16 @@ WA_TIMING = Timing(read=25, program=100, erase=250, suspend=3_000, transfer=2)
 OVERWRITES = int(os.environ.get("DCF_WA_OVERWRITES", GEOMETRY.lbas // 12))
 
 
+SLOT_COUNTERS = {
+    "data": "SLOTS_DATA",
+    "relocation": "SLOTS_RELOCATION",
+    "padding": "SLOTS_PADDING",
+    "summary": "SLOTS_SUMMARY",
+    "checkpoint": "SLOTS_CHECKPOINT",
+}
+OTHER_COUNTERS = ["HOST_WRITE_BLOCKS", "NAND_PROGRAMS", "NAND_ERASES", "NAND_READS", "RELOCATIONS", "CAS_FAILED"]
+
+
 def programmed_slots(env):
     """Slots of every stream and checkpoint program in the NAND log by source; root programs are left out."""
     slots = {"handle": 0, "dram": 0, "padding": 0}
@@ -45,6 +56,41 @@ def programmed_slots(env):
             slots["dram"] += record.dram_slots
             slots["padding"] += record.padding
     return slots
+
+
+async def read_counters(env):
+    values = {kind: await env.regs.read(name) for kind, name in SLOT_COUNTERS.items()}
+    for name in OTHER_COUNTERS:
+        values[name] = await env.regs.read(name)
+    return values
+
+
+def media_activity(env, since):
+    """Victims walked, slots they held and superblocks opened, from the NAND log after cycle since.
+
+    No host read runs in this test, so every GC read of a data superblock belongs to a victim walk,
+    and a victim is a superblock between two of its erases.
+    """
+    opens = {}
+    erased = 0
+    for cycle, _, _, block, unit, _ in env.channels.erases:
+        if unit == UNIT_ALLOC:
+            opens.setdefault(block, []).append(cycle)
+            if cycle >= since:
+                erased += 1
+    walks = {}
+    for read in env.channels.page_reads:
+        if read.unit != UNIT_GC or read.block < 2 or read.to_dram:
+            continue
+        generation = sum(cycle < read.cycle for cycle in opens.get(read.block, []))
+        walk = walks.setdefault((read.block, generation), [read.cycle, 0])
+        walk[1] += bin(read.slots).count("1")
+    inside = [slots for first, slots in walks.values() if first >= since]
+    return {
+        "victims": len(inside),
+        "victim_valid": sum(inside),
+        "opened": erased / GEOMETRY.dies,
+    }
 
 
 class PoolWatch:
@@ -68,15 +114,31 @@ class PoolWatch:
         return self.env.value("o_pool_min")
 
 
+async def snapshot(env):
+    return {
+        "cycle": env.cycle,
+        "blocks": env.host.tally["write_blocks"],
+        "free": await env.regs.read("FREE_POOL"),
+        "log": programmed_slots(env),
+        "counters": await read_counters(env),
+    }
+
+
 async def write_trace(env, trace, window_start, watch):
-    """The fill in runs of FILL_BLOCKS, then one-block overwrites; returns the slots and host blocks at the window start."""
+    """The fill in runs of FILL_BLOCKS, then one-block overwrites; returns the snapshot at the window start.
+
+    Also returns the host block at which GC was first seen active, sampled every 256 blocks.
+    """
     host = env.host
     start = None
+    first_gc = None
     index = 0
     while index < len(trace):
+        if first_gc is None and index % 256 == 0 and await env.regs.read("STATUS") & status_bit("GC_ACTIVE"):
+            first_gc = host.tally["write_blocks"]
         while True:
             if start is None and host.tally["write_blocks"] >= window_start:
-                start = (programmed_slots(env), host.tally["write_blocks"])
+                start = await snapshot(env)
             if len(host.in_flight) + len(host.queue) < OUTSTANDING:
                 break
             await env.cycles(1)
@@ -90,8 +152,36 @@ async def write_trace(env, trace, window_start, watch):
         index += count
     await env.drain()
     if start is None:
-        start = (programmed_slots(env), host.tally["write_blocks"])
-    return start
+        start = await snapshot(env)
+    return start, first_gc
+
+
+def slot_table(block, model, model_with_checkpoints):
+    """Slots by kind and the walk figures of the block and both model runs, one row each."""
+    columns = ["block", "model", "model with checkpoints"]
+    rows = [f"{'':<24}" + "".join(f"{column:>24}" for column in columns)]
+    for name in list(SLOT_COUNTERS) + ["total slots", "host blocks", "programs", "victims", "mean victim valid fraction",
+                                       "relocations", "superblocks opened", "write amplification"]:
+        cells = [side.get(name) for side in (block, model, model_with_checkpoints)]
+        shown = [f"{cell:>24.4f}" if isinstance(cell, float) else f"{cell!s:>24}" for cell in cells]
+        rows.append(f"{name:<24}" + "".join(shown))
+    return "\n".join(rows)
+
+
+def model_side(result, capacity):
+    counts = result.window_counts
+    side = dict(result.window_slots)
+    side.update({
+        "total slots": sum(result.window_slots.values()),
+        "host blocks": result.window_blocks,
+        "programs": counts["programs"],
+        "victims": counts["victims"],
+        "mean victim valid fraction": counts["victim_valid"] / (counts["victims"] * capacity) if counts["victims"] else 0.0,
+        "relocations": counts["relocations"],
+        "superblocks opened": counts["opened"],
+        "write amplification": result.window_wa,
+    })
+    return side
 
 
 @cocotb.test(timeout_time=2_000_000_000, timeout_unit="ns")
@@ -108,27 +198,59 @@ async def wa_random_overwrite(dut):
     window_start = GEOMETRY.lbas + OVERWRITES // 2
     if OVERWRITES == 3 * GEOMETRY.lbas:
         window_start = GEOMETRY.lbas + GEOMETRY.lbas
-    model = WriteAmplificationRun(GEOMETRY, POLICY)
-    expected = model.run(trace, window_start=window_start)
+    # The block has no checkpoint unit, so it writes no image, pads no die word line for a
+    # checkpoint and protects no superblock. The 5% check therefore uses the model run without one,
+    # and the run with one is printed beside it.
+    expected = WriteAmplificationRun(GEOMETRY, POLICY, checkpoint_unit=False).run(trace, window_start=window_start)
+    with_checkpoints = WriteAmplificationRun(GEOMETRY, POLICY).run(trace, window_start=window_start)
+    checkpoint_slots = with_checkpoints.window_slots["checkpoint"]
     dut._log.info(
-        f"model: {OVERWRITES} overwrites after a fill of {GEOMETRY.lbas}, WA {expected.window_wa:.2f} over the last "
-        f"{len(trace) - window_start} blocks, free pool never below {expected.pool_min_window}"
+        f"model: {OVERWRITES} overwrites after a fill of {GEOMETRY.lbas}, measured over the last "
+        f"{len(trace) - window_start} blocks. Without a checkpoint unit WA {expected.window_wa:.2f}, free pool never "
+        f"below {expected.pool_min_window}. With the checkpoint unit WA {with_checkpoints.window_wa:.2f}, or "
+        f"{(sum(with_checkpoints.window_slots.values()) - checkpoint_slots) / with_checkpoints.window_blocks:.2f} "
+        f"with its {checkpoint_slots} checkpoint slots left out. The 5% check uses the run without a checkpoint "
+        f"unit, because the block as built has none."
     )
 
-    start_slots, start_blocks = await write_trace(env, trace, window_start, watch)
-    end_slots = programmed_slots(env)
-    slots = {kind: end_slots[kind] - start_slots[kind] for kind in end_slots}
-    blocks = env.host.tally["write_blocks"] - start_blocks
+    start, first_gc = await write_trace(env, trace, window_start, watch)
+    end = await snapshot(env)
+    counters = {name: (end["counters"][name] - start["counters"][name]) & 0xFFFF_FFFF for name in end["counters"]}
+    blocks = counters["HOST_WRITE_BLOCKS"]
     assert blocks > 0, "no host block was written inside the window"
+    slots = {kind: counters[kind] for kind in SLOT_COUNTERS}
     block_wa = sum(slots.values()) / blocks
+    media = media_activity(env, start["cycle"])
+    capacity = 12 * GEOMETRY.planes * GEOMETRY.dies * GEOMETRY.wls
+    block = dict(slots)
+    block.update({
+        "total slots": sum(slots.values()),
+        "host blocks": blocks,
+        "programs": counters["NAND_PROGRAMS"],
+        "victims": media["victims"],
+        "mean victim valid fraction": media["victim_valid"] / (media["victims"] * capacity) if media["victims"] else 0.0,
+        "relocations": counters["RELOCATIONS"],
+        "superblocks opened": media["opened"],
+        "write amplification": block_wa,
+    })
+    log = {kind: end["log"][kind] - start["log"][kind] for kind in end["log"]}
     dut._log.info(
-        f"block: WA {block_wa:.2f} ({sum(slots.values())} slots over {blocks} host blocks, {slots}), model "
-        f"{expected.window_wa:.2f} ({sum(expected.window_slots.values())} slots over {expected.window_blocks} host "
-        f"blocks, {expected.by_source()}), free pool never below {watch.minimum} with RESERVE {POLICY.reserve}"
+        "slots programmed in the window\n" + slot_table(block, model_side(expected, capacity), model_side(with_checkpoints, capacity))
+    )
+    dut._log.info(
+        f"block: NAND log {log}, {end['blocks'] - start['blocks']} handles taken, NAND erases "
+        f"{counters['NAND_ERASES']}, NAND reads {counters['NAND_READS']}, failed compare-and-swaps "
+        f"{counters['CAS_FAILED']}, free pool never below {watch.minimum} with RESERVE {POLICY.reserve}"
+    )
+    dut._log.info(
+        f"free pool at the window start: block {start['free']}, model {expected.window_counts['free']}, model with "
+        f"checkpoints {with_checkpoints.window_counts['free']}. GC first active near host block: block {first_gc}, "
+        f"model {expected.first_gc_block}, model with checkpoints {with_checkpoints.first_gc_block}"
     )
     watch.check()
     assert abs(block_wa - expected.window_wa) <= TOLERANCE * expected.window_wa, (
-        f"block WA {block_wa:.2f} is not within {TOLERANCE:.0%} of the model's {expected.window_wa:.2f}"
+        f"block WA {block_wa:.2f} is not within {TOLERANCE:.0%} of the model's {expected.window_wa:.2f} "
+        f"(model without a checkpoint unit)"
     )
     await env.finish()
     watch.check()
