@@ -89,7 +89,7 @@ def media_activity(env, since):
     return {
         "victims": len(inside),
         "victim_valid": sum(inside),
-        "opened": erased / GEOMETRY.dies,
+        "opened": erased // GEOMETRY.dies,
     }
 
 
