@@ -29,6 +29,7 @@ BUILDS += gc.dcf_victim_select
 BUILDS += gc.dcf_gc_engine
 BUILDS += journal.dcf_journal
 BUILDS += health.dcf_health
+BUILDS += checkpoint.dcf_checkpoint
 
 # packages under rtl/ checked on their own
 PACKAGES := dcf_pkg
