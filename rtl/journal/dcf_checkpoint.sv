@@ -33,6 +33,11 @@ module dcf_checkpoint
     input  logic                                         i_clean_done,
     input  logic                                         i_writeback_fail,
     input  logic                                         i_tracker_idle,
+    output logic                                         o_table_read_valid,
+    input  logic                                         i_table_read_ready,
+    output logic             [       SB_W-1:0]           o_table_read_sb,
+    input  logic                                         i_table_report_valid,
+    input  sb_report_t                                   i_table_report,
     output logic                                         o_pool_req_valid,
     input  logic                                         i_pool_req_ready,
     input  logic                                         i_pool_grant_valid,
@@ -107,10 +112,12 @@ module dcf_checkpoint
   localparam int EXCLUDE_ENTRY = 94;
 
   // DRAM operations of dcf_checkpoint_dram
-  localparam logic [1:0] DRAM_MASK = 2'd0;
-  localparam logic [1:0] DRAM_PAGE = 2'd1;
-  localparam logic [1:0] DRAM_EXCLUDE = 2'd2;
-  localparam logic [1:0] DRAM_SEQ = 2'd3;
+  localparam logic [2:0] DRAM_MASK = 3'd0;
+  localparam logic [2:0] DRAM_PAGE = 3'd1;
+  localparam logic [2:0] DRAM_EXCLUDE = 3'd2;
+  localparam logic [2:0] DRAM_SEQ = 3'd3;
+  localparam logic [2:0] DRAM_TABLE = 3'd4;
+  localparam logic [SB_W:0] TABLE_END = (SB_W + 1)'(NUM_SBS);
 
   function automatic logic [MEMBER_MASK_W-1:0] configured_members();
     logic [MEMBER_MASK_W-1:0] members;
@@ -164,6 +171,7 @@ module dcf_checkpoint
     ST_POSITION_MASK,
     ST_CLEAN,
     ST_DRAIN,
+    ST_TABLE,
     ST_POOL,
     ST_GRANT,
     ST_SB_MASK,
@@ -207,6 +215,15 @@ module dcf_checkpoint
   logic             [CHECKPOINT_SBS-1:0][MEMBER_MASK_W-1:0] sb_members_r;
   logic             [         SEQ_W-1:0]                    barrier_target_r;
   logic                                                     writeback_failed_r;
+
+  // superblock table
+  logic                                                     table_write_r;
+  logic                                                     table_wait_r;
+  logic                                                     table_half_r;
+  logic             [          SB_W-1:0]                    table_pair_r;
+  sb_info_t                                                 table_low_r;
+  sb_info_t                                                 table_high_r;
+  logic             [            SB_W:0]                    table_sb;
 
   // roots
   root_cursor_t                                             cursor_r;
@@ -264,7 +281,7 @@ module dcf_checkpoint
   logic                                                     root_status_valid;
   logic                                                     root_status_ok;
   logic                                                     dram_valid;
-  logic             [               1:0]                    dram_op;
+  logic             [               2:0]                    dram_op;
   logic             [          SB_W-1:0]                    dram_sb;
   logic                                                     dram_done;
   logic                                                     dram_error;
@@ -499,7 +516,22 @@ module dcf_checkpoint
         end
         ST_DRAIN: begin
           if (i_tracker_idle) begin
-            state_r <= ST_POOL;
+            state_r <= ST_TABLE;
+          end
+        end
+
+        // superblock table, two records per DRAM word
+        ST_TABLE: begin
+          if (table_write_r) begin
+            issued_r <= 1'b1;
+            if (dram_done) begin
+              issued_r <= 1'b0;
+              if (dram_error) begin
+                state_r <= ST_ABANDON;
+              end else if ({table_pair_r, 1'b1} >= TABLE_END - 1'b1) begin
+                state_r <= ST_POOL;
+              end
+            end
           end
         end
 
@@ -662,6 +694,55 @@ module dcf_checkpoint
     end
   end
 
+  // Records are read one at a time through a shared reader, so a read is issued only when the
+  // previous report is back.
+  assign table_sb = {table_pair_r, table_half_r};
+  assign o_table_read_valid = state_r == ST_TABLE && !table_write_r && !table_wait_r &&
+      table_sb < TABLE_END && i_rst_n;
+  assign o_table_read_sb = table_sb[SB_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_write_r <= 1'b0;
+      table_wait_r  <= 1'b0;
+      table_half_r  <= 1'b0;
+      table_pair_r  <= '0;
+    end else if (state_r != ST_TABLE) begin
+      table_write_r <= 1'b0;
+      table_wait_r  <= 1'b0;
+      table_half_r  <= 1'b0;
+      table_pair_r  <= '0;
+    end else if (table_write_r) begin
+      if (dram_done) begin
+        table_write_r <= 1'b0;
+        table_pair_r  <= table_pair_r + 1'b1;
+      end
+    end else if (table_wait_r) begin
+      if (i_table_report_valid) begin
+        table_wait_r  <= 1'b0;
+        table_half_r  <= !table_half_r;
+        table_write_r <= table_half_r;
+      end
+    end else if (table_sb >= TABLE_END) begin
+      table_half_r  <= 1'b0;
+      table_write_r <= 1'b1;
+    end else if (i_table_read_ready) begin
+      table_wait_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_TABLE && !table_write_r && !table_wait_r && table_sb >= TABLE_END) begin
+      table_high_r <= '0;
+    end else if (table_wait_r && i_table_report_valid) begin
+      if (table_half_r) begin
+        table_high_r <= i_table_report.info;
+      end else begin
+        table_low_r <= i_table_report.info;
+      end
+    end
+  end
+
   // engine requests
   assign image_start = state_r == ST_DRAIN && i_tracker_idle;
   assign erase_valid = (state_r == ST_RSB_ERASE || state_r == ST_SB_ERASE) && !issued_r;
@@ -682,8 +763,8 @@ module dcf_checkpoint
   end
 
   always_comb begin
-    dram_valid = !issued_r && (state_r inside {ST_RSB_MASK, ST_POSITION_MASK, ST_SB_MASK,
-                                               ST_ROOT_PAGE, ST_ROOT_SEQ, ST_ROOT_EXCLUDE});
+    dram_valid = !issued_r && ((state_r inside {ST_RSB_MASK, ST_POSITION_MASK, ST_SB_MASK, ST_ROOT_PAGE,
+        ST_ROOT_SEQ, ST_ROOT_EXCLUDE}) || (state_r == ST_TABLE && table_write_r));
     dram_op = DRAM_MASK;
     dram_sb = SB_W'(target_sb_r);
     if (state_r == ST_POSITION_MASK) begin
@@ -696,6 +777,9 @@ module dcf_checkpoint
       dram_op = DRAM_SEQ;
     end else if (state_r == ST_ROOT_EXCLUDE) begin
       dram_op = DRAM_EXCLUDE;
+    end else if (state_r == ST_TABLE) begin
+      dram_op = DRAM_TABLE;
+      dram_sb = table_pair_r;
     end
   end
 
@@ -737,6 +821,11 @@ module dcf_checkpoint
           entry = position.members[MEMBER_MASK_W-1:AXI_DATA_W];
         end
       end
+    end
+    // the superblock table reuses the write data path
+    if (state_r == ST_TABLE) begin
+      entry[63:0]   = 64'(table_low_r);
+      entry[127:64] = 64'(table_high_r);
     end
   end
 
@@ -928,6 +1017,9 @@ module dcf_checkpoint
       o_barrier_target
   ))
   else $error("checkpoint barrier changed while stalled");
+
+  assert property (table_wait_r && i_table_report_valid |-> i_table_report.sb == table_sb[SB_W-1:0])
+  else $error("superblock table report for another superblock");
 
   assert property (i_pool_grant_valid |-> state_r == ST_GRANT)
   else $error("pool grant that the checkpoint did not ask for");

@@ -6,7 +6,7 @@ module dcf_checkpoint_dram
     input  logic        [  DRAM_PAGE_W-1:0] i_bad_block_page,
     input  logic        [  DRAM_PAGE_W-1:0] i_scratch_page,
     input  logic                            i_valid,
-    input  logic        [              1:0] i_op,
+    input  logic        [              2:0] i_op,
     input  logic        [         SB_W-1:0] i_sb,
     output logic                            o_done,
     output logic                            o_error,
@@ -39,10 +39,11 @@ module dcf_checkpoint_dram
 );
 
   // operations
-  localparam logic [1:0] OP_MASK = 2'd0;
-  localparam logic [1:0] OP_PAGE = 2'd1;
-  localparam logic [1:0] OP_EXCLUDE = 2'd2;
-  localparam logic [1:0] OP_SEQ = 2'd3;
+  localparam logic [2:0] OP_MASK = 3'd0;
+  localparam logic [2:0] OP_PAGE = 3'd1;
+  localparam logic [2:0] OP_EXCLUDE = 3'd2;
+  localparam logic [2:0] OP_SEQ = 3'd3;
+  localparam logic [2:0] OP_TABLE = 3'd4;
 
   localparam logic [AXI_ADDR_W-1:0] EXCLUDE_OFFSET = AXI_ADDR_W'(94 * 16);
   localparam int SEQ_LSB = 80;
@@ -59,7 +60,7 @@ module dcf_checkpoint_dram
   } step_e;
 
   step_e                  step_r;
-  logic  [           1:0] op_r;
+  logic  [           2:0] op_r;
   logic  [      SB_W-1:0] sb_r;
   logic                   beat_r;
   logic  [           7:0] index_r;
@@ -152,6 +153,7 @@ module dcf_checkpoint_dram
     case (op_r)
       OP_PAGE: o_aw.len = PAGE_LEN;
       OP_EXCLUDE: o_aw.addr = staging_addr + EXCLUDE_OFFSET;
+      OP_TABLE: o_aw.addr = {i_scratch_page, 12'h000} + AXI_ADDR_W'({sb_r, 4'd0});
       default: o_aw.len = '0;
     endcase
   end
@@ -161,7 +163,7 @@ module dcf_checkpoint_dram
     o_w.strb = '1;
     o_w.last = w_last;
     case (op_r)
-      OP_PAGE: o_w.data = i_entry;
+      OP_PAGE, OP_TABLE: o_w.data = i_entry;
       OP_EXCLUDE: o_w.data = AXI_DATA_W'(i_excluded);
       default: begin
         o_w.data = header_r;

@@ -7,144 +7,149 @@ module tb_checkpoint
     parameter int NUM_WLS    = 4,
     parameter int NUM_LBAS   = 4096
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic [              DRAM_PAGE_W-1:0] map_page,
-    input  logic [              DRAM_PAGE_W-1:0] bitmap_page,
-    input  logic [              DRAM_PAGE_W-1:0] bad_block_page,
-    input  logic [              DRAM_PAGE_W-1:0] read_count_page,
-    input  logic [              DRAM_PAGE_W-1:0] scratch_page,
-    input  logic [                         15:0] checkpoint_opens,
-    input  logic                                 enable,
-    input  logic                                 request,
-    input  logic                                 gc_request,
-    input  logic                                 stream_open,
-    input  logic                                 span_ok,
-    input  logic [                    SEQ_W-1:0] seq_next,
-    input  logic [             STREAMS*SB_W-1:0] stream_sb,
-    input  logic                                 dwl_open_valid,
-    input  logic [                 $bits(dwl_t)-1:0] dwl_open,
-    input  logic                                 dwl_done_valid,
-    input  logic [            $bits(dwl_done_t)-1:0] dwl_done,
-    output logic                                 clean_start,
-    input  logic                                 clean_done,
-    input  logic                                 writeback_fail,
-    input  logic                                 tracker_idle,
-    output logic                                 pool_req_valid,
-    input  logic                                 pool_req_ready,
-    input  logic                                 pool_grant_valid,
-    input  logic [                     SB_W-1:0] pool_grant_sb,
-    output logic                                 sb_update_valid,
-    input  logic                                 sb_update_ready,
-    output logic [          $bits(sb_update_t)-1:0] sb_update,
-    input  logic                                 sb_event_valid,
-    input  logic [              $bits(sb_op_t)-1:0] sb_event_op,
-    input  logic [            $bits(sb_info_t)-1:0] sb_event_previous,
-    input  logic [          $bits(sb_report_t)-1:0] sb_event,
-    output logic                                 barrier_valid,
-    input  logic                                 barrier_ready,
-    output logic [                    SEQ_W-1:0] barrier_target,
-    input  logic                                 barrier_done,
-    output logic                                 s0_load,
-    output logic [                    SEQ_W-1:0] s0,
-    input  logic                                 cursor_load,
-    input  logic [        $bits(root_cursor_t)-1:0] cursor_in,
-    input  logic                                 committed_load,
-    input  logic [    $bits(checkpoint_info_t)-1:0] committed_in,
-    input  logic                                 mount_root_valid,
-    output logic                                 mount_root_ready,
-    input  logic                                 format_valid,
-    output logic                                 format_ready,
-    output logic                                 root_done,
-    output logic                                 root_fail,
-    output logic [        $bits(root_cursor_t)-1:0] cursor_out,
-    output logic [    $bits(checkpoint_info_t)-1:0] committed_out,
-    output logic                                 checkpointing,
-    output logic                                 done,
-    output logic                                 fail,
-    output logic                                 die_valid,
-    output logic [                    DIE_W-1:0] die_id,
-    output logic                                 die_first,
-    output logic                                 die_last,
-    output logic [               DIE_BEAT_W-1:0] die_beat,
-    input  logic [                 MAX_DIES-1:0] die_ready,
-    input  logic [                 MAX_DIES-1:0] die_idle,
-    input  logic                                 status_valid,
-    output logic                                 status_ready,
-    input  logic [         $bits(die_status_t)-1:0] status,
-    input  logic                                 read_error,
-    input  logic                                 write_error,
-    output logic [                 AXI_ID_W-1:0] axi_awid,
-    output logic [               AXI_ADDR_W-1:0] axi_awaddr,
-    output logic [                AXI_LEN_W-1:0] axi_awlen,
-    output logic [                          2:0] axi_awsize,
-    output logic [                          1:0] axi_awburst,
-    output logic                                 axi_awvalid,
-    input  logic                                 axi_awready,
-    output logic [               AXI_DATA_W-1:0] axi_wdata,
-    output logic [               AXI_STRB_W-1:0] axi_wstrb,
-    output logic                                 axi_wlast,
-    output logic                                 axi_wvalid,
-    input  logic                                 axi_wready,
-    input  logic [                 AXI_ID_W-1:0] axi_bid,
-    input  logic [               AXI_RESP_W-1:0] axi_bresp,
-    input  logic                                 axi_bvalid,
-    output logic                                 axi_bready,
-    output logic [                 AXI_ID_W-1:0] axi_arid,
-    output logic [               AXI_ADDR_W-1:0] axi_araddr,
-    output logic [                AXI_LEN_W-1:0] axi_arlen,
-    output logic [                          2:0] axi_arsize,
-    output logic [                          1:0] axi_arburst,
-    output logic                                 axi_arvalid,
-    input  logic                                 axi_arready,
-    input  logic [                 AXI_ID_W-1:0] axi_rid,
-    input  logic [               AXI_DATA_W-1:0] axi_rdata,
-    input  logic [               AXI_RESP_W-1:0] axi_rresp,
-    input  logic                                 axi_rlast,
-    input  logic                                 axi_rvalid,
-    output logic                                 axi_rready
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic [             DRAM_PAGE_W-1:0] map_page,
+    input  logic [             DRAM_PAGE_W-1:0] bitmap_page,
+    input  logic [             DRAM_PAGE_W-1:0] bad_block_page,
+    input  logic [             DRAM_PAGE_W-1:0] read_count_page,
+    input  logic [             DRAM_PAGE_W-1:0] scratch_page,
+    input  logic [                        15:0] checkpoint_opens,
+    input  logic                                enable,
+    input  logic                                request,
+    input  logic                                gc_request,
+    input  logic                                stream_open,
+    input  logic                                span_ok,
+    input  logic [                   SEQ_W-1:0] seq_next,
+    input  logic [            STREAMS*SB_W-1:0] stream_sb,
+    input  logic                                dwl_open_valid,
+    input  logic [            $bits(dwl_t)-1:0] dwl_open,
+    input  logic                                dwl_done_valid,
+    input  logic [       $bits(dwl_done_t)-1:0] dwl_done,
+    output logic                                clean_start,
+    input  logic                                clean_done,
+    input  logic                                writeback_fail,
+    input  logic                                tracker_idle,
+    output logic                                table_read_valid,
+    input  logic                                table_read_ready,
+    output logic [                    SB_W-1:0] table_read_sb,
+    input  logic                                table_report_valid,
+    input  logic [      $bits(sb_report_t)-1:0] table_report,
+    output logic                                pool_req_valid,
+    input  logic                                pool_req_ready,
+    input  logic                                pool_grant_valid,
+    input  logic [                    SB_W-1:0] pool_grant_sb,
+    output logic                                sb_update_valid,
+    input  logic                                sb_update_ready,
+    output logic [      $bits(sb_update_t)-1:0] sb_update,
+    input  logic                                sb_event_valid,
+    input  logic [          $bits(sb_op_t)-1:0] sb_event_op,
+    input  logic [        $bits(sb_info_t)-1:0] sb_event_previous,
+    input  logic [      $bits(sb_report_t)-1:0] sb_event,
+    output logic                                barrier_valid,
+    input  logic                                barrier_ready,
+    output logic [                   SEQ_W-1:0] barrier_target,
+    input  logic                                barrier_done,
+    output logic                                s0_load,
+    output logic [                   SEQ_W-1:0] s0,
+    input  logic                                cursor_load,
+    input  logic [    $bits(root_cursor_t)-1:0] cursor_in,
+    input  logic                                committed_load,
+    input  logic [$bits(checkpoint_info_t)-1:0] committed_in,
+    input  logic                                mount_root_valid,
+    output logic                                mount_root_ready,
+    input  logic                                format_valid,
+    output logic                                format_ready,
+    output logic                                root_done,
+    output logic                                root_fail,
+    output logic [    $bits(root_cursor_t)-1:0] cursor_out,
+    output logic [$bits(checkpoint_info_t)-1:0] committed_out,
+    output logic                                checkpointing,
+    output logic                                done,
+    output logic                                fail,
+    output logic                                die_valid,
+    output logic [                   DIE_W-1:0] die_id,
+    output logic                                die_first,
+    output logic                                die_last,
+    output logic [              DIE_BEAT_W-1:0] die_beat,
+    input  logic [                MAX_DIES-1:0] die_ready,
+    input  logic [                MAX_DIES-1:0] die_idle,
+    input  logic                                status_valid,
+    output logic                                status_ready,
+    input  logic [     $bits(die_status_t)-1:0] status,
+    input  logic                                read_error,
+    input  logic                                write_error,
+    output logic [                AXI_ID_W-1:0] axi_awid,
+    output logic [              AXI_ADDR_W-1:0] axi_awaddr,
+    output logic [               AXI_LEN_W-1:0] axi_awlen,
+    output logic [                         2:0] axi_awsize,
+    output logic [                         1:0] axi_awburst,
+    output logic                                axi_awvalid,
+    input  logic                                axi_awready,
+    output logic [              AXI_DATA_W-1:0] axi_wdata,
+    output logic [              AXI_STRB_W-1:0] axi_wstrb,
+    output logic                                axi_wlast,
+    output logic                                axi_wvalid,
+    input  logic                                axi_wready,
+    input  logic [                AXI_ID_W-1:0] axi_bid,
+    input  logic [              AXI_RESP_W-1:0] axi_bresp,
+    input  logic                                axi_bvalid,
+    output logic                                axi_bready,
+    output logic [                AXI_ID_W-1:0] axi_arid,
+    output logic [              AXI_ADDR_W-1:0] axi_araddr,
+    output logic [               AXI_LEN_W-1:0] axi_arlen,
+    output logic [                         2:0] axi_arsize,
+    output logic [                         1:0] axi_arburst,
+    output logic                                axi_arvalid,
+    input  logic                                axi_arready,
+    input  logic [                AXI_ID_W-1:0] axi_rid,
+    input  logic [              AXI_DATA_W-1:0] axi_rdata,
+    input  logic [              AXI_RESP_W-1:0] axi_rresp,
+    input  logic                                axi_rlast,
+    input  logic                                axi_rvalid,
+    output logic                                axi_rready
 );
 
   localparam int CKPT_PORT = 1 + int'(DRAM_CLIENT_CKPT);
   localparam int CKPT_CLIENT = int'(DIE_UNIT_CKPT);
 
-  logic                            hold_r = 1'b1;
-  logic                            unit_rst_n;
+  logic                          hold_r = 1'b1;
+  logic                          unit_rst_n;
 
-  logic         [  DRAM_PORTS-1:0] ar_valid;
-  logic         [  DRAM_PORTS-1:0] ar_ready;
-  dram_cmd_t    [  DRAM_PORTS-1:0] ar;
-  logic         [  DRAM_PORTS-1:0] aw_valid;
-  logic         [  DRAM_PORTS-1:0] aw_ready;
-  dram_cmd_t    [  DRAM_PORTS-1:0] aw;
-  logic         [  DRAM_PORTS-1:0] w_valid;
-  logic         [  DRAM_PORTS-1:0] w_ready;
-  dram_wbeat_t  [  DRAM_PORTS-1:0] w;
-  logic         [  DRAM_PORTS-1:0] r_valid;
-  logic         [  DRAM_PORTS-1:0] r_ready;
-  dram_rbeat_t                     r;
-  logic         [  DRAM_PORTS-1:0] b_valid;
-  logic         [  DRAM_PORTS-1:0] b_ready;
-  dram_bresp_t                     b;
-  logic                            ckpt_ar_valid;
-  dram_cmd_t                       ckpt_ar;
-  logic                            ckpt_r_ready;
-  logic                            ckpt_aw_valid;
-  dram_cmd_t                       ckpt_aw;
-  logic                            ckpt_w_valid;
-  dram_wbeat_t                     ckpt_w;
-  logic                            ckpt_b_ready;
+  logic        [ DRAM_PORTS-1:0] ar_valid;
+  logic        [ DRAM_PORTS-1:0] ar_ready;
+  dram_cmd_t   [ DRAM_PORTS-1:0] ar;
+  logic        [ DRAM_PORTS-1:0] aw_valid;
+  logic        [ DRAM_PORTS-1:0] aw_ready;
+  dram_cmd_t   [ DRAM_PORTS-1:0] aw;
+  logic        [ DRAM_PORTS-1:0] w_valid;
+  logic        [ DRAM_PORTS-1:0] w_ready;
+  dram_wbeat_t [ DRAM_PORTS-1:0] w;
+  logic        [ DRAM_PORTS-1:0] r_valid;
+  logic        [ DRAM_PORTS-1:0] r_ready;
+  dram_rbeat_t                   r;
+  logic        [ DRAM_PORTS-1:0] b_valid;
+  logic        [ DRAM_PORTS-1:0] b_ready;
+  dram_bresp_t                   b;
+  logic                          ckpt_ar_valid;
+  dram_cmd_t                     ckpt_ar;
+  logic                          ckpt_r_ready;
+  logic                          ckpt_aw_valid;
+  dram_cmd_t                     ckpt_aw;
+  logic                          ckpt_w_valid;
+  dram_wbeat_t                   ckpt_w;
+  logic                          ckpt_b_ready;
 
-  logic         [ DIE_CLIENTS-1:0] cmd_valid;
-  logic         [ DIE_CLIENTS-1:0] cmd_ready;
-  die_beat_t    [ DIE_CLIENTS-1:0] cmd;
-  logic         [ DIE_CLIENTS-1:0] client_status_valid;
-  logic         [ DIE_CLIENTS-1:0] client_status_ready;
-  die_status_t                     client_status;
-  logic         [    MAX_DIES-1:0] dies_open;
-  logic                            ckpt_die_valid;
-  die_beat_t                       ckpt_die;
-  logic                            ckpt_status_ready;
+  logic        [DIE_CLIENTS-1:0] cmd_valid;
+  logic        [DIE_CLIENTS-1:0] cmd_ready;
+  die_beat_t   [DIE_CLIENTS-1:0] cmd;
+  logic        [DIE_CLIENTS-1:0] client_status_valid;
+  logic        [DIE_CLIENTS-1:0] client_status_ready;
+  die_status_t                   client_status;
+  logic        [   MAX_DIES-1:0] dies_open;
+  logic                          ckpt_die_valid;
+  die_beat_t                     ckpt_die;
+  logic                          ckpt_status_ready;
 
   // With random initial state the simulator can see a clock edge at time zero, before the test
   // drives reset, so the units are held in reset for that edge.
@@ -189,84 +194,89 @@ module tb_checkpoint
       .NUM_WLS   (NUM_WLS),
       .NUM_LBAS  (NUM_LBAS)
   ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (unit_rst_n),
-      .i_map_page         (map_page),
-      .i_bitmap_page      (bitmap_page),
-      .i_bad_block_page   (bad_block_page),
-      .i_read_count_page  (read_count_page),
-      .i_scratch_page     (scratch_page),
-      .i_checkpoint_opens (checkpoint_opens),
-      .i_enable           (enable),
-      .i_request          (request),
-      .i_gc_request       (gc_request),
-      .i_stream_open      (stream_open),
-      .i_span_ok          (span_ok),
-      .i_seq_next         (seq_next),
-      .i_stream_sb        (stream_sb),
-      .i_dwl_open_valid   (dwl_open_valid),
-      .i_dwl_open         (dwl_open),
-      .i_dwl_done_valid   (dwl_done_valid),
-      .i_dwl_done         (dwl_done),
-      .o_clean_start      (clean_start),
-      .i_clean_done       (clean_done),
-      .i_writeback_fail   (writeback_fail),
-      .i_tracker_idle     (tracker_idle),
-      .o_pool_req_valid   (pool_req_valid),
-      .i_pool_req_ready   (pool_req_ready),
-      .i_pool_grant_valid (pool_grant_valid),
-      .i_pool_grant_sb    (pool_grant_sb),
-      .o_sb_update_valid  (sb_update_valid),
-      .i_sb_update_ready  (sb_update_ready),
-      .o_sb_update        (sb_update),
-      .i_sb_event_valid   (sb_event_valid),
-      .i_sb_event_op      (sb_event_op),
-      .i_sb_event_previous(sb_event_previous),
-      .i_sb_event         (sb_event),
-      .o_barrier_valid    (barrier_valid),
-      .i_barrier_ready    (barrier_ready),
-      .o_barrier_target   (barrier_target),
-      .i_barrier_done     (barrier_done),
-      .o_s0_load          (s0_load),
-      .o_s0               (s0),
-      .i_cursor_load      (cursor_load),
-      .i_cursor           (cursor_in),
-      .i_committed_load   (committed_load),
-      .i_committed        (committed_in),
-      .i_mount_root_valid (mount_root_valid),
-      .o_mount_root_ready (mount_root_ready),
-      .i_format_valid     (format_valid),
-      .o_format_ready     (format_ready),
-      .o_root_done        (root_done),
-      .o_root_fail        (root_fail),
-      .o_cursor           (cursor_out),
-      .o_committed        (committed_out),
-      .o_checkpointing    (checkpointing),
-      .o_done             (done),
-      .o_fail             (fail),
-      .i_dies_ready       (die_ready),
-      .i_dies_open        (dies_open),
-      .o_die_valid        (ckpt_die_valid),
-      .i_die_ready        (cmd_ready[CKPT_CLIENT]),
-      .o_die              (ckpt_die),
-      .i_status_valid     (client_status_valid[CKPT_CLIENT]),
-      .o_status_ready     (ckpt_status_ready),
-      .i_status           (client_status),
-      .o_dram_ar_valid    (ckpt_ar_valid),
-      .i_dram_ar_ready    (ar_ready[CKPT_PORT]),
-      .o_dram_ar          (ckpt_ar),
-      .i_dram_r_valid     (r_valid[CKPT_PORT]),
-      .o_dram_r_ready     (ckpt_r_ready),
-      .i_dram_r           (r),
-      .o_dram_aw_valid    (ckpt_aw_valid),
-      .i_dram_aw_ready    (aw_ready[CKPT_PORT]),
-      .o_dram_aw          (ckpt_aw),
-      .o_dram_w_valid     (ckpt_w_valid),
-      .i_dram_w_ready     (w_ready[CKPT_PORT]),
-      .o_dram_w           (ckpt_w),
-      .i_dram_b_valid     (b_valid[CKPT_PORT]),
-      .o_dram_b_ready     (ckpt_b_ready),
-      .i_dram_b           (b)
+      .i_clk               (clk),
+      .i_rst_n             (unit_rst_n),
+      .i_map_page          (map_page),
+      .i_bitmap_page       (bitmap_page),
+      .i_bad_block_page    (bad_block_page),
+      .i_read_count_page   (read_count_page),
+      .i_scratch_page      (scratch_page),
+      .i_checkpoint_opens  (checkpoint_opens),
+      .i_enable            (enable),
+      .i_request           (request),
+      .i_gc_request        (gc_request),
+      .i_stream_open       (stream_open),
+      .i_span_ok           (span_ok),
+      .i_seq_next          (seq_next),
+      .i_stream_sb         (stream_sb),
+      .i_dwl_open_valid    (dwl_open_valid),
+      .i_dwl_open          (dwl_open),
+      .i_dwl_done_valid    (dwl_done_valid),
+      .i_dwl_done          (dwl_done),
+      .o_clean_start       (clean_start),
+      .i_clean_done        (clean_done),
+      .i_writeback_fail    (writeback_fail),
+      .i_tracker_idle      (tracker_idle),
+      .o_table_read_valid  (table_read_valid),
+      .i_table_read_ready  (table_read_ready),
+      .o_table_read_sb     (table_read_sb),
+      .i_table_report_valid(table_report_valid),
+      .i_table_report      (table_report),
+      .o_pool_req_valid    (pool_req_valid),
+      .i_pool_req_ready    (pool_req_ready),
+      .i_pool_grant_valid  (pool_grant_valid),
+      .i_pool_grant_sb     (pool_grant_sb),
+      .o_sb_update_valid   (sb_update_valid),
+      .i_sb_update_ready   (sb_update_ready),
+      .o_sb_update         (sb_update),
+      .i_sb_event_valid    (sb_event_valid),
+      .i_sb_event_op       (sb_event_op),
+      .i_sb_event_previous (sb_event_previous),
+      .i_sb_event          (sb_event),
+      .o_barrier_valid     (barrier_valid),
+      .i_barrier_ready     (barrier_ready),
+      .o_barrier_target    (barrier_target),
+      .i_barrier_done      (barrier_done),
+      .o_s0_load           (s0_load),
+      .o_s0                (s0),
+      .i_cursor_load       (cursor_load),
+      .i_cursor            (cursor_in),
+      .i_committed_load    (committed_load),
+      .i_committed         (committed_in),
+      .i_mount_root_valid  (mount_root_valid),
+      .o_mount_root_ready  (mount_root_ready),
+      .i_format_valid      (format_valid),
+      .o_format_ready      (format_ready),
+      .o_root_done         (root_done),
+      .o_root_fail         (root_fail),
+      .o_cursor            (cursor_out),
+      .o_committed         (committed_out),
+      .o_checkpointing     (checkpointing),
+      .o_done              (done),
+      .o_fail              (fail),
+      .i_dies_ready        (die_ready),
+      .i_dies_open         (dies_open),
+      .o_die_valid         (ckpt_die_valid),
+      .i_die_ready         (cmd_ready[CKPT_CLIENT]),
+      .o_die               (ckpt_die),
+      .i_status_valid      (client_status_valid[CKPT_CLIENT]),
+      .o_status_ready      (ckpt_status_ready),
+      .i_status            (client_status),
+      .o_dram_ar_valid     (ckpt_ar_valid),
+      .i_dram_ar_ready     (ar_ready[CKPT_PORT]),
+      .o_dram_ar           (ckpt_ar),
+      .i_dram_r_valid      (r_valid[CKPT_PORT]),
+      .o_dram_r_ready      (ckpt_r_ready),
+      .i_dram_r            (r),
+      .o_dram_aw_valid     (ckpt_aw_valid),
+      .i_dram_aw_ready     (aw_ready[CKPT_PORT]),
+      .o_dram_aw           (ckpt_aw),
+      .o_dram_w_valid      (ckpt_w_valid),
+      .i_dram_w_ready      (w_ready[CKPT_PORT]),
+      .o_dram_w            (ckpt_w),
+      .i_dram_b_valid      (b_valid[CKPT_PORT]),
+      .o_dram_b_ready      (ckpt_b_ready),
+      .i_dram_b            (b)
   );
 
   dcf_die_port #(

@@ -132,7 +132,8 @@ class Bench:
             "clean_done", "writeback_fail", "pool_grant_valid", "pool_grant_sb", "sb_event_valid", "sb_event_op",
             "sb_event_previous", "sb_event", "barrier_done", "cursor_load", "cursor_in", "committed_load",
             "committed_in", "mount_root_valid", "format_valid", "status_valid", "status", "read_error",
-            "write_error", "seq_next", "enable", "pool_req_ready", "stream_sb",
+            "write_error", "seq_next", "enable", "pool_req_ready", "stream_sb", "table_read_ready",
+            "table_report_valid", "table_report",
         )
         for name in zero:
             getattr(dut, name).value = 0
@@ -160,6 +161,9 @@ class Bench:
         self.fail_programs = set()
         self.fail_erases = set()
         self.clean_delay = 20
+        # superblock records the tracker would report, 42 bits each
+        self.sb_info = {sb: self.rng.getrandbits(42) for sb in range(self.g["NUM_SBS"])}
+        self.reports = []
         self.writeback_fail_in_clean = False
         self.reset_log()
         cocotb.start_soon(self.monitor())
@@ -294,6 +298,13 @@ class Bench:
                 self.event("barrier_done")
                 self.pending_barrier = None
             dut.pool_req_ready.value = int(bool(self.pool))
+            read_ready = int(self.rng.random() < 0.7)
+            dut.table_read_ready.value = read_ready
+            dut.table_report_valid.value = 0
+            if self.reports and self.reports[0][0] <= self.cycle:
+                _, sb = self.reports.pop(0)
+                dut.table_report_valid.value = 1
+                dut.table_report.value = (sb << 42) | self.sb_info[sb]
             dut.sb_update_ready.value = int(self.rng.random() < 0.7)
             ready = 0
             for die in range(64):
@@ -319,6 +330,8 @@ class Bench:
                 die = int(dut.die_id.value)
                 assert (ready >> die) & 1, "beat for a die that is not ready"
                 self.take_beat(die, int(dut.die_first.value), int(dut.die_last.value), int(dut.die_beat.value))
+            if dut.table_read_valid.value and read_ready:
+                self.reports.append((self.cycle + 2, int(dut.table_read_sb.value)))
             if dut.clean_start.value:
                 self.event("clean_start")
                 self.pending_clean = self.cycle + self.clean_delay
@@ -403,6 +416,12 @@ class Bench:
                                 layout[key] = slots[index] if index < len(slots) else None
                                 index += 1
         return layout, index >= len(slots)
+
+    def check_table(self):
+        """Superblock table at SCRATCH_BASE + 8b (DRAM layout), written before the image."""
+        for sb in range(self.g["NUM_SBS"]):
+            word = int.from_bytes(self.ram.read(SCRATCH_PAGE * PAGE + 8 * sb, 8), "little")
+            assert word == self.sb_info[sb], f"superblock table word {sb} is {word:#x}"
 
     def check_image(self, sbs, fresh):
         layout, complete = self.expected_image_pages(sbs, fresh)
@@ -523,6 +542,7 @@ async def format_commits_root_one(dut):
     assert sorted(e for e in bench.erases if e[1] == 5) == sorted(
         (die, 5, (members >> (4 * die)) & 0xF) for die in range(g["NUM_DIES"]) if (members >> (4 * die)) & 0xF)
     bench.check_image([5], fresh=True)
+    bench.check_table()
 
     # root 1 in superblock 0, word line 0, first die not excluded (die 0)
     excluded = 1 << 1
@@ -577,6 +597,7 @@ async def checkpoint_image_root_and_protection(dut):
     assert names.index("barrier") > names.index("pool")
     taken = taken_superblocks(bench)
     bench.check_image(taken, fresh=False)
+    bench.check_table()
     assert bench.barriers == [150], f"barrier target {bench.barriers}"
     entries = bench.root_slot(*target)
     bench.check_root(entries, 2, 100, taken, False, [(2, 0, 0), (3, 0, 0), (4, 0, 0)],
