@@ -569,6 +569,103 @@ A map record whose new entry is mapped goes to the die word line of that PPA, th
 found from the superblock. Every other record goes as in `Record routing`_. The journal follows
 the host hot stream's filling die word line from ``dwl_open``.
 
+Checkpoint unit
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - port
+     - direction
+     - content
+   * - ``i_enable``
+     - from registers
+     - ``MOUNTED``. No checkpoint starts while it is low, and triggers seen meanwhile wait.
+   * - ``i_request``, ``i_gc_request``
+     - from registers, GC engine
+     - one-cycle requests, each held as one pending request until the next start
+   * - ``i_stream_open``, ``i_checkpoint_opens``
+     - from valid tracker, registers
+     - a pulse per pool grant to a stream, and ``CHECKPOINT_OPENS`` (0 disables the count)
+   * - ``i_span_ok``
+     - from journal
+     - low while the span from the last committed S0 has reached ``SEQ_SPAN_MARK``
+   * - ``i_seq_next``
+     - from map cache
+     - S0 at the start and the barrier target after the image
+   * - ``i_stream_sb``
+     - from allocator
+     - the current superblock of each stream
+   * - ``i_dwl_open_valid``, ``i_dwl_open``, ``i_dwl_done_valid``, ``i_dwl_done``
+     - allocator to journal
+     - the ``dwl_open`` and ``dwl_done`` transfers, watched to place the stream positions
+   * - ``o_clean_start``, ``i_clean_done``, ``i_writeback_fail``
+     - map cache
+     - a start pulse, the done pulse after every dirty line is written back, and the pulse of a
+       second write-back error
+   * - ``i_tracker_idle``
+     - from valid tracker
+     - every bitmap write taken so far is in DRAM
+   * - ``o_table_read_valid``, ``i_table_read_ready``, ``o_table_read_sb``, ``i_table_report_valid``,
+       ``i_table_report``
+     - valid tracker
+     - superblock record reads for the superblock table, one outstanding at a time
+   * - ``o_pool_req_valid``, ``i_pool_req_ready``, ``i_pool_grant_valid``, ``i_pool_grant_sb``
+     - valid tracker
+     - one superblock per request, taken under the host rule and ahead of a stream request in
+       the same cycle. The grant opens the superblock straight into ``CHECKPOINT``, unprotected,
+       and comes one cycle after the handshake.
+   * - ``o_sb_update_valid``, ``i_sb_update_ready``, ``o_sb_update``
+     - to valid tracker
+     - ``GATED`` for superseded or abandoned checkpoint superblocks, ``SB_UPDATE_UNPROTECT`` when
+       protections end. Merged with the GC engine's updates, one whole update at a time.
+   * - ``i_sb_event_valid``, ``i_sb_event_op``, ``i_sb_event_previous``, ``i_sb_event``
+     - from valid tracker
+     - superblock events, watched for closes and protects that start a protection
+   * - ``o_barrier_valid``, ``i_barrier_ready``, ``o_barrier_target``, ``i_barrier_done``
+     - journal
+     - the checkpoint barrier, one at a time
+   * - ``o_s0_load``, ``o_s0``
+     - to journal
+     - the S0 of a newly committed root, for the span count
+   * - ``i_cursor_load``, ``i_cursor``
+     - from mount
+     - a pulse with ``root_cursor_t``, where the next root goes (see `Roots`_)
+   * - ``i_committed_load``, ``i_committed``
+     - from mount
+     - a pulse with ``checkpoint_info_t`` of the mounted root. Its superblocks are gated by the
+       next checkpoint that commits.
+   * - ``i_mount_root_valid``, ``o_mount_root_ready``
+     - from mount
+     - program the root that mount has written to the root staging page
+   * - ``i_format_valid``, ``o_format_ready``
+     - from format
+     - erase both root superblocks, take the fresh checkpoint and commit root 1
+   * - ``o_root_done``, ``o_root_fail``
+     - to mount and format
+     - one pulse ends a mount root or a format request, ``o_root_fail`` when no root committed
+   * - ``o_cursor``, ``o_committed``
+     - to registers
+     - levels. ``ROOT_SEQ`` and ``ROOT_SB`` come from the cursor, ``CHECKPOINT_SEQ`` from the
+       committed S0.
+   * - ``o_checkpointing``, ``o_done``, ``o_fail``
+     - to registers
+     - busy level, and one pulse per checkpoint started by a trigger (``CHECKPOINT_DONE`` or
+       ``CHECKPOINT_FAIL``)
+   * - die client
+     - die port
+     - context unit 5 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
+       erases and 1 for root programs and root superblock erases. Statuses are always taken.
+   * - DRAM client
+     - DRAM port
+     - client 3, sub-ID 0, one transaction at a time: bad-block rows, the superblock table, the
+       root staging page
+
+The unit is idle between requests and runs one of three sequences at a time: a checkpoint, a
+mount root or a format. A format or mount root request that arrives with a pending trigger goes
+first.
+
 Valid tracker
 -------------
 
@@ -1387,6 +1484,14 @@ mount is protected until the first checkpoint after that mount commits. A protec
 never erased and is not on a victim list. Superblocks whose protection ends at the same commit
 are enrolled in the order their last program was confirmed.
 
+The checkpoint unit keeps a queue of superblocks whose protection can end, in a RAM of NUM_SBS
+entries. A close of a protected superblock adds it, and so does a protect of a superblock that
+is ``CLOSED`` or ``GATED`` (a mount scan). When a checkpoint starts, the unit marks the number of
+entries in the queue. After its root commits and the previous checkpoint's superblocks have been
+sent to the gate, the unit unprotects that many entries from the head, in queue order. Entries
+added after the start wait for the next checkpoint, and an abandoned checkpoint ends no
+protection. Checkpoint superblocks are opened unprotected and are never protected.
+
 
 Erase gate
 ==========
@@ -2117,6 +2222,40 @@ image that would need a fifth superblock, a program or erase failure in the imag
 before the root commits abandons the checkpoint without a root. Its superblocks go to the gate, and
 the checkpoint failure interrupt is raised.
 
+Stream positions
+----------------
+
+The checkpoint unit watches each stream's ``dwl_open`` and ``dwl_done`` transfers. A stream starts
+word line w on a die only after word line w - 1 on that die is confirmed, so nothing older than one
+word line before the newest started die word line can be unconfirmed. The recorded position is
+therefore that word line (0 if the newest is on word line 0) with the die of the newest start. It
+may lie before the oldest unconfirmed die word line, which makes mount read a few more summaries
+of the same superblock and nothing else. The position is chosen as follows:
+
+- if the stream's previous superblock still has a die word line awaiting status, that superblock,
+  one word line before its last started one, die 0;
+- if the stream has started nothing in its current superblock and nothing awaits status, word
+  line 0 of the current superblock;
+- otherwise the superblock of the newest start, as above.
+
+The member mask of a position is taken from the bad-block table when the checkpoint starts, so a
+block retired after the superblock opened is missing from it.
+
+Image programs
+--------------
+
+Image superblocks are taken one at a time, as the image needs them. Each is erased on its member
+blocks (from the bad-block table) and then programmed without waiting for the erase statuses,
+because a die starts its commands in arrival order. Programs follow one another on the die port
+without waiting for their statuses. Once the image has ended, the unit waits for every status,
+then abandons the checkpoint if any erase or program failed. The barrier target is the next
+sequence number in the cycle the last image status has been seen.
+
+Before it takes the first image superblock, the unit reads every superblock record from the valid
+tracker, one at a time, and writes the superblock table, two records to each 16-byte word. It
+shares the register unit's reader for this, which changes hands only while no report is
+outstanding, so an ``SB_INFO`` read can take longer while a checkpoint writes the table.
+
 
 Roots
 =====
@@ -2134,6 +2273,51 @@ and a die whose root program fails is excluded for the rest of that use of the s
 root being written again at the next die word line. When the current root superblock has no die
 word line left, the other one is erased and used from word line 0. Root superblocks never enter
 the free pool.
+
+Root cursor
+-----------
+
+The checkpoint unit keeps the place of the next root in ``root_cursor_t``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - meaning
+   * - ``root_sb``
+     - root superblock in use (0 or 1)
+   * - ``wl``, ``die``
+     - the die word line that takes the next root, never an excluded die
+   * - ``full``
+     - no die word line is left in ``root_sb``, so the next root first erases the other one
+   * - ``excluded``
+     - the exclusion mask of ``root_sb``
+   * - ``root_seq``
+     - the root sequence of the last committed root. The next root takes ``root_seq`` + 1.
+
+Format sets the cursor, mount loads it from its root search, and every committed root moves it
+to the next die word line in root order.
+
+Root program
+------------
+
+A checkpoint's root is written to the root staging page (``SCRATCH_ROOT_STAGING``) as one burst of
+256 entries. For a mount root the unit reads entry 0 of the page that mount has written, writes it
+back with the new root sequence, and writes entry 94. The root is then programmed as the
+interface specification gives. When the program fails, the die is excluded, the cursor moves to
+the next die word line in root order, entry 94 is written again and the root is programmed there.
+Any number of such retries may happen.
+
+To use the other root superblock, the unit reads its bad-block row and erases plane 0 on every die
+whose plane 0 block is good, waits for every status, and excludes the dies that are bad there or
+whose erase failed. The root then goes to word line 0 of the first die not excluded. If every die
+is excluded, no root is written: a checkpoint is abandoned, and a format or mount root request
+ends with ``o_root_fail``.
+
+Format erases root superblock 1 and then root superblock 0 in the same way, and starts the cursor
+in superblock 0 with root sequence 0, so its root is root 1. A mount root keeps the committed
+checkpoint, so no superblock goes to the gate and no protection ends when it commits.
 
 Root search
 -----------

@@ -822,6 +822,7 @@ module dcf_checkpoint
         end
       end
     end
+
     // the superblock table reuses the write data path
     if (state_r == ST_TABLE) begin
       entry[63:0]   = 64'(table_low_r);
@@ -829,7 +830,7 @@ module dcf_checkpoint
     end
   end
 
-  // protection queue: closes of protected superblocks, and superblocks protected after their close
+  // protection queue
   assign queue_push = i_sb_event_valid && i_rst_n &&
       ((i_sb_event_op.kind == SB_OP_CLOSE && i_sb_event.info.is_protected) ||
        (i_sb_event_op.kind == SB_OP_PROTECT && !i_sb_event_previous.is_protected &&
@@ -889,7 +890,7 @@ module dcf_checkpoint
       .i_wdata(i_sb_event.sb)
   );
 
-  // state updates: the gate for retired superblocks, then the unprotects
+  // gate and unprotect updates
   always_comb begin
     o_sb_update = '0;
     o_sb_update_valid = 1'b0;
