@@ -121,33 +121,33 @@ module dcf_top
   logic                                                                   map_dram_error_valid;
 
   // statistics and error events
-  regs_status_t                                                    regs_status;
-  stat_events_t                                                    stat_events;
-  error_events_t                                                   error_events;
-  logic                                                            ecc_corrected;
-  logic                                                            ecc_double;
-  logic                                                            frontend_read;
-  logic                                                            frontend_write;
-  logic                                                            frontend_trim;
-  logic                                                            frontend_flush;
-  logic                                                            frontend_read_block;
-  logic                                                            frontend_write_block;
-  logic                                                            map_hit;
-  logic                                                            map_miss;
-  logic                                                            map_relocation;
-  logic                                                            map_cas_failed;
-  logic            [                  STAT_POISON_W-1:0]           map_poisoned;
-  logic            [                   STAT_SLOTS_W-1:0]           port_slots_data;
-  logic            [                   STAT_SLOTS_W-1:0]           port_slots_relocation;
-  logic            [                   STAT_SLOTS_W-1:0]           port_slots_padding;
-  logic            [                   STAT_SLOTS_W-1:0]           port_slots_summary;
-  logic            [                   STAT_SLOTS_W-1:0]           port_slots_checkpoint;
-  logic                                                            port_nand_read;
-  logic                                                            port_nand_program;
-  logic                                                            port_nand_erase;
-  logic                                                            port_program_fail;
-  logic                                                            port_erase_fail;
-  logic                                                            port_uncorrectable;
+  regs_status_t                                                           regs_status;
+  stat_events_t                                                           stat_events;
+  error_events_t                                                          error_events;
+  logic                                                                   ecc_corrected;
+  logic                                                                   ecc_double;
+  logic                                                                   frontend_read;
+  logic                                                                   frontend_write;
+  logic                                                                   frontend_trim;
+  logic                                                                   frontend_flush;
+  logic                                                                   frontend_read_block;
+  logic                                                                   frontend_write_block;
+  logic                                                                   map_hit;
+  logic                                                                   map_miss;
+  logic                                                                   map_relocation;
+  logic                                                                   map_cas_failed;
+  logic             [                  STAT_POISON_W-1:0]                 map_poisoned;
+  logic             [                   STAT_SLOTS_W-1:0]                 port_slots_data;
+  logic             [                   STAT_SLOTS_W-1:0]                 port_slots_relocation;
+  logic             [                   STAT_SLOTS_W-1:0]                 port_slots_padding;
+  logic             [                   STAT_SLOTS_W-1:0]                 port_slots_summary;
+  logic             [                   STAT_SLOTS_W-1:0]                 port_slots_checkpoint;
+  logic                                                                   port_nand_read;
+  logic                                                                   port_nand_program;
+  logic                                                                   port_nand_erase;
+  logic                                                                   port_program_fail;
+  logic                                                                   port_erase_fail;
+  logic                                                                   port_uncorrectable;
 
   // map arbiter and cache
   logic             [                    MAP_CLIENTS-1:0]                 map_req_valid;
@@ -224,6 +224,8 @@ module dcf_top
   logic                                                                   dwl_open_valid;
   logic                                                                   dwl_open_ready;
   dwl_t                                                                   dwl_open;
+  logic                                                                   dwl_open_records;
+  logic                                                                   redrive_busy;
   logic                                                                   dwl_seal_valid;
   logic                                                                   dwl_seal_ready;
   dwl_seal_t                                                              dwl_seal;
@@ -696,6 +698,10 @@ module dcf_top
       .o_dwl_open_valid     (dwl_open_valid),
       .i_dwl_open_ready     (dwl_open_ready),
       .o_dwl_open           (dwl_open),
+      .o_dwl_open_records   (dwl_open_records),
+      .i_close_valid        (refresh_valid && refresh_ready),
+      .i_close_sb           (refresh.sb),
+      .o_redrive_busy       (redrive_busy),
       .o_dwl_seal_valid     (dwl_seal_valid),
       .i_dwl_seal_ready     (dwl_seal_ready),
       .o_dwl_seal           (dwl_seal),
@@ -752,8 +758,7 @@ module dcf_top
 
   dcf_journal #(
       .NUM_DIES  (NUM_DIES),
-      .NUM_PLANES(NUM_PLANES),
-      .NUM_WLS   (NUM_WLS)
+      .NUM_PLANES(NUM_PLANES)
   ) u_journal (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -786,6 +791,8 @@ module dcf_top
       .i_dwl_open_valid      (dwl_open_valid),
       .o_dwl_open_ready      (dwl_open_ready),
       .i_dwl_open            (dwl_open),
+      .i_dwl_open_records    (dwl_open_records),
+      .i_redrive_busy        (redrive_busy),
       .i_dwl_seal_valid      (dwl_seal_valid),
       .o_dwl_seal_ready      (dwl_seal_ready),
       .i_dwl_seal            (dwl_seal),

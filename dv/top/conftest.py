@@ -18,12 +18,6 @@ KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
         "runs to its end with GC collecting, then fails the end checks: the GC stream holds read buffers for "
         "relocated slots in a die word line that is not padded once GC stops",
-    ("test_top_program_fail", "overwrite_while_program_fails"):
-        "needs the holding table and re-drive after a program failure, which are not yet built",
-    ("test_top_health", "program_failure_on_word_line"):
-        "needs the holding table and re-drive after a program failure, which are not yet built",
-    ("test_top_health", "refresh_idle_open"):
-        "needs the allocator's early close on a refresh of an open superblock, which is not yet built",
     ("test_top_map_errors", "errors_reported"):
         "ERR_DRAM_WRITE counts the map cache's DRAM_ERROR pulses, which come only at a write-back's second "
         "refusal, not every error response; the DRAM port has no error output of its own",

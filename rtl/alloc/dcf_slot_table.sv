@@ -49,6 +49,9 @@ module dcf_slot_table
     input  logic      [      DIE_W-1:0] i_release_die,
     input  logic      [ MAX_PLANES-1:0] i_release_planes,
     input  logic      [ DWL_SLOT_W-1:0] i_release_data,
+    input  logic                        i_release_failed,
+    input  logic      [       SB_W-1:0] i_release_sb,
+    input  logic      [       WL_W-1:0] i_release_wl,
     output logic                        o_release_done,
     output logic      [      DIE_W-1:0] o_release_done_die,
     output logic                        o_release_active,
@@ -56,7 +59,14 @@ module dcf_slot_table
     output logic      [ DWL_SLOT_W-1:0] o_release_position,
     output logic                        o_buffer_valid,
     input  logic                        i_buffer_ready,
-    output logic      [   HANDLE_W-1:0] o_buffer_handle
+    output logic      [   HANDLE_W-1:0] o_buffer_handle,
+    output logic                        o_failed_valid,
+    input  logic                        i_failed_ready,
+    output ppa_t                        o_failed_ppa,
+    output logic      [   HANDLE_W-1:0] o_failed_handle,
+    output logic      [MAP_INDEX_W-1:0] o_failed_lba,
+    output logic                        o_failed_record,
+    output logic                        o_failed_busy
 );
 
   localparam int DEPTH = NUM_DIES * DWL_SLOTS;
@@ -80,6 +90,13 @@ module dcf_slot_table
     logic [CONTEXT_W-1:0]   context_value;
   } slot_word_t;
 
+  typedef struct packed {
+    ppa_t                   ppa;
+    logic [HANDLE_W-1:0]    handle;
+    logic [MAP_INDEX_W-1:0] lba;
+    logic                   record;
+  } failed_slot_t;
+
   // slot address is die * 48 + position
   function automatic logic [ADDR_W-1:0] slot_address(input logic [DIE_W-1:0] die,
                                                      input logic [DWL_SLOT_W-1:0] position);
@@ -87,85 +104,95 @@ module dcf_slot_table
   endfunction
 
   // single-port arrays
-  logic                              word_en;
-  logic                              word_we;
-  logic        [         ADDR_W-1:0] word_addr;
-  slot_word_t                        word_wdata;
-  slot_word_t                        word_rdata;
-  logic                              seq_en;
-  logic                              seq_we;
-  logic        [         ADDR_W-1:0] seq_addr;
-  logic        [            SEQ_W:0] seq_wdata;
-  logic        [            SEQ_W:0] seq_rdata;
+  logic                               word_en;
+  logic                               word_we;
+  logic         [         ADDR_W-1:0] word_addr;
+  slot_word_t                         word_wdata;
+  slot_word_t                         word_rdata;
+  logic                               seq_en;
+  logic                               seq_we;
+  logic         [         ADDR_W-1:0] seq_addr;
+  logic         [            SEQ_W:0] seq_wdata;
+  logic         [            SEQ_W:0] seq_rdata;
 
   // port users in priority order
-  logic                              query_read;
-  logic                              resp_go;
-  logic                              program_want;
-  logic                              program_read;
-  logic                              release_want;
-  logic                              release_read;
-  logic                              query_read_r;
-  logic                              resp_read_r;
-  logic                              resp_changed_r;
+  logic                               query_read;
+  logic                               resp_go;
+  logic                               program_want;
+  logic                               program_read;
+  logic                               release_want;
+  logic                               release_read;
+  logic                               query_read_r;
+  logic                               resp_read_r;
+  logic                               resp_changed_r;
 
   // program offer and sequencer
-  logic                              offer_valid_r;
-  logic                              offer_load;
-  logic                              header_valid;
-  logic                              header_take;
-  logic        [       MAX_DIES-1:0] allowed;
-  die_beat_t                         header_beat;
-  logic                              program_active_r;
-  logic        [          DIE_W-1:0] program_die_r;
-  logic        [     MAX_PLANES-1:0] program_planes_r;
-  logic        [           SB_W-1:0] program_sb_r;
-  logic        [           WL_W-1:0] program_wl_r;
-  logic        [     DWL_SLOT_W-1:0] program_data_r;
-  logic        [     DWL_SLOT_W-1:0] program_summary_start_r;
-  logic        [     DWL_SLOT_W-1:0] program_summary_left_r;
-  logic        [    DRAM_PAGE_W-1:0] program_page_r;
-  logic        [        PLANE_W-1:0] program_plane_r;
-  logic        [        LEVEL_W-1:0] program_level_r;
-  logic        [         SLOT_W-1:0] program_slot_r;
-  logic        [     DWL_SLOT_W-1:0] program_index_r;
-  logic                              program_room;
-  logic                              program_issue;
-  logic                              program_last;
-  logic                              program_is_data;
-  beat_kind_e                        program_kind;
-  die_header_t                       header;
-  die_slot_t                         fixed_slot;
-  logic        [     DWL_SLOT_W-1:0] program_position;
+  logic                               offer_valid_r;
+  logic                               offer_load;
+  logic                               header_valid;
+  logic                               header_take;
+  logic         [       MAX_DIES-1:0] allowed;
+  die_beat_t                          header_beat;
+  logic                               program_active_r;
+  logic         [          DIE_W-1:0] program_die_r;
+  logic         [     MAX_PLANES-1:0] program_planes_r;
+  logic         [           SB_W-1:0] program_sb_r;
+  logic         [           WL_W-1:0] program_wl_r;
+  logic         [     DWL_SLOT_W-1:0] program_data_r;
+  logic         [     DWL_SLOT_W-1:0] program_summary_start_r;
+  logic         [     DWL_SLOT_W-1:0] program_summary_left_r;
+  logic         [    DRAM_PAGE_W-1:0] program_page_r;
+  logic         [        PLANE_W-1:0] program_plane_r;
+  logic         [        LEVEL_W-1:0] program_level_r;
+  logic         [         SLOT_W-1:0] program_slot_r;
+  logic         [     DWL_SLOT_W-1:0] program_index_r;
+  logic                               program_room;
+  logic                               program_issue;
+  logic                               program_last;
+  logic                               program_is_data;
+  beat_kind_e                         program_kind;
+  die_header_t                        header;
+  die_slot_t                          fixed_slot;
+  logic         [     DWL_SLOT_W-1:0] program_position;
 
   // beat stage between the array read and the beat queue
-  logic                              stage_valid_r;
-  beat_kind_e                        stage_kind_r;
-  logic                              stage_last_r;
-  logic        [          DIE_W-1:0] stage_die_r;
-  logic        [     DIE_BEAT_W-1:0] stage_data_r;
-  die_slot_t                         data_slot;
-  die_beat_t                         stage_beat;
-  logic                              beat_push_ready;
-  logic        [   BEAT_COUNT_W-1:0] beat_count;
-  logic                              slot_beat_valid;
-  die_beat_t                         slot_beat;
+  logic                               stage_valid_r;
+  beat_kind_e                         stage_kind_r;
+  logic                               stage_last_r;
+  logic         [          DIE_W-1:0] stage_die_r;
+  logic         [     DIE_BEAT_W-1:0] stage_data_r;
+  die_slot_t                          data_slot;
+  die_beat_t                          stage_beat;
+  logic                               beat_push_ready;
+  logic         [   BEAT_COUNT_W-1:0] beat_count;
+  logic                               slot_beat_valid;
+  die_beat_t                          slot_beat;
 
   // release sequencer
-  logic                              release_active_r;
-  logic        [          DIE_W-1:0] release_die_r;
-  logic        [     MAX_PLANES-1:0] release_planes_r;
-  logic        [     DWL_SLOT_W-1:0] release_data_r;
-  logic        [        PLANE_W-1:0] release_plane_r;
-  logic        [        LEVEL_W-1:0] release_level_r;
-  logic        [         SLOT_W-1:0] release_slot_r;
-  logic        [     DWL_SLOT_W-1:0] release_index_r;
-  logic        [     DWL_SLOT_W-1:0] release_position;
-  logic                              release_fire;
-  logic                              release_last;
-  logic                              release_stage_r;
-  logic                              handle_push_ready;
-  logic        [RELEASE_COUNT_W-1:0] release_count;
+  logic                               release_active_r;
+  logic         [          DIE_W-1:0] release_die_r;
+  logic         [     MAX_PLANES-1:0] release_planes_r;
+  logic         [     DWL_SLOT_W-1:0] release_data_r;
+  logic         [        PLANE_W-1:0] release_plane_r;
+  logic         [        LEVEL_W-1:0] release_level_r;
+  logic         [         SLOT_W-1:0] release_slot_r;
+  logic         [     DWL_SLOT_W-1:0] release_index_r;
+  logic         [     DWL_SLOT_W-1:0] release_position;
+  logic                               release_fire;
+  logic                               release_last;
+  logic                               release_stage_r;
+  logic                               handle_push_ready;
+  logic         [RELEASE_COUNT_W-1:0] release_count;
+  logic                               release_failed_r;
+  logic         [           SB_W-1:0] release_sb_r;
+  logic         [           WL_W-1:0] release_wl_r;
+  logic                               failed_stage_r;
+  ppa_t                               failed_stage_ppa_r;
+  failed_slot_t                       failed_in;
+  failed_slot_t                       failed_out;
+  logic                               failed_push_ready;
+  logic         [RELEASE_COUNT_W-1:0] failed_count;
+  logic         [RELEASE_COUNT_W-1:0] walk_count;
 
   // port arbitration
   assign query_read = i_query_read;
@@ -194,13 +221,18 @@ module dcf_slot_table
   assign word_wdata.lba = i_assign_lba;
   assign word_wdata.context_value = i_assign_context;
 
-  assign seq_en = resp_go || program_read;
+  // a failed walk reads the record flag beside the handle
+  assign seq_en = resp_go || program_read || release_read;
   assign seq_we = resp_go;
-  assign seq_addr = resp_go ? slot_address(
-      i_resp_die, i_resp_position
-  ) : slot_address(
-      program_die_r, program_position
-  );
+
+  always_comb begin
+    seq_addr = slot_address(release_die_r, release_position);
+    if (resp_go) begin
+      seq_addr = slot_address(i_resp_die, i_resp_position);
+    end else if (program_read) begin
+      seq_addr = slot_address(program_die_r, program_position);
+    end
+  end
   assign seq_wdata = {i_resp_changed, i_resp_seq};
 
   dcf_ram_sp #(
@@ -410,8 +442,11 @@ module dcf_slot_table
 
   // handle releases
   assign release_position = dwl_position(release_plane_r, release_level_r, release_slot_r);
+  // A failed die word line walks its data slots out to the holding table instead of releasing
+  // them, with the same pacing against its own queue.
+  assign walk_count = release_failed_r ? failed_count : release_count;
   assign release_want = release_active_r &&
-      int'(release_count) + int'(release_stage_r) < RELEASE_DEPTH;
+      int'(walk_count) + int'(release_stage_r) < RELEASE_DEPTH;
   assign release_last = release_index_r + 1'b1 == release_data_r;
   assign o_release_ready = i_rst_n && !release_active_r;
   assign release_fire = i_release_valid && o_release_ready;
@@ -425,18 +460,23 @@ module dcf_slot_table
     if (!i_rst_n) begin
       release_active_r <= 1'b0;
       release_stage_r  <= 1'b0;
+      failed_stage_r   <= 1'b0;
     end else begin
       if (release_fire) begin
         release_active_r <= i_release_data != '0;
       end else if (release_read && release_last) begin
         release_active_r <= 1'b0;
       end
-      release_stage_r <= release_read;
+      release_stage_r <= release_read && !release_failed_r;
+      failed_stage_r  <= release_read && release_failed_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (release_fire) begin
+      release_failed_r <= i_release_failed;
+      release_sb_r <= i_release_sb;
+      release_wl_r <= i_release_wl;
       release_die_r <= i_release_die;
       release_planes_r <= i_release_planes;
       release_data_r <= i_release_data;
@@ -457,6 +497,43 @@ module dcf_slot_table
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (release_read) begin
+      failed_stage_ppa_r.die   <= release_die_r;
+      failed_stage_ppa_r.plane <= release_plane_r;
+      failed_stage_ppa_r.block <= release_sb_r;
+      failed_stage_ppa_r.page  <= wl_page(release_wl_r, release_level_r);
+      failed_stage_ppa_r.slot  <= release_slot_r;
+    end
+  end
+
+  assign failed_in.ppa = failed_stage_ppa_r;
+  assign failed_in.handle = word_rdata.handle;
+  assign failed_in.lba = word_rdata.lba;
+  assign failed_in.record = seq_rdata[SEQ_W];
+
+  dcf_fifo #(
+      .WIDTH($bits(failed_slot_t)),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_failed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(failed_stage_r),
+      .o_ready(failed_push_ready),
+      .i_data (failed_in),
+      .o_valid(o_failed_valid),
+      .i_ready(i_failed_ready),
+      .o_data (failed_out),
+      .o_count(failed_count)
+  );
+
+  assign o_failed_ppa = failed_out.ppa;
+  assign o_failed_handle = failed_out.handle;
+  assign o_failed_lba = failed_out.lba;
+  assign o_failed_record = failed_out.record;
+  assign o_failed_busy = (release_active_r && release_failed_r) || failed_stage_r ||
+      failed_count != '0;
 
   dcf_fifo #(
       .WIDTH(HANDLE_W),
@@ -484,6 +561,9 @@ module dcf_slot_table
 
   assert property (release_stage_r |-> handle_push_ready)
   else $error("release queue overflow");
+
+  assert property (failed_stage_r |-> failed_push_ready)
+  else $error("failed slot queue overflow");
 
   assert property (i_assign_write |-> o_assign_free)
   else $error("slot written while the array was taken");

@@ -50,6 +50,19 @@ module dcf_stream
     // read fields of a status have no meaning for a program
     input  die_status_t                                       i_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                              o_failed_valid,
+    input  logic                                              i_failed_ready,
+    output ppa_t                                              o_failed_ppa,
+    output logic            [   HANDLE_W-1:0]                 o_failed_handle,
+    output logic            [MAP_INDEX_W-1:0]                 o_failed_lba,
+    output logic                                              o_failed_record,
+    output logic                                              o_failing,
+    output ppa_t                                              o_assign_ppa,
+    output logic            [       WL_W-1:0]                 o_assign_wl,
+    input  logic                                              i_pad_now,
+    input  logic                                              i_close_valid,
+    input  logic            [       SB_W-1:0]                 i_close_sb,
+    output logic                                              o_open_records,
     output logic                                              o_dwl_done_valid,
     output dwl_done_t                                         o_dwl_done,
     output logic                                              o_fail_valid,
@@ -171,6 +184,10 @@ module dcf_stream
   logic                                        durable_pending_r;
   logic                                        gated_r;
   logic                                        closing_r;
+  logic                                        close_early_r;
+  logic                                        close_hit;
+  logic                                        close_done;
+  logic                                        failed_busy;
   logic      [ INFLIGHT_W-1:0]                 inflight_r         [       2];
   logic      [ DWL_SLOT_W-1:0]                 summary_boost;
   logic                                        room_data;
@@ -264,10 +281,11 @@ module dcf_stream
 
   // cursor movement; the last two word lines need an erased successor
   assign near_end = (WL_W + 1)'(cursor_wl_r) + (WL_W + 1)'(2'd2) >= (WL_W + 1)'(unsigned'(NUM_WLS));
-  assign open_due = cursor_wl_r == OPEN_RECORD_WL && !open_sent_r;
+  // An early close journals the OPEN records in the next die word line, wherever it lies.
+  assign open_due = (cursor_wl_r == OPEN_RECORD_WL || close_early_r) && !open_sent_r;
   assign open_possible = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
-      die_state_r[cursor_index] == WL_IDLE && (!near_end || i_held_valid) &&
-      !(open_due && durable_pending_r);
+      die_state_r[cursor_index] == WL_IDLE && (!(near_end || close_early_r) || i_held_valid) &&
+      !(open_due && durable_pending_r) && !(close_early_r && open_sent_r);
 
   // A host stream assigns its die word line in the cycle it first offers the open, which is when
   // the pacing grant is checked and taken. The offer is then held until the journal takes it.
@@ -278,6 +296,7 @@ module dcf_stream
   assign o_open.die = cursor_die_r;
   assign o_open.sb = sb_r[current_index_r];
   assign o_open.wl = cursor_wl_r;
+  assign o_open_records = open_due;
   assign open_fire = o_open_valid && i_open_ready;
 
   always_ff @(posedge i_clk) begin
@@ -305,7 +324,11 @@ module dcf_stream
     open_slots_r <= good_slots(mask_r[cursor_index]);
   end
 
-  assign seal_now = cursor_open_r && !sending_open_r && (pad_pending_r || !room_data);
+  assign seal_now = cursor_open_r && !sending_open_r &&
+      (pad_pending_r || !room_data || (close_early_r && open_sent_r));
+
+  // an early close ends the superblock once the die word line with the OPEN records is sealed
+  assign close_done = close_early_r && open_sent_r && running_r && !cursor_open_r && !sb_end_r;
   assign skip_now = running_r && !cursor_open_r && !sb_end_r && !die_good[cursor_index];
   assign advance = seal_now || skip_now;
   assign next_die = good_die_from(die_good, (DIE_W + 1)'(cursor_die_r) + 1'b1);
@@ -328,6 +351,7 @@ module dcf_stream
       durable_pending_r <= 1'b0;
       gated_r <= 1'b0;
       closing_r <= 1'b0;
+      close_early_r <= 1'b0;
       inflight_r[0] <= '0;
       inflight_r[1] <= '0;
     end else begin
@@ -340,6 +364,15 @@ module dcf_stream
         gated_r <= durable_pending_r && !i_durable;
       end else if (advance && next_die == NO_DIE && (cursor_wl_r == LAST_WL || first_die == NO_DIE)) begin
         sb_end_r <= 1'b1;
+      end else if (close_done) begin
+        sb_end_r <= 1'b1;
+      end
+
+      // refresh of the open superblock
+      if (switch_now) begin
+        close_early_r <= 1'b0;
+      end else if (close_hit) begin
+        close_early_r <= 1'b1;
       end
 
       if (o_closed_valid && i_closed_ready) begin
@@ -363,7 +396,8 @@ module dcf_stream
 
       if (seal_now) begin
         pad_pending_r <= 1'b0;
-      end else if (i_pad_valid && cursor_open_r && i_pad_die == cursor_die_r) begin
+      end else if (cursor_open_r && ((i_pad_valid && i_pad_die == cursor_die_r) || i_pad_now ||
+                                     close_hit)) begin
         pad_pending_r <= 1'b1;
       end
 
@@ -381,7 +415,7 @@ module dcf_stream
       for (int index = 0; index < 2; index++) begin
         inflight_r[index] <= inflight_r[index] +
             INFLIGHT_W'(open_fire && current_index_r == 1'(unsigned'(index))) -
-            INFLIGHT_W'(status_ok && die_index_r[status_die] == 1'(unsigned'(index)));
+            INFLIGHT_W'(i_status_valid && die_index_r[status_die] == 1'(unsigned'(index)));
       end
     end
   end
@@ -451,6 +485,11 @@ module dcf_stream
   assign assign_ppa.page = cursor_page_r + PAGE_W'(cursor_level_r);
   assign assign_ppa.slot = cursor_slot_r;
 
+  assign close_hit = i_close_valid && running_r && !sb_end_r && i_close_sb == sb_r[current_index_r];
+
+  assign o_assign_ppa = assign_ppa;
+  assign o_assign_wl = cursor_wl_r;
+
   assign extra_offered = i_extra_valid && i_extra_die == cursor_die_r;
   assign o_assign_ready = i_rst_n && cursor_open_r && room_data && !pad_pending_r && assign_free &&
       (!map_valid_r || i_map_ready) && !(extra_offered && fill_r == SUMMARY_RECORDS - 1'b1);
@@ -478,7 +517,7 @@ module dcf_stream
       map_r.id <= {STREAM, cursor_die_r, assign_position, 2'b00};
       map_r.lba <= i_assign_lba;
       map_r.last <= '0;
-      map_r.expected <= (STREAM == STREAM_GC) ? ENTRY_W'(i_assign_context) : ENTRY_UNMAPPED;
+      map_r.expected <= (STREAM == STREAM_GC) ? ENTRY_W'(PPA_W'(i_assign_context)) : ENTRY_UNMAPPED;
       map_r.desired <= {1'b0, assign_ppa};
     end
   end
@@ -584,7 +623,7 @@ module dcf_stream
     assign program_candidates[die] = die_state_r[die] == WL_STAGED &&
         !(gated_r && die_index_r[die] == current_index_r);
     assign program_allowed[die] = program_candidates[die] && i_die_startable[die];
-    assign release_candidates[die] = die_state_r[die] == WL_RELEASE;
+    assign release_candidates[die] = die_state_r[die] inside {WL_RELEASE, WL_FAILED};
   end
 
   // seal notices to the journal
@@ -747,6 +786,9 @@ module dcf_stream
       .i_release_die      (DIE_W'(release_index)),
       .i_release_planes   (die_planes_r[release_index]),
       .i_release_data     (die_data_r[release_index]),
+      .i_release_failed   (die_state_r[release_index] == WL_FAILED),
+      .i_release_sb       (sb_r[die_index_r[release_index]]),
+      .i_release_wl       (die_wl_r[release_index]),
       .o_release_done     (release_done),
       .o_release_done_die (release_done_die),
       .o_release_active   (release_active),
@@ -754,8 +796,24 @@ module dcf_stream
       .o_release_position (release_position),
       .o_buffer_valid     (o_buffer_valid),
       .i_buffer_ready     (i_buffer_ready),
-      .o_buffer_handle    (o_buffer_handle)
+      .o_buffer_handle    (o_buffer_handle),
+      .o_failed_valid     (o_failed_valid),
+      .i_failed_ready     (i_failed_ready),
+      .o_failed_ppa       (o_failed_ppa),
+      .o_failed_handle    (o_failed_handle),
+      .o_failed_lba       (o_failed_lba),
+      .o_failed_record    (o_failed_record),
+      .o_failed_busy      (failed_busy)
   );
+
+  always_comb begin
+    o_failing = failed_busy;
+    for (int die = 0; die < NUM_DIES; die++) begin
+      if (die_state_r[die] == WL_FAILED) begin
+        o_failing = 1'b1;
+      end
+    end
+  end
 
   // open records carry the successor's member mask in four chunks
   for (genvar bit_index = 0; bit_index < MASK_BITS; bit_index++) begin : g_held_bits
@@ -845,11 +903,11 @@ module dcf_stream
   else $error("program status for a die word line not programming");
 
   // handles go back once, after success only
-  assert property (release_fire |-> die_state_r[release_index] == WL_RELEASE)
-  else $error("release of a die word line that did not program");
+  assert property (release_fire |-> die_state_r[release_index] inside {WL_RELEASE, WL_FAILED})
+  else $error("release of a die word line still programming");
 
   assert property (release_done |-> die_state_r[DIE_INDEX_W'(release_done_die)] inside
-                   {WL_RELEASE, WL_RELEASING})
+                   {WL_RELEASE, WL_RELEASING, WL_FAILED})
   else $error("release finished twice");
 
   assert property (resp_fire |-> int'(resp_die) < NUM_DIES &&

@@ -70,6 +70,7 @@ module dcf_write_alloc
     output logic                                                o_dwl_open_valid,
     input  logic                                                i_dwl_open_ready,
     output dwl_t                                                o_dwl_open,
+    output logic                                                o_dwl_open_records,
     output logic                                                o_dwl_seal_valid,
     input  logic                                                i_dwl_seal_ready,
     output dwl_seal_t                                           o_dwl_seal,
@@ -87,6 +88,9 @@ module dcf_write_alloc
     input  logic                                                i_pad_valid,
     output logic                                                o_pad_ready,
     input  dwl_ref_t                                            i_pad,
+    input  logic                                                i_close_valid,
+    input  logic             [        SB_W-1:0]                 i_close_sb,
+    output logic                                                o_redrive_busy,
     input  logic                                                i_open_durable_valid,
     input  stream_e                                             i_open_durable_stream,
     output logic                                                o_program_fail_valid,
@@ -107,180 +111,225 @@ module dcf_write_alloc
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int BEAT_SOURCES = 2 * STREAMS;
   localparam int BEAT_INDEX_W = $clog2(BEAT_SOURCES);
-  localparam int STREAM_INDEX_W = $clog2(STREAMS);
+  localparam int RELEASE_INDEX_W = $clog2(STREAMS + 1);
   localparam int TAKE_HOT = 0;
   localparam int TAKE_COLD = 1;
+  localparam int HOLD_ENTRIES = 96;
+  localparam int HOLD_INDEX_W = $clog2(HOLD_ENTRIES);
+  localparam int GC_CONTEXT_W = PPA_W + HOLD_INDEX_W + 1;
+  localparam int HOLDING = STREAMS;
+
+  typedef struct packed {
+    ppa_t                   ppa;
+    logic [HANDLE_W-1:0]    handle;
+    logic [MAP_INDEX_W-1:0] lba;
+    logic                   record;
+  } failed_slot_t;
+
+  typedef struct packed {
+    dwl_t dwl;
+    logic records;
+  } open_notice_t;
 
   // per-stream wiring
-  logic            [       STREAMS-1:0]                                  held_valid;
-  logic            [       STREAMS-1:0][       SB_W-1:0]                 held_sb;
-  logic            [       STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] held_mask;
-  logic            [       STREAMS-1:0]                                  take;
-  logic            [       STREAMS-1:0]                                  running;
-  logic            [       STREAMS-1:0]                                  assign_valid;
-  logic            [       STREAMS-1:0]                                  assign_ready;
-  logic            [       STREAMS-1:0]                                  map_valid;
-  logic            [       STREAMS-1:0]                                  map_ready;
-  map_req_t        [       STREAMS-1:0]                                  map_request;
-  logic            [       STREAMS-1:0]                                  resp_valid;
-  logic            [       STREAMS-1:0]                                  resp_ready;
-  logic            [       STREAMS-1:0]                                  done_valid;
+  logic            [        STREAMS-1:0]                                  held_valid;
+  logic            [        STREAMS-1:0][       SB_W-1:0]                 held_sb;
+  logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] held_mask;
+  logic            [        STREAMS-1:0]                                  take;
+  logic            [        STREAMS-1:0]                                  running;
+  logic            [        STREAMS-1:0]                                  assign_valid;
+  logic            [        STREAMS-1:0]                                  assign_ready;
+  logic            [          STREAMS:0]                                  map_valid;
+  logic            [          STREAMS:0]                                  map_ready;
+  map_req_t        [          STREAMS:0]                                  map_request;
+  logic            [        STREAMS-1:0]                                  resp_valid;
+  logic            [        STREAMS-1:0]                                  resp_ready;
+  logic            [        STREAMS-1:0]                                  done_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // host blocks complete by tag alone, so only the GC stream's success and LBA are used
-  logic            [       STREAMS-1:0]                                  done_success;
-  logic            [       STREAMS-1:0][MAP_INDEX_W-1:0]                 done_lba;
+  logic            [        STREAMS-1:0]                                  done_success;
+  logic            [        STREAMS-1:0][MAP_INDEX_W-1:0]                 done_lba;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [         TAG_W-1:0]                                  hot_tag;
-  logic            [         TAG_W-1:0]                                  cold_tag;
-  logic            [         PPA_W-1:0]                                  gc_victim;
-  logic            [       STREAMS-1:0]                                  query_hit;
-  logic            [       STREAMS-1:0][   HANDLE_W-1:0]                 query_handle;
-  logic            [       STREAMS-1:0]                                  release_valid;
-  logic            [       STREAMS-1:0]                                  release_ready;
-  logic            [       STREAMS-1:0][   HANDLE_W-1:0]                 release_handle;
-  logic            [       STREAMS-1:0]                                  status_valid;
-  logic            [       STREAMS-1:0]                                  erase_status_valid;
-  logic            [       STREAMS-1:0]                                  dwl_done_valid;
-  dwl_done_t       [       STREAMS-1:0]                                  dwl_done;
-  logic            [       STREAMS-1:0]                                  fail_valid;
-  media_fail_t     [       STREAMS-1:0]                                  fail;
-  logic            [       STREAMS-1:0]                                  open_valid;
-  logic            [       STREAMS-1:0]                                  open_ready;
-  dwl_t            [       STREAMS-1:0]                                  open_notice;
+  logic            [          TAG_W-1:0]                                  hot_tag;
+  logic            [   GC_CONTEXT_W-1:0]                                  gc_context;
+  logic            [        STREAMS-1:0]                                  failed_valid;
+  logic            [        STREAMS-1:0]                                  failed_ready;
+  failed_slot_t    [        STREAMS-1:0]                                  failed_slot;
+  logic            [        STREAMS-1:0]                                  failing;
+  logic                                                                   failed_merge_valid;
+  logic                                                                   failed_merge_ready;
+  failed_slot_t                                                           failed_merged;
+  logic                                                                   redrive_valid;
+  logic                                                                   redrive_ready;
+  relocation_t                                                            redrive;
+  logic            [   HOLD_INDEX_W-1:0]                                  redrive_index;
+  logic            [          DIE_W-1:0]                                  gc_assign_die;
+  logic            [           SB_W-1:0]                                  gc_assign_sb;
+  logic            [           WL_W-1:0]                                  gc_assign_wl;
+  logic                                                                   cas_done_valid;
+  logic                                                                   hold_pad;
+  logic                                                                   hold_busy;
+  logic                                                                   hold_hit;
+  logic            [       HANDLE_W-1:0]                                  hold_handle;
+  logic            [          TAG_W-1:0]                                  cold_tag;
+  logic            [        STREAMS-1:0]                                  query_hit;
+  logic            [        STREAMS-1:0][   HANDLE_W-1:0]                 query_handle;
+  logic            [          STREAMS:0]                                  release_valid;
+  logic            [          STREAMS:0]                                  release_ready;
+  logic            [          STREAMS:0][   HANDLE_W-1:0]                 release_handle;
+  logic            [        STREAMS-1:0]                                  status_valid;
+  logic            [        STREAMS-1:0]                                  erase_status_valid;
+  logic            [        STREAMS-1:0]                                  dwl_done_valid;
+  dwl_done_t       [        STREAMS-1:0]                                  dwl_done;
+  logic            [        STREAMS-1:0]                                  fail_valid;
+  media_fail_t     [        STREAMS-1:0]                                  fail;
+  logic            [        STREAMS-1:0]                                  open_valid;
+  logic            [        STREAMS-1:0]                                  open_ready;
+  open_notice_t    [        STREAMS-1:0]                                  open_notice;
+  open_notice_t                                                           open_merged;
   /* verilator lint_off UNUSEDSIGNAL */
   // the GC stream takes no grant
-  logic            [       STREAMS-1:0]                                  open_request;
-  logic            [       STREAMS-1:0][ DWL_SLOT_W-1:0]                 open_slots;
+  logic            [        STREAMS-1:0]                                  open_request;
+  logic            [        STREAMS-1:0][ DWL_SLOT_W-1:0]                 open_slots;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [       STREAMS-1:0]                                  open_allowed;
-  logic            [       STREAMS-1:0]                                  seal_valid;
-  logic            [       STREAMS-1:0]                                  seal_ready;
-  dwl_seal_t       [       STREAMS-1:0]                                  seal_notice;
-  logic            [       STREAMS-1:0]                                  staged_valid;
-  logic            [       STREAMS-1:0]                                  control_valid;
-  logic            [       STREAMS-1:0]                                  control_ready;
-  control_record_t [       STREAMS-1:0]                                  control_record;
+  logic            [        STREAMS-1:0]                                  open_allowed;
+  logic            [        STREAMS-1:0]                                  seal_valid;
+  logic            [        STREAMS-1:0]                                  seal_ready;
+  dwl_seal_t       [        STREAMS-1:0]                                  seal_notice;
+  logic            [        STREAMS-1:0]                                  staged_valid;
+  logic            [        STREAMS-1:0]                                  control_valid;
+  logic            [        STREAMS-1:0]                                  control_ready;
+  control_record_t [        STREAMS-1:0]                                  control_record;
   /* verilator lint_off UNUSEDSIGNAL */
   // the cold stream never takes records that set no slot
-  logic            [       STREAMS-1:0]                                  extra_ready;
+  logic            [        STREAMS-1:0]                                  extra_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [       STREAMS-1:0]                                  extra_valid;
-  logic            [       STREAMS-1:0]                                  pad_valid;
-  logic            [       STREAMS-1:0]                                  pad_ready;
-  logic            [       STREAMS-1:0]                                  durable;
-  logic            [       STREAMS-1:0]                                  closed_valid;
-  logic            [       STREAMS-1:0]                                  closed_ready;
-  logic            [       STREAMS-1:0][       SB_W-1:0]                 closed_sb;
-  logic            [  BEAT_SOURCES-1:0]                                  beat_valid;
-  logic            [  BEAT_SOURCES-1:0]                                  beat_ready;
-  die_beat_t       [  BEAT_SOURCES-1:0]                                  beat;
-  logic            [       STREAMS-1:0]                                  pool_valid;
-  logic            [       STREAMS-1:0]                                  pool_taken;
-  logic            [       STREAMS-1:0]                                  grant_valid;
-  logic            [       STREAMS-1:0]                                  ar_valid;
-  logic            [       STREAMS-1:0]                                  ar_ready;
-  dram_cmd_t       [       STREAMS-1:0]                                  ar_command;
-  logic            [       STREAMS-1:0]                                  r_valid;
-  logic            [       STREAMS-1:0]                                  erase_fail_valid;
-  media_fail_t     [       STREAMS-1:0]                                  erase_fail;
-  logic            [       STREAMS-1:0]                                  dram_error;
-  logic            [       STREAMS-1:0]                                  fatal;
+  logic            [        STREAMS-1:0]                                  extra_valid;
+  logic            [        STREAMS-1:0]                                  pad_valid;
+  logic            [        STREAMS-1:0]                                  pad_ready;
+  logic            [        STREAMS-1:0]                                  durable;
+  logic            [        STREAMS-1:0]                                  closed_valid;
+  logic            [        STREAMS-1:0]                                  closed_ready;
+  logic            [        STREAMS-1:0][       SB_W-1:0]                 closed_sb;
+  logic            [   BEAT_SOURCES-1:0]                                  beat_valid;
+  logic            [   BEAT_SOURCES-1:0]                                  beat_ready;
+  die_beat_t       [   BEAT_SOURCES-1:0]                                  beat;
+  logic            [        STREAMS-1:0]                                  pool_valid;
+  logic            [        STREAMS-1:0]                                  pool_taken;
+  logic            [        STREAMS-1:0]                                  grant_valid;
+  logic            [        STREAMS-1:0]                                  ar_valid;
+  logic            [        STREAMS-1:0]                                  ar_ready;
+  dram_cmd_t       [        STREAMS-1:0]                                  ar_command;
+  logic            [        STREAMS-1:0]                                  r_valid;
+  logic            [        STREAMS-1:0]                                  erase_fail_valid;
+  media_fail_t     [        STREAMS-1:0]                                  erase_fail;
+  logic            [        STREAMS-1:0]                                  dram_error;
+  logic            [        STREAMS-1:0]                                  fatal;
 
   // map responses
-  logic                                                                  resp_push;
-  logic                                                                  resp_push_ready;
-  logic                                                                  resp_head_valid;
-  logic                                                                  resp_head_ready;
-  map_resp_t                                                             resp_head;
-  logic            [  RESP_COUNT_W-1:0]                                  resp_count;
-  logic            [  RESP_COUNT_W-1:0]                                  outstanding_r;
-  logic                                                                  credit;
-  logic                                                                  map_merge_valid;
-  logic                                                                  map_merge_ready;
-  stream_e                                                               resp_stream;
+  logic                                                                   resp_push;
+  logic                                                                   resp_push_ready;
+  logic                                                                   resp_head_valid;
+  logic                                                                   resp_head_ready;
+  map_resp_t                                                              resp_head;
+  logic            [   RESP_COUNT_W-1:0]                                  resp_count;
+  logic            [   RESP_COUNT_W-1:0]                                  outstanding_r;
+  logic                                                                   credit;
+  logic                                                                   map_merge_valid;
+  logic                                                                   map_merge_ready;
+  stream_e                                                                resp_stream;
+  logic            [       STREAM_W-1:0]                                  resp_stream_raw;
 
   // query and buffer stream
-  logic                                                                  query_accept;
-  logic                                                                  query_stage1_r;
-  logic                                                                  query_stage2_r;
-  logic                                                                  retain_push;
-  logic                                                                  release_room;
-  logic            [       STREAMS-1:0]                                  release_grant;
-  logic            [STREAM_INDEX_W-1:0]                                  release_index;
-  logic                                                                  release_push;
-  logic                                                                  buffer_push;
-  logic                                                                  buffer_push_ready;
-  buffer_msg_t                                                           buffer_in;
-  logic            [BUFFER_COUNT_W-1:0]                                  buffer_count;
-  logic            [      HANDLE_W-1:0]                                  answer_handle;
-  logic                                                                  retain_sent_r;
+  logic                                                                   query_accept;
+  logic                                                                   query_stage1_r;
+  logic                                                                   query_stage2_r;
+  logic                                                                   retain_push;
+  logic                                                                   release_room;
+  logic            [          STREAMS:0]                                  release_grant;
+  logic            [RELEASE_INDEX_W-1:0]                                  release_index;
+  logic                                                                   release_push;
+  logic                                                                   buffer_push;
+  logic                                                                   buffer_push_ready;
+  buffer_msg_t                                                            buffer_in;
+  logic            [ BUFFER_COUNT_W-1:0]                                  buffer_count;
+  logic            [       HANDLE_W-1:0]                                  answer_handle;
+  logic                                                                   retain_sent_r;
 
   // die commands
-  logic            [      NUM_DIES-1:0]                                  startable;
-  logic            [  BEAT_SOURCES-1:0]                                  beat_eligible;
-  logic            [  BEAT_SOURCES-1:0]                                  die_request;
-  logic            [  BEAT_SOURCES-1:0]                                  die_grant;
-  logic            [  BEAT_INDEX_W-1:0]                                  die_index;
-  logic                                                                  die_accept;
-  logic                                                                  die_hold_r;
-  logic            [  BEAT_INDEX_W-1:0]                                  die_hold_index_r;
+  logic            [       NUM_DIES-1:0]                                  startable;
+  logic            [   BEAT_SOURCES-1:0]                                  beat_eligible;
+  logic            [   BEAT_SOURCES-1:0]                                  die_request;
+  logic            [   BEAT_SOURCES-1:0]                                  die_grant;
+  logic            [   BEAT_INDEX_W-1:0]                                  die_index;
+  logic                                                                   die_accept;
+  logic                                                                   die_hold_r;
+  logic            [   BEAT_INDEX_W-1:0]                                  die_hold_index_r;
 
   // program and erase statuses
-  logic                                                                  status_erase;
-  stream_e                                                               status_stream;
-  logic                                                                  status_fire;
-  logic                                                                  done_push;
-  logic                                                                  done_push_ready;
-  dwl_done_t                                                             done_in;
-  logic                                                                  done_head_valid;
-  logic                                                                  done_pop;
-  dwl_done_t                                                             done_head;
-  logic            [  DONE_COUNT_W-1:0]                                  done_count;
-  logic                                                                  journal_sent_r;
-  logic                                                                  tracker_sent_r;
-  logic                                                                  journal_take;
-  logic                                                                  tracker_take;
+  logic                                                                   status_erase;
+  stream_e                                                                status_stream;
+  logic                                                                   status_fire;
+  logic                                                                   done_push;
+  logic                                                                   done_push_ready;
+  dwl_done_t                                                              done_in;
+  logic                                                                   done_head_valid;
+  logic                                                                   done_pop;
+  dwl_done_t                                                              done_head;
+  logic            [   DONE_COUNT_W-1:0]                                  done_count;
+  logic                                                                   journal_sent_r;
+  logic                                                                   tracker_sent_r;
+  logic                                                                   journal_take;
+  logic                                                                   tracker_take;
 
   // pacing grants
-  logic            [      DWL_SLOT_W:0]                                  both_slots;
-  logic                                                                  hot_covered;
-  logic                                                                  cold_covered;
-  logic                                                                  both_covered;
-  logic                                                                  hot_take;
-  logic                                                                  cold_fits;
-  logic                                                                  cold_take;
+  logic            [       DWL_SLOT_W:0]                                  both_slots;
+  logic                                                                   hot_covered;
+  logic                                                                   cold_covered;
+  logic                                                                   both_covered;
+  logic                                                                   hot_take;
+  logic                                                                   cold_fits;
+  logic                                                                   cold_take;
 
   // pool grants return in request order
-  stream_e                                                               pool_pick;
-  logic                                                                  pool_fire;
-  logic                                                                  grant_fifo_ready;
-  logic                                                                  grant_fifo_valid;
-  logic            [      STREAM_W-1:0]                                  grant_stream;
-  logic            [ GRANT_COUNT_W-1:0]                                  grant_count;
+  stream_e                                                                pool_pick;
+  logic                                                                   pool_fire;
+  logic                                                                   grant_fifo_ready;
+  logic                                                                   grant_fifo_valid;
+  logic            [       STREAM_W-1:0]                                  grant_stream;
+  logic            [  GRANT_COUNT_W-1:0]                                  grant_count;
 
   localparam stream_e STREAM_OF[STREAMS] = '{STREAM_HOT, STREAM_COLD, STREAM_GC};
 
   // write blocks and relocations
   assign assign_valid[STREAM_HOT] = i_write_valid && i_write.stream != STREAM_COLD;
   assign assign_valid[STREAM_COLD] = i_write_valid && i_write.stream == STREAM_COLD;
-  assign assign_valid[STREAM_GC] = i_reloc_valid;
+  // re-drives go ahead of relocations on the GC stream
+  assign assign_valid[STREAM_GC] = redrive_valid || i_reloc_valid;
   assign o_write_ready = (i_write.stream == STREAM_COLD) ? assign_ready[STREAM_COLD] :
       assign_ready[STREAM_HOT];
-  assign o_reloc_ready = assign_ready[STREAM_GC];
+  assign o_reloc_ready = assign_ready[STREAM_GC] && !redrive_valid;
+  assign redrive_ready = assign_ready[STREAM_GC];
 
   // streams and their superblock openers
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
     localparam stream_e STREAM = STREAM_OF[stream];
-    localparam int CONTEXT_W = (STREAM == STREAM_GC) ? PPA_W : TAG_W;
+    localparam int CONTEXT_W = (STREAM == STREAM_GC) ? GC_CONTEXT_W : TAG_W;
 
     logic      [CONTEXT_W-1:0] assign_context;
     logic      [CONTEXT_W-1:0] done_context;
     logic                      beat_out_valid;
     die_beat_t                 beat_out;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the GC stream's assignments are re-drive destinations
+    ppa_t                      assign_ppa;
+    logic      [     WL_W-1:0] assign_wl;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (STREAM == STREAM_GC) begin : g_gc
-      assign assign_context = i_reloc.victim;
-      assign gc_victim = done_context;
+      assign assign_context = redrive_valid ? {1'b1, redrive_index, redrive.victim} :
+          {1'b0, HOLD_INDEX_W'(0), i_reloc.victim};
+      assign gc_context = done_context;
     end else if (STREAM == STREAM_COLD) begin : g_cold
       assign assign_context = i_write.tag;
       assign cold_tag = done_context;
@@ -329,74 +378,95 @@ module dcf_write_alloc
         .STREAM   (STREAM),
         .CONTEXT_W(CONTEXT_W)
     ) u_stream (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_seq_next      (i_seq_next),
-        .i_held_valid    (held_valid[stream]),
-        .i_held_sb       (held_sb[stream]),
-        .i_held_mask     (held_mask[stream]),
-        .o_take          (take[stream]),
-        .o_running       (running[stream]),
-        .o_current_sb    (o_stream_sb[stream]),
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_seq_next(i_seq_next),
+        .i_held_valid(held_valid[stream]),
+        .i_held_sb(held_sb[stream]),
+        .i_held_mask(held_mask[stream]),
+        .o_take(take[stream]),
+        .o_running(running[stream]),
+        .o_current_sb(o_stream_sb[stream]),
         .o_successor_wait(o_successor_wait[stream]),
-        .i_assign_valid  (assign_valid[stream]),
-        .o_assign_ready  (assign_ready[stream]),
-        .i_assign_lba    ((STREAM == STREAM_GC) ? i_reloc.lba : i_write.lba),
-        .i_assign_handle ((STREAM == STREAM_GC) ? i_reloc.handle : i_write.handle),
+        .i_assign_valid(assign_valid[stream]),
+        .o_assign_ready(assign_ready[stream]),
+        .i_assign_lba    ((STREAM == STREAM_GC) ? (redrive_valid ? redrive.lba : i_reloc.lba) :
+                                                  i_write.lba),
+        .i_assign_handle ((STREAM == STREAM_GC) ? (redrive_valid ? redrive.handle : i_reloc.handle) :
+                                                  i_write.handle),
         .i_assign_context(assign_context),
-        .o_map_valid     (map_valid[stream]),
-        .i_map_ready     (map_ready[stream]),
-        .o_map           (map_request[stream]),
-        .i_resp_valid    (resp_valid[stream]),
-        .o_resp_ready    (resp_ready[stream]),
-        .i_resp          (resp_head),
-        .o_done_valid    (done_valid[stream]),
-        .o_done_success  (done_success[stream]),
-        .o_done_lba      (done_lba[stream]),
-        .o_done_context  (done_context),
-        .i_query_valid   (query_accept),
-        .i_query_ppa     (i_query_ppa),
-        .o_query_hit     (query_hit[stream]),
-        .o_query_handle  (query_handle[stream]),
-        .o_buffer_valid  (release_valid[stream]),
-        .i_buffer_ready  (release_ready[stream]),
-        .o_buffer_handle (release_handle[stream]),
-        .i_die_startable (startable),
-        .o_beat_valid    (beat_out_valid),
-        .i_beat_ready    (beat_ready[stream]),
-        .o_beat          (beat_out),
-        .i_status_valid  (status_valid[stream]),
-        .i_status        (i_status),
+        .o_map_valid(map_valid[stream]),
+        .i_map_ready(map_ready[stream]),
+        .o_map(map_request[stream]),
+        .i_resp_valid(resp_valid[stream]),
+        .o_resp_ready(resp_ready[stream]),
+        .i_resp(resp_head),
+        .o_done_valid(done_valid[stream]),
+        .o_done_success(done_success[stream]),
+        .o_done_lba(done_lba[stream]),
+        .o_done_context(done_context),
+        .i_query_valid(query_accept),
+        .i_query_ppa(i_query_ppa),
+        .o_query_hit(query_hit[stream]),
+        .o_query_handle(query_handle[stream]),
+        .o_buffer_valid(release_valid[stream]),
+        .i_buffer_ready(release_ready[stream]),
+        .o_buffer_handle(release_handle[stream]),
+        .i_die_startable(startable),
+        .o_beat_valid(beat_out_valid),
+        .i_beat_ready(beat_ready[stream]),
+        .o_beat(beat_out),
+        .i_status_valid(status_valid[stream]),
+        .i_status(i_status),
+        .o_failed_valid(failed_valid[stream]),
+        .i_failed_ready(failed_ready[stream]),
+        .o_failed_ppa(failed_slot[stream].ppa),
+        .o_failed_handle(failed_slot[stream].handle),
+        .o_failed_lba(failed_slot[stream].lba),
+        .o_failed_record(failed_slot[stream].record),
+        .o_failing(failing[stream]),
+        .o_assign_ppa(assign_ppa),
+        .o_assign_wl(assign_wl),
+        .i_pad_now((STREAM == STREAM_GC) && hold_pad),
+        .i_close_valid(i_close_valid),
+        .i_close_sb(i_close_sb),
+        .o_open_records(open_notice[stream].records),
         .o_dwl_done_valid(dwl_done_valid[stream]),
-        .o_dwl_done      (dwl_done[stream]),
-        .o_fail_valid    (fail_valid[stream]),
-        .o_fail          (fail[stream]),
-        .o_open_valid    (open_valid[stream]),
-        .i_open_ready    (open_ready[stream]),
-        .o_open          (open_notice[stream]),
-        .o_open_request  (open_request[stream]),
-        .o_open_slots    (open_slots[stream]),
-        .i_open_allowed  (open_allowed[stream]),
-        .o_seal_valid    (seal_valid[stream]),
-        .i_seal_ready    (seal_ready[stream]),
-        .o_seal          (seal_notice[stream]),
-        .i_staged_valid  (staged_valid[stream]),
-        .i_staged_die    (i_dwl_staged.die),
-        .i_staged_page   (i_dwl_staged.page),
-        .o_control_valid (control_valid[stream]),
-        .i_control_ready (control_ready[stream]),
-        .o_control       (control_record[stream]),
-        .i_extra_valid   (extra_valid[stream]),
-        .o_extra_ready   (extra_ready[stream]),
-        .i_extra_die     (i_extra.die),
-        .i_pad_valid     (pad_valid[stream]),
-        .o_pad_ready     (pad_ready[stream]),
-        .i_pad_die       (i_pad.die),
-        .i_durable       (durable[stream]),
-        .o_closed_valid  (closed_valid[stream]),
-        .i_closed_ready  (closed_ready[stream]),
-        .o_closed_sb     (closed_sb[stream])
+        .o_dwl_done(dwl_done[stream]),
+        .o_fail_valid(fail_valid[stream]),
+        .o_fail(fail[stream]),
+        .o_open_valid(open_valid[stream]),
+        .i_open_ready(open_ready[stream]),
+        .o_open(open_notice[stream].dwl),
+        .o_open_request(open_request[stream]),
+        .o_open_slots(open_slots[stream]),
+        .i_open_allowed(open_allowed[stream]),
+        .o_seal_valid(seal_valid[stream]),
+        .i_seal_ready(seal_ready[stream]),
+        .o_seal(seal_notice[stream]),
+        .i_staged_valid(staged_valid[stream]),
+        .i_staged_die(i_dwl_staged.die),
+        .i_staged_page(i_dwl_staged.page),
+        .o_control_valid(control_valid[stream]),
+        .i_control_ready(control_ready[stream]),
+        .o_control(control_record[stream]),
+        .i_extra_valid(extra_valid[stream]),
+        .o_extra_ready(extra_ready[stream]),
+        .i_extra_die(i_extra.die),
+        .i_pad_valid(pad_valid[stream]),
+        .o_pad_ready(pad_ready[stream]),
+        .i_pad_die(i_pad.die),
+        .i_durable(durable[stream]),
+        .o_closed_valid(closed_valid[stream]),
+        .i_closed_ready(closed_ready[stream]),
+        .o_closed_sb(closed_sb[stream])
     );
+
+    if (STREAM == STREAM_GC) begin : g_gc_assign
+      assign gc_assign_die = assign_ppa.die;
+      assign gc_assign_sb  = assign_ppa.block;
+      assign gc_assign_wl  = assign_wl;
+    end
 
     assign beat_valid[stream] = beat_out_valid;
     assign beat[stream] = beat_out;
@@ -421,8 +491,10 @@ module dcf_write_alloc
   // completions to the front end and the GC engine
   assign o_block_done_valid = i_rst_n && (done_valid[STREAM_HOT] || done_valid[STREAM_COLD]);
   assign o_block_done_tag = done_valid[STREAM_COLD] ? cold_tag : hot_tag;
-  assign o_reloc_done_valid = i_rst_n && done_valid[STREAM_GC];
-  assign o_reloc_done.victim = gc_victim;
+  // a re-drive's compare-and-swap answers the holding table, not the GC engine
+  assign o_reloc_done_valid = i_rst_n && done_valid[STREAM_GC] && !gc_context[GC_CONTEXT_W-1];
+  assign cas_done_valid = done_valid[STREAM_GC] && gc_context[GC_CONTEXT_W-1];
+  assign o_reloc_done.victim = gc_context[PPA_W-1:0];
   assign o_reloc_done.lba = done_lba[STREAM_GC];
   assign o_reloc_done.success = done_success[STREAM_GC];
 
@@ -451,7 +523,7 @@ module dcf_write_alloc
   assign credit = outstanding_r < RESP_COUNT_W'(unsigned'(RESP_DEPTH));
 
   dcf_alloc_merge #(
-      .N(STREAMS),
+      .N(STREAMS + 1),
       .T(map_req_t)
   ) u_map_merge (
       .i_clk  (i_clk),
@@ -494,9 +566,12 @@ module dcf_write_alloc
       .o_count(resp_count)
   );
 
-  assign resp_stream = stream_e'(resp_head.id[MAP_REQ_ID_W-1-:STREAM_W]);
+  assign resp_stream_raw = resp_head.id[MAP_REQ_ID_W-1-:STREAM_W];
+  assign resp_stream = stream_e'(resp_stream_raw);
+  // stream field 3 names the holding table's lookups, which are always taken
   assign resp_head_ready = (resp_stream == STREAM_COLD) ? resp_ready[STREAM_COLD] :
-      (resp_stream == STREAM_GC) ? resp_ready[STREAM_GC] : resp_ready[STREAM_HOT];
+      (resp_stream == STREAM_GC) ? resp_ready[STREAM_GC] :
+      (resp_stream == STREAM_HOT) ? resp_ready[STREAM_HOT] : 1'b1;
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
@@ -520,14 +595,14 @@ module dcf_write_alloc
   end
 
   always_comb begin
-    answer_handle = '0;
+    answer_handle = hold_handle;
     for (int stream = 0; stream < STREAMS; stream++) begin
       answer_handle = answer_handle | query_handle[stream];
     end
   end
 
   assign o_answer_valid = i_rst_n && query_stage2_r;
-  assign o_answer.hit = query_hit != '0;
+  assign o_answer.hit = query_hit != '0 || hold_hit;
   assign o_answer.handle = answer_handle;
 
   // The front end may pass a retained handle on in a read result only once its retain has
@@ -543,12 +618,12 @@ module dcf_write_alloc
   assign o_retain_sent = i_rst_n && retain_sent_r;
 
   // buffer stream: a retain goes in the cycle of its answer, ahead of any later release
-  assign retain_push = query_stage2_r && query_hit != '0;
+  assign retain_push = query_stage2_r && o_answer.hit;
   assign release_room = int'(buffer_count) + int'(query_stage1_r) + int'(query_stage2_r) <
       BUFFER_DEPTH;
 
   dcf_rr_arb #(
-      .N(STREAMS)
+      .N(STREAMS + 1)
   ) u_release_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -744,7 +819,7 @@ module dcf_write_alloc
   // journal notices
   dcf_alloc_merge #(
       .N(STREAMS),
-      .T(dwl_t)
+      .T(open_notice_t)
   ) u_open_merge (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -754,8 +829,67 @@ module dcf_write_alloc
       .i_last ('1),
       .o_valid(o_dwl_open_valid),
       .i_ready(i_dwl_open_ready),
-      .o_data (o_dwl_open)
+      .o_data (open_merged)
   );
+
+  assign o_dwl_open = open_merged.dwl;
+  assign o_dwl_open_records = open_merged.records;
+
+  // failed walks into the holding table
+  dcf_alloc_merge #(
+      .N(STREAMS),
+      .T(failed_slot_t)
+  ) u_failed_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(failed_valid),
+      .o_ready(failed_ready),
+      .i_data (failed_slot),
+      .i_last ('1),
+      .o_valid(failed_merge_valid),
+      .i_ready(failed_merge_ready),
+      .o_data (failed_merged)
+  );
+
+  dcf_holding #(
+      .ENTRIES(HOLD_ENTRIES)
+  ) u_holding (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_failed_valid   (failed_merge_valid),
+      .o_failed_ready   (failed_merge_ready),
+      .i_failed_ppa     (failed_merged.ppa),
+      .i_failed_handle  (failed_merged.handle),
+      .i_failed_lba     (failed_merged.lba),
+      .i_failed_record  (failed_merged.record),
+      .o_map_valid      (map_valid[HOLDING]),
+      .i_map_ready      (map_ready[HOLDING]),
+      .o_map            (map_request[HOLDING]),
+      .i_resp_valid     (resp_head_valid && resp_stream_raw == '1),
+      .i_resp           (resp_head),
+      .o_redrive_valid  (redrive_valid),
+      .i_redrive_ready  (redrive_ready),
+      .o_redrive        (redrive),
+      .o_redrive_index  (redrive_index),
+      .i_assign_die     (gc_assign_die),
+      .i_assign_sb      (gc_assign_sb),
+      .i_assign_wl      (gc_assign_wl),
+      .i_cas_done_valid (cas_done_valid),
+      .i_cas_done_index (gc_context[PPA_W+:HOLD_INDEX_W]),
+      .i_copy_done_valid(dwl_done_valid[STREAM_GC]),
+      .i_copy_done      (dwl_done[STREAM_GC].dwl),
+      .o_release_valid  (release_valid[HOLDING]),
+      .i_release_ready  (release_ready[HOLDING]),
+      .o_release_handle (release_handle[HOLDING]),
+      .i_query_valid    (query_accept),
+      .i_query_ppa      (i_query_ppa),
+      .o_query_hit      (hold_hit),
+      .o_query_handle   (hold_handle),
+      .o_pad            (hold_pad),
+      .o_busy           (hold_busy)
+  );
+
+  assign o_redrive_busy = i_rst_n && (hold_busy || failing != '0 || failed_merge_valid);
 
   dcf_alloc_merge #(
       .N(STREAMS),

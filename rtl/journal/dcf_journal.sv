@@ -3,8 +3,7 @@ module dcf_journal
   import dcf_journal_pkg::*;
 #(
     parameter int NUM_DIES   = MAX_DIES,
-    parameter int NUM_PLANES = MAX_PLANES,
-    parameter int NUM_WLS    = MAX_WLS
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -29,6 +28,8 @@ module dcf_journal
     input  logic                                 i_dwl_open_valid,
     output logic                                 o_dwl_open_ready,
     input  dwl_t                                 i_dwl_open,
+    input  logic                                 i_dwl_open_records,
+    input  logic                                 i_redrive_busy,
     input  logic                                 i_dwl_seal_valid,
     output logic                                 o_dwl_seal_ready,
     input  dwl_seal_t                            i_dwl_seal,
@@ -198,6 +199,19 @@ module dcf_journal
   logic                                              span_ok_r;
 
   logic                                              writer_error;
+
+  // hold over failed die word lines
+  logic                                              hold_set;
+  logic                                              hold_set_has_seq;
+  logic            [        SEQ_W-1:0]               hold_set_seq;
+  logic                                              hold_free;
+  logic                                              hold_r;
+  logic                                              hold_seq_valid_r;
+  logic            [        SEQ_W-1:0]               hold_seq_r;
+  logic            [        SEQ_W-1:0]               hold_bound_r;
+  logic                                              redrive_busy_r;
+  logic                                              hold_resolved;
+  logic            [        SEQ_W-1:0]               held_candidate;
   logic                                              writer_idle;
   logic                                              header_error;
   logic                                              header_idle;
@@ -269,8 +283,7 @@ module dcf_journal
 
   dcf_journal_table #(
       .NUM_DIES  (NUM_DIES),
-      .NUM_PLANES(NUM_PLANES),
-      .NUM_WLS   (NUM_WLS)
+      .NUM_PLANES(NUM_PLANES)
   ) u_table (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -278,6 +291,7 @@ module dcf_journal
       .i_open_valid         (i_dwl_open_valid),
       .o_open_ready         (o_dwl_open_ready),
       .i_open               (i_dwl_open),
+      .i_open_records       (i_dwl_open_records),
       .o_open_buffer        (open_buffer),
       .i_seal_valid         (i_dwl_seal_valid),
       .o_seal_ready         (o_dwl_seal_ready),
@@ -325,6 +339,10 @@ module dcf_journal
       .o_failed_dwl         (o_failed_dwl),
       .o_failed_page        (o_failed_page),
       .o_failed_records     (o_failed_records),
+      .o_hold_valid         (hold_set),
+      .o_hold_has_seq       (hold_set_has_seq),
+      .o_hold_seq           (hold_set_seq),
+      .i_hold_free          (hold_free),
       .o_busy               (table_busy)
   );
 
@@ -577,7 +595,7 @@ module dcf_journal
       settle_r <= {settle_r[TREE_STAGES:0], seq_known_r};
       candidate_valid_r <= settle_r[TREE_STAGES];
       if (candidate_valid_r) begin
-        durable_r <= candidate_r;
+        durable_r <= held_candidate;
       end
     end
   end
@@ -589,6 +607,46 @@ module dcf_journal
       candidate_r <= front_delay_r[TREE_STAGES-1];
     end
   end
+
+  // Records of a failed die word line stay below the durable sequence until the allocator has
+  // settled every failed slot and every record numbered before that moment is durable. The
+  // re-driven copies' records are among those, so the hold lasts until the copies have programmed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      redrive_busy_r <= 1'b0;
+    end else begin
+      redrive_busy_r <= i_redrive_busy;
+    end
+    if (i_redrive_busy || hold_set) begin
+      hold_bound_r <= i_seq_next;
+    end
+  end
+
+  assign hold_resolved = hold_r && !hold_set && !i_redrive_busy && !redrive_busy_r &&
+      candidate_valid_r && !seq_older(
+      candidate_r, hold_bound_r
+  );
+  assign hold_free = hold_resolved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_seq_load) begin
+      hold_r <= 1'b0;
+      hold_seq_valid_r <= 1'b0;
+    end else if (hold_set) begin
+      hold_r <= 1'b1;
+      if (hold_set_has_seq && (!hold_seq_valid_r || seq_older(hold_set_seq, hold_seq_r))) begin
+        hold_seq_valid_r <= 1'b1;
+        hold_seq_r <= hold_set_seq;
+      end
+    end else if (hold_resolved) begin
+      hold_r <= 1'b0;
+      hold_seq_valid_r <= 1'b0;
+    end
+  end
+
+  assign held_candidate = (hold_seq_valid_r && seq_older(
+      hold_seq_r, candidate_r
+  )) ? hold_seq_r : candidate_r;
 
   assign o_durable_seq = durable_r;
 
@@ -637,6 +695,8 @@ module dcf_journal
       .i_current_pending(current_pending),
       .i_current_buffer (current_buffer),
       .i_current_oldest (current_oldest),
+      .i_hold_valid     (hold_r && !i_redrive_busy),
+      .i_hold_target    (hold_bound_r),
       .o_pad_valid      (o_pad_valid),
       .i_pad_ready      (i_pad_ready),
       .o_pad            (o_pad),

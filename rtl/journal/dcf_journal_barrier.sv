@@ -15,6 +15,8 @@ module dcf_journal_barrier
     input  logic     [ STREAMS-1:0]               i_current_pending,
     input  logic     [ STREAMS-1:0][BUFFER_W-1:0] i_current_buffer,
     input  logic     [ STREAMS-1:0][   SEQ_W-1:0] i_current_oldest,
+    input  logic                                  i_hold_valid,
+    input  logic     [   SEQ_W-1:0]               i_hold_target,
     output logic                                  o_pad_valid,
     input  logic                                  i_pad_ready,
     output dwl_ref_t                              o_pad,
@@ -81,7 +83,7 @@ module dcf_journal_barrier
   // a filling die word line is padded when it holds a record older than a waiting target
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      need[stream] = 1'b0;
+      need[stream] = i_hold_valid && seq_older(i_current_oldest[stream], i_hold_target);
       for (int requester = 0; requester < BARRIERS; requester++) begin
         if (waiting[requester] && seq_older(i_current_oldest[stream], newest_r[requester])) begin
           need[stream] = 1'b1;

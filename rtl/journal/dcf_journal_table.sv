@@ -3,8 +3,7 @@ module dcf_journal_table
   import dcf_journal_pkg::*;
 #(
     parameter int NUM_DIES   = MAX_DIES,
-    parameter int NUM_PLANES = MAX_PLANES,
-    parameter int NUM_WLS    = MAX_WLS
+    parameter int NUM_PLANES = MAX_PLANES
 ) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
@@ -12,6 +11,7 @@ module dcf_journal_table
     input  logic                                            i_open_valid,
     output logic                                            o_open_ready,
     input  dwl_t                                            i_open,
+    input  logic                                            i_open_records,
     output logic         [      BUFFER_W-1:0]               o_open_buffer,
     input  logic                                            i_seal_valid,
     output logic                                            o_seal_ready,
@@ -65,11 +65,14 @@ module dcf_journal_table
     output dwl_t                                            o_failed_dwl,
     output logic         [   DRAM_PAGE_W-1:0]               o_failed_page,
     output logic         [RECORD_COUNT_W-1:0]               o_failed_records,
+    output logic                                            o_hold_valid,
+    output logic                                            o_hold_has_seq,
+    output logic         [         SEQ_W-1:0]               o_hold_seq,
+    input  logic                                            i_hold_free,
     output logic                                            o_busy
 );
 
   localparam int BUFFER_SLOTS = LEVELS * SLOTS_PER_PAGE * NUM_PLANES;
-  localparam logic [WL_W-1:0] OPEN_WL = WL_W'(NUM_WLS - 2);
 
   buffer_state_e                                    state_r               [TABLE];
   logic          [          SB_W-1:0]               sb_r                  [TABLE];
@@ -86,13 +89,9 @@ module dcf_journal_table
 
   logic          [       STREAMS-1:0]               current_known_r;
   logic          [       STREAMS-1:0][BUFFER_W-1:0] current_r;
-  logic          [       STREAMS-1:0]               last_open_valid_r;
-  logic          [       STREAMS-1:0][    SB_W-1:0] last_open_sb_r;
-  logic          [       STREAMS-1:0][    WL_W-1:0] last_open_wl_r;
 
   logic                                             open_fire;
   logic          [      BUFFER_W-1:0]               open_buffer;
-  logic                                             open_carries_records;
   logic                                             seal_fire;
   logic          [      BUFFER_W-1:0]               seal_buffer;
   logic                                             done_fire;
@@ -127,11 +126,6 @@ module dcf_journal_table
     o_open_ready = i_rst_n && state_r[open_buffer] == BUFFER_FREE;
     open_fire = i_open_valid && o_open_ready;
     o_open_buffer = open_buffer;
-
-    // the first die word line of the second-to-last word line holds the successor's OPEN records
-    open_carries_records = i_open.wl == OPEN_WL &&
-        !(last_open_valid_r[i_open.stream] && last_open_sb_r[i_open.stream] == i_open.sb &&
-          last_open_wl_r[i_open.stream] == i_open.wl);
   end
 
   // seal finds the filling half
@@ -196,17 +190,11 @@ module dcf_journal_table
   // current die word line of each stream
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      current_known_r   <= '0;
-      current_r         <= '0;
-      last_open_valid_r <= '0;
-      last_open_sb_r    <= '0;
-      last_open_wl_r    <= '0;
+      current_known_r <= '0;
+      current_r       <= '0;
     end else if (open_fire) begin
-      current_known_r[i_open.stream]   <= 1'b1;
-      current_r[i_open.stream]         <= open_buffer;
-      last_open_valid_r[i_open.stream] <= 1'b1;
-      last_open_sb_r[i_open.stream]    <= i_open.sb;
-      last_open_wl_r[i_open.stream]    <= i_open.wl;
+      current_known_r[i_open.stream] <= 1'b1;
+      current_r[i_open.stream]       <= open_buffer;
     end
   end
 
@@ -283,13 +271,14 @@ module dcf_journal_table
                 state_r[ID] <= BUFFER_STAGED;
               end else if (done_fire && done_buffer == ID) begin
                 state_r[ID] <= i_done.ok ? BUFFER_FREE : BUFFER_FAILED;
-              end else if (release_fire && release_buffer == ID) begin
+              end else if ((release_fire && release_buffer == ID) ||
+                           (i_hold_free && state_r[ID] == BUFFER_FAILED)) begin
                 state_r[ID] <= BUFFER_FREE;
               end
 
               // record counts
               if (open_hit) begin
-                owed_r[ID] <= open_carries_records ? OWED_W'(OPEN_RECORDS) : OWED_W'(0);
+                owed_r[ID] <= i_open_records ? OWED_W'(OPEN_RECORDS) : OWED_W'(0);
                 inflight_r[ID] <= '0;
                 has_seq_r[ID] <= 1'b0;
               end else begin
@@ -337,7 +326,9 @@ module dcf_journal_table
           assign o_header_ready[ID] = state_r[ID] == BUFFER_SEALED && owed_r[ID] == '0 &&
               inflight_r[ID] == '0;
           assign active[ID] = state_r[ID] != BUFFER_FREE;
-          assign o_leaf_valid[ID] = has_seq_r[ID] && state_r[ID] != BUFFER_FREE;
+          // a failed buffer is covered by the journal's hold instead
+          assign o_leaf_valid[ID] = has_seq_r[ID] && state_r[ID] != BUFFER_FREE &&
+              state_r[ID] != BUFFER_FAILED;
           assign o_leaf_seq[ID] = oldest_r[ID];
 
         end else begin : g_unused
@@ -430,6 +421,9 @@ module dcf_journal_table
     end
   end
 
+  assign o_hold_valid     = i_rst_n && done_fire && !i_done.ok;
+  assign o_hold_has_seq   = has_seq_r[done_buffer];
+  assign o_hold_seq       = oldest_r[done_buffer];
   assign o_failed_valid   = failed_valid_r && i_rst_n;
   assign o_failed_dwl     = failed_dwl_r;
   assign o_failed_page    = failed_page_r;

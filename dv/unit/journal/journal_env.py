@@ -205,6 +205,8 @@ class JournalEnv:
         self.s0_reg = None
         self.span_skip = 3
         self.failed_reports = deque()
+        self.redrive_busy = False
+        self.hold_targets = []
         self.releases = deque()
         self.release_now = None
         self.pads_seen = []
@@ -409,6 +411,8 @@ class JournalEnv:
         present("retire_valid", "retire", self.retires)
         dut.open_valid.value = int(bool(self.opens))
         dut.open.value = dwl_word(*self.opens[0].key) if self.opens else 0
+        dut.open_records.value = int(bool(self.opens and self.opens[0].open_records))
+        dut.redrive_busy.value = int(self.redrive_busy)
         if self.seals:
             dwl = self.seals[0]
             dut.seal.value = ((dwl.stream << 24) | (dwl.die << 18) | (dwl.data << 12) |
@@ -516,7 +520,7 @@ class JournalEnv:
             candidates = [dwl for dwl in self.dwls if dwl.stream == stream and dwl.die == die and not dwl.staged]
             assert candidates, f"{where}: pad for {stream}/{die} with no die word line"
             dwl = candidates[-1]
-            targets = list(self.flush_pending) + list(self.gate_pending)
+            targets = list(self.flush_pending) + list(self.gate_pending) + self.hold_targets
             held = [seq for seq in dwl.seqs if any(older(seq, target) for target in targets)]
             if dwl.sealed:
                 self.stats["stale_pads"] += 1
@@ -691,7 +695,7 @@ class JournalEnv:
     def drive_idle(self):
         for name in ("record_valid", "control_valid", "retire_valid", "open_valid", "seal_valid",
                      "done_valid", "flush_valid", "gate_valid", "ckpt_valid", "release_valid", "seq_load",
-                     "s0_load"):
+                     "s0_load", "open_records", "redrive_busy"):
             getattr(self.dut, name).value = int(self.rng.random() < 0.5)
         for name in ("extra_ready", "pad_ready", "failed_ready"):
             getattr(self.dut, name).value = 1

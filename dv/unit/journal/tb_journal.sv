@@ -28,6 +28,8 @@ module tb_journal
     input  logic                              open_valid,
     output logic                              open_ready,
     input  dwl_t                              open,
+    input  logic                              open_records,
+    input  logic                              redrive_busy,
     input  logic                              seal_valid,
     output logic                              seal_ready,
     input  dwl_seal_t                         seal,
@@ -153,8 +155,7 @@ module tb_journal
 
   dcf_journal #(
       .NUM_DIES  (NUM_DIES),
-      .NUM_PLANES(NUM_PLANES),
-      .NUM_WLS   (NUM_WLS)
+      .NUM_PLANES(NUM_PLANES)
   ) u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
@@ -179,6 +180,8 @@ module tb_journal
       .i_dwl_open_valid      (open_valid),
       .o_dwl_open_ready      (open_ready),
       .i_dwl_open            (open),
+      .i_dwl_open_records    (open_records),
+      .i_redrive_busy        (redrive_busy),
       .i_dwl_seal_valid      (seal_valid),
       .o_dwl_seal_ready      (seal_ready),
       .i_dwl_seal            (seal),

@@ -184,9 +184,11 @@ async def commit_is_never_held_by_the_span(dut):
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def failed_program_holds_its_records(dut):
-    """A program failure keeps the records non-durable and reports them until released."""
+    """A program failure keeps the records non-durable while the allocator re-drives, and the hold
+    ends once every record numbered before the re-drive settled is durable."""
     env = await start(dut, Config(slot_rate=0.4, trim_rate=0.05), seed=61)
     await env.run(800)
+    env.redrive_busy = True
     env.fail_stream = HOT
     await wait_for(env, lambda: env.stats["failed"] == 1, 3000, "the failure report")
     failed = [dwl for dwl in env.dwls if dwl.fail][0]
@@ -195,7 +197,14 @@ async def failed_program_holds_its_records(dut):
     await env.run(1500)
     assert env.stats["flushes"] == 0, "flush done over a failed die word line"
     assert not older(oldest, env.last_dut_durable), "durable sequence passed a failed record"
-    env.releases.append(failed)
+
+    # the re-drive settles; the lost records count as durable once every later one is
+    bound = env.seq_next
+    env.hold_targets.append(bound)
+    env.redrive_busy = False
+    env.mark_durable(failed)
+    await wait_for(env, lambda: not older(env.last_dut_durable, bound), 20000, "the end of the hold")
+    env.hold_targets.clear()
     await env.drain()
     assert env.stats["flushes"] == 2, env.stats
 
