@@ -41,7 +41,9 @@ First review
      - A refresh carries the erase generation and is dropped after an erase. It starts only on a
        closed superblock whose programs are confirmed and whose map operations have returned. A
        victim with a nonzero count after its walk is quarantined. (Refresh, Victim walk)
-     - not yet written: ``test_refresh_during_gc``, ``test_refresh_after_close``
+     - ``dv/top/test_top_health.py`` ``refresh_idle_open`` (a refresh of an open superblock
+       walks it only after the early close is confirmed); not yet written:
+       ``test_refresh_during_gc``
    * - DR-3
      - After a program failure a flush, erase gate or checkpoint waits for the word line that
        journals the failed records again but not for the re-driven data. A cut before the
@@ -52,8 +54,10 @@ First review
      - A failed slot stays unconfirmed until its re-driven copy programs, reads of it are served
        from the handle, and a barrier waits for the copies, whose die word lines are padded and
        issued at once. (Program failure, Barriers)
-     - not yet written: ``test_program_fail_flush_cut``, ``test_program_fail_gc_erase_cut``,
-       ``test_read_failed_slot``
+     - ``dv/top/test_top_redrive.py`` ``flush_waits_for_redrive`` (program failure while a flush
+       waits, flush done only after the copy programmed), ``read_of_failed_slot_during_redrive``,
+       ``gc_destination_last_word_line_fails``; ``dv/top/test_top_program_fail.py``
+       ``overwrite_while_program_fails``; the cut cases need mount and are not yet written
    * - DR-4
      - The host moves X from P to Q, clearing P, while GC's compare-and-swap for P is in flight.
        It fails and GC clears P again, so the count drops by two. Repeated, a superblock reaches
@@ -110,7 +114,7 @@ First review
      - data loss
      - A refresh of an open superblock closes it at once, padding its filling die word line.
        (Opening and closing)
-     - top level: ``dv/top/test_top_health.py`` ``refresh_idle_open`` (state in the known issues)
+     - top level: ``dv/top/test_top_health.py`` ``refresh_idle_open``
    * - DR-10
      - A read-disturb threshold per superblock low enough to protect one hot block makes uniform
        random reads relocate about 62 million slots a second at 3.4 million reads a second.

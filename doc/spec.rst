@@ -206,7 +206,7 @@ On-chip storage
      - 3 x 64 dies x 48 positions x 16-bit handle
      - single-port macros
    * - holding table
-     - 96 x (PPA, handle, destination)
+     - 96 x (state, PPA, handle, LBA, destination die word line)
      - flops
    * - counts and superblock state
      - 1,024 entries
@@ -475,7 +475,8 @@ Write allocator
    * - map client 1
      - to arbiter
      - update for host blocks, compare-and-swap for relocations (expected = victim PPA) and
-       re-drives (expected = failed PPA)
+       re-drives (expected = failed PPA), and the holding table's lookups, whose request ID
+       carries stream field 3
    * - buffer stream
      - top level
      - retain on a query hit, release on program success for every slot of the die word line
@@ -511,7 +512,16 @@ Write allocator
      - read from the bad-block table as DRAM client allocator, ``id[4:2]`` = 6
    * - ``dwl_open``
      - to journal
-     - {stream, die, sb, wl} when a die word line is started
+     - {stream, die, sb, wl} when a die word line is started, with ``records`` set when the die
+       word line will hold the successor's OPEN records
+   * - ``redrive_busy``
+     - to journal
+     - a level, set while a failed die word line waits for its walk to the holding table or a
+       holding entry waits for its lookup, its re-drive slot or its compare-and-swap answer
+   * - ``close``
+     - top level
+     - {sb}, a pulse with no backpressure in the cycle a refresh request transfers to the GC
+       engine. The stream whose open superblock is sb closes it early
    * - ``dwl_seal``, ``dwl_staged``
      - journal
      - ``dwl_seal_t`` {stream, die, data slots, records, summary slots}. ``dwl_staged_t``
@@ -553,6 +563,9 @@ Journal
    * - ``durable_seq``
      - out
      - the durable sequence, 32 bits
+   * - ``redrive_busy``
+     - from allocator
+     - a failed die word line is not yet settled (see `Durable sequence`_)
    * - ``barrier``
      - from front end, valid tracker, checkpoint
      - target sequence, done when ``durable_seq`` is the target or newer
@@ -1204,7 +1217,11 @@ its last die word line, S closes, and the stream continues at word line 0 of T.
 
 A refresh of an open superblock closes it early: the stream pads its filling die word line,
 acquires a successor if it has none, journals the OPEN records in the next die word line it
-assigns in S, and moves to T once they are durable. The rest of S stays erased.
+assigns in S, and moves to T once they are durable. The rest of S stays erased. The die word line
+holding those OPEN records takes no other slot and is sealed as soon as they are sent. If the
+OPEN records were already journaled, S ends once the padded die word line is sealed. The
+allocator marks the die word line that holds OPEN records on ``dwl_open`` (``records``), because
+after an early close it need not lie on word line W-2.
 
 Host slot grants
 ----------------
@@ -1863,11 +1880,26 @@ A program failure of a checkpoint or root die word line retires the block and is
 Holding table
 -------------
 
-Failed slots that are still mapped move to the holding table (failed PPA, handle, destination
-PPA), 96 entries, so the stream's slot table entries of that die are freed at once. The in-flight
-read query checks the holding table beside the stream slot tables. An entry leaves when its
-re-driven copy's program succeeds, and its handle is released then. If the copy's die word line
-fails too, the new failed entry replaces it.
+Failed slots move to the holding table (failed PPA, handle, LBA, destination die word line), 96
+entries in flops, so the stream's slot table entries of that die are freed at once. The stream
+walks the data slots of the failed die word line in position order, one a cycle, and an entry is
+written for each. A slot whose map operation changed nothing (a relocation whose
+compare-and-swap failed) is dead at once. Every other slot is looked up in the map (map client 1,
+request ID {3, entry}). A slot whose LBA still maps to the failed PPA, unpoisoned, is re-driven,
+and any other is dead.
+
+Re-drives go to the GC stream ahead of the GC engine's relocations, and the request carries the
+entry in its context, so the compare-and-swap answer returns to the holding table and not to the
+GC engine. A dead slot's handle is released through the allocator's buffer stream and its entry
+leaves then. A re-driven entry leaves when the program of its copy's die word line reports,
+whether it succeeded or failed. The handle moved with the copy, so the GC stream releases it at
+the copy's success, and a failed copy comes back through its own walk. Once no lookup or
+re-drive is waiting, the GC stream's filling die word line is padded, so the copies program
+without a barrier.
+
+The in-flight read query checks the holding table beside the stream slot tables. The table is
+compared in the answer cycle, two cycles after the query, so a slot that left the stream slot
+table in the cycle after the query is still found.
 
 When the table has no room for the slots of a failed die word line, they stay in the stream slot
 table until it has. Their re-drives are issued at once regardless. Until the slots move, the
@@ -2069,14 +2101,24 @@ durable sequence is the lowest sequence number whose record is not yet known to 
 every record numbered below it is durable. It only advances. Flushes and the erase gate compare
 against it.
 
+The journal keeps this rule with a hold. When a program failure reaches it, the failed staging
+buffer leaves the oldest-record tree and the hold takes the buffer's oldest sequence number, so
+the durable sequence stays at or below it. While the allocator asserts ``redrive_busy``, the hold
+bound follows the map cache's next sequence number. The hold ends, and every failed buffer is
+freed, once ``redrive_busy`` has been low for two cycles and every record numbered below the
+bound is durable. A re-driven copy's record and the record that changed a dead slot's LBA are
+numbered below the bound, so a barrier never passes a failed record before the data it lost is
+durable elsewhere. Several failures share one hold.
+
 Barriers
 --------
 
 A barrier with target t waits until every map operation accepted before it has returned, pads
 the filling die word line of every stream that holds a record numbered below t, and completes
 when the durable sequence is t or newer. Re-drive destinations are padded and issued at once, so a
-barrier also covers the copies of slots that failed. Flushes, the erase-gate timeout and the
-checkpoint use barriers.
+barrier also covers the copies of slots that failed. While a settled hold waits, the filling die
+word lines that hold records below its bound are padded as for a barrier. Flushes, the
+erase-gate timeout and the checkpoint use barriers.
 
 Checkpoint triggers
 -------------------
