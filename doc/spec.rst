@@ -1897,9 +1897,10 @@ the copy's success, and a failed copy comes back through its own walk. Once no l
 re-drive is waiting, the GC stream's filling die word line is padded, so the copies program
 without a barrier.
 
-The in-flight read query checks the holding table beside the stream slot tables. The table is
-compared in the answer cycle, two cycles after the query, so a slot that left the stream slot
-table in the cycle after the query is still found.
+The in-flight read query checks the holding table beside the stream slot tables. A failed slot
+leaves the stream slot table only once the holding table has taken it, and the die word line
+stays in the stream until its last slot is taken. The holding table is compared in the answer
+cycle, two cycles after the query, so a slot taken in the cycle after the query is still found.
 
 When the table has no room for the slots of a failed die word line, they stay in the stream slot
 table until it has. Their re-drives are issued at once regardless. Until the slots move, the

@@ -55,6 +55,7 @@ module dcf_slot_table
     output logic                        o_release_done,
     output logic      [      DIE_W-1:0] o_release_done_die,
     output logic                        o_release_active,
+    output logic                        o_release_failed,
     output logic      [      DIE_W-1:0] o_release_die,
     output logic      [ DWL_SLOT_W-1:0] o_release_position,
     output logic                        o_buffer_valid,
@@ -66,6 +67,7 @@ module dcf_slot_table
     output logic      [   HANDLE_W-1:0] o_failed_handle,
     output logic      [MAP_INDEX_W-1:0] o_failed_lba,
     output logic                        o_failed_record,
+    output logic      [ DWL_SLOT_W-1:0] o_failed_position,
     output logic                        o_failed_busy
 );
 
@@ -89,9 +91,9 @@ module dcf_slot_table
     logic [MAP_INDEX_W-1:0] lba;
     logic [CONTEXT_W-1:0]   context_value;
   } slot_word_t;
-
   typedef struct packed {
     ppa_t                   ppa;
+    logic [DWL_SLOT_W-1:0]  position;
     logic [HANDLE_W-1:0]    handle;
     logic [MAP_INDEX_W-1:0] lba;
     logic                   record;
@@ -188,6 +190,9 @@ module dcf_slot_table
   logic         [           WL_W-1:0] release_wl_r;
   logic                               failed_stage_r;
   ppa_t                               failed_stage_ppa_r;
+  logic         [     DWL_SLOT_W-1:0] failed_stage_position_r;
+  logic                               failed_drain;
+  logic                               failed_done_pending_r;
   failed_slot_t                       failed_in;
   failed_slot_t                       failed_out;
   logic                               failed_push_ready;
@@ -446,21 +451,28 @@ module dcf_slot_table
   // them, with the same pacing against its own queue.
   assign walk_count = release_failed_r ? failed_count : release_count;
   assign release_want = release_active_r &&
-      int'(walk_count) + int'(release_stage_r) < RELEASE_DEPTH;
-  assign release_last = release_index_r + 1'b1 == release_data_r;
-  assign o_release_ready = i_rst_n && !release_active_r;
+      int'(walk_count) + int'(release_stage_r) + int'(failed_stage_r) < RELEASE_DEPTH;
+  assign release_last = release_index_r + 1'b1 == release_data_r;  // A failed walk ends only once the holding table has taken every slot, so that a query finds
+  // each slot in the stream table or in the holding table, never in neither.
+  assign failed_drain = release_failed_r && (release_active_r || failed_stage_r || failed_count != '0);
+  assign o_release_ready = i_rst_n && !release_active_r && !failed_drain && !failed_done_pending_r;
   assign release_fire = i_release_valid && o_release_ready;
-  assign o_release_done = (release_read && release_last) || (release_fire && i_release_data == '0);
-  assign o_release_done_die = release_active_r ? release_die_r : i_release_die;
-  assign o_release_active = release_active_r;
+  assign o_release_done = (release_read && release_last && !release_failed_r) ||
+      (release_fire && i_release_data == '0) ||
+      (failed_done_pending_r && !failed_drain);
+  assign o_release_done_die = (release_active_r || failed_done_pending_r) ? release_die_r :
+      i_release_die;
+  assign o_release_active = release_active_r || failed_drain;
+  assign o_release_failed = release_failed_r;
   assign o_release_die = release_die_r;
   assign o_release_position = release_position;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       release_active_r <= 1'b0;
-      release_stage_r  <= 1'b0;
-      failed_stage_r   <= 1'b0;
+      release_stage_r <= 1'b0;
+      failed_stage_r <= 1'b0;
+      failed_done_pending_r <= 1'b0;
     end else begin
       if (release_fire) begin
         release_active_r <= i_release_data != '0;
@@ -469,6 +481,11 @@ module dcf_slot_table
       end
       release_stage_r <= release_read && !release_failed_r;
       failed_stage_r  <= release_read && release_failed_r;
+      if (release_fire) begin
+        failed_done_pending_r <= i_release_failed && i_release_data != '0;
+      end else if (o_release_done) begin
+        failed_done_pending_r <= 1'b0;
+      end
     end
   end
 
@@ -505,10 +522,11 @@ module dcf_slot_table
       failed_stage_ppa_r.block <= release_sb_r;
       failed_stage_ppa_r.page  <= wl_page(release_wl_r, release_level_r);
       failed_stage_ppa_r.slot  <= release_slot_r;
+      failed_stage_position_r  <= release_position;
     end
   end
-
   assign failed_in.ppa = failed_stage_ppa_r;
+  assign failed_in.position = failed_stage_position_r;
   assign failed_in.handle = word_rdata.handle;
   assign failed_in.lba = word_rdata.lba;
   assign failed_in.record = seq_rdata[SEQ_W];
@@ -527,8 +545,8 @@ module dcf_slot_table
       .o_data (failed_out),
       .o_count(failed_count)
   );
-
   assign o_failed_ppa = failed_out.ppa;
+  assign o_failed_position = failed_out.position;
   assign o_failed_handle = failed_out.handle;
   assign o_failed_lba = failed_out.lba;
   assign o_failed_record = failed_out.record;

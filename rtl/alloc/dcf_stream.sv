@@ -60,6 +60,7 @@ module dcf_stream
     output ppa_t                                              o_assign_ppa,
     output logic            [       WL_W-1:0]                 o_assign_wl,
     input  logic                                              i_pad_now,
+    input  logic                                              i_hold_room,
     input  logic                                              i_close_valid,
     input  logic            [       SB_W-1:0]                 i_close_sb,
     output logic                                              o_open_records,
@@ -144,6 +145,8 @@ module dcf_stream
   wl_state_e                                   die_state_r        [NUM_DIES];
   logic      [       WL_W-1:0]                 die_wl_r           [NUM_DIES];
   logic      [   NUM_DIES-1:0]                 die_index_r;
+  // A failed die word line can still be walking after its superblock's index is reused.
+  logic      [       SB_W-1:0]                 die_sb_r           [NUM_DIES];
   logic      [ MAX_PLANES-1:0]                 die_planes_r       [NUM_DIES];
   logic      [ DWL_SLOT_W-1:0]                 die_data_r         [NUM_DIES];
   logic      [ DWL_SLOT_W-1:0]                 die_end_r          [NUM_DIES];
@@ -188,6 +191,11 @@ module dcf_stream
   logic                                        close_hit;
   logic                                        close_done;
   logic                                        failed_busy;
+  logic      [   NUM_DIES-1:0]                 die_failed_r;
+  logic                                        release_failed;
+  logic      [ DWL_SLOT_W-1:0]                 release_boundary;
+  logic      [ DWL_SLOT_W-1:0]                 failed_taken_r;
+  logic      [ DWL_SLOT_W-1:0]                 failed_position;
   logic      [ INFLIGHT_W-1:0]                 inflight_r         [       2];
   logic      [ DWL_SLOT_W-1:0]                 summary_boost;
   logic                                        room_data;
@@ -329,7 +337,11 @@ module dcf_stream
 
   // an early close ends the superblock once the die word line with the OPEN records is sealed
   assign close_done = close_early_r && open_sent_r && running_r && !cursor_open_r && !sb_end_r;
-  assign skip_now = running_r && !cursor_open_r && !sb_end_r && !die_good[cursor_index];
+  // A die whose failed slots cannot move to a full holding table is passed over, because the
+  // re-drives that would free the table may need this stream.
+  assign skip_now = running_r && !cursor_open_r && !sb_end_r &&
+      (!die_good[cursor_index] || (die_state_r[cursor_index] != WL_IDLE && die_failed_r[cursor_index] &&
+                                   !i_hold_room));
   assign advance = seal_now || skip_now;
   assign next_die = good_die_from(die_good, (DIE_W + 1)'(cursor_die_r) + 1'b1);
   assign first_die = good_die_from(die_good, '0);
@@ -538,7 +550,7 @@ module dcf_stream
   assign o_dwl_done_valid = i_status_valid;
   assign o_dwl_done.dwl.stream = STREAM;
   assign o_dwl_done.dwl.die = i_status.die;
-  assign o_dwl_done.dwl.sb = sb_r[die_index_r[status_die]];
+  assign o_dwl_done.dwl.sb = die_sb_r[status_die];
   assign o_dwl_done.dwl.wl = die_wl_r[status_die];
   assign o_dwl_done.ok = status_ok;
   assign o_fail_valid = status_fail;
@@ -554,6 +566,16 @@ module dcf_stream
     assign here_open   = open_fire && cursor_die_r == DIE_W'(unsigned'(die));
     assign here_assign = assign_fire && cursor_die_r == DIE_W'(unsigned'(die));
     assign here_resp   = resp_fire && resp_die == DIE_W'(unsigned'(die));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        die_failed_r[die] <= 1'b0;
+      end else if (i_status_valid && status_fail && status_die == DIE_INDEX_W'(unsigned'(die))) begin
+        die_failed_r[die] <= 1'b1;
+      end else if (release_done && release_done_die == DIE_W'(unsigned'(die))) begin
+        die_failed_r[die] <= 1'b0;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -583,6 +605,7 @@ module dcf_stream
       if (here_open) begin
         die_wl_r[die] <= cursor_wl_r;
         die_index_r[die] <= current_index_r;
+        die_sb_r[die] <= sb_r[current_index_r];
         die_planes_r[die] <= mask_r[die];
         die_end_r[die] <= '0;
         die_summaries_r[die] <= DWL_SLOT_W'(1);
@@ -716,7 +739,7 @@ module dcf_stream
 
   assign query_position = dwl_position(i_query_ppa.plane, query_level, i_query_ppa.slot);
   assign query_candidate = i_query_valid && int'(i_query_ppa.die) < NUM_DIES &&
-      die_state_r[query_die] != WL_IDLE && i_query_ppa.block == sb_r[die_index_r[query_die]] &&
+      die_state_r[query_die] != WL_IDLE && i_query_ppa.block == die_sb_r[query_die] &&
       query_level_ok && die_planes_r[query_die][i_query_ppa.plane] &&
       query_position < die_end_r[query_die];
 
@@ -734,8 +757,18 @@ module dcf_stream
   end
 
   // a slot whose release has been read is no longer a hit
+  // A failed walk leaves a slot in the table until the holding table has taken it.
+  assign release_boundary = release_failed ? failed_taken_r : release_position;
   assign query_read = query_candidate_r && die_state_r[query_die_r] != WL_IDLE &&
-      !(release_active && release_die == DIE_W'(query_die_r) && query_position_r < release_position);
+      !(release_active && release_die == DIE_W'(query_die_r) && query_position_r < release_boundary);
+
+  always_ff @(posedge i_clk) begin
+    if (release_fire) begin
+      failed_taken_r <= '0;
+    end else if (o_failed_valid && i_failed_ready) begin
+      failed_taken_r <= failed_position + 1'b1;
+    end
+  end
 
   dcf_slot_table #(
       .NUM_DIES (NUM_DIES),
@@ -773,7 +806,7 @@ module dcf_stream
       .o_program_die      (program_die),
       .i_program_die      (DIE_W'(program_index)),
       .i_program_planes   (die_planes_r[program_index]),
-      .i_program_sb       (sb_r[die_index_r[program_index]]),
+      .i_program_sb       (die_sb_r[program_index]),
       .i_program_wl       (die_wl_r[program_index]),
       .i_program_data     (die_data_r[program_index]),
       .i_program_summaries(die_summaries_r[program_index]),
@@ -787,11 +820,12 @@ module dcf_stream
       .i_release_planes   (die_planes_r[release_index]),
       .i_release_data     (die_data_r[release_index]),
       .i_release_failed   (die_state_r[release_index] == WL_FAILED),
-      .i_release_sb       (sb_r[die_index_r[release_index]]),
+      .i_release_sb       (die_sb_r[release_index]),
       .i_release_wl       (die_wl_r[release_index]),
       .o_release_done     (release_done),
       .o_release_done_die (release_done_die),
       .o_release_active   (release_active),
+      .o_release_failed   (release_failed),
       .o_release_die      (release_die),
       .o_release_position (release_position),
       .o_buffer_valid     (o_buffer_valid),
@@ -803,6 +837,7 @@ module dcf_stream
       .o_failed_handle    (o_failed_handle),
       .o_failed_lba       (o_failed_lba),
       .o_failed_record    (o_failed_record),
+      .o_failed_position  (failed_position),
       .o_failed_busy      (failed_busy)
   );
 

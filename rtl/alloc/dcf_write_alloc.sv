@@ -428,6 +428,7 @@ module dcf_write_alloc
         .o_assign_ppa(assign_ppa),
         .o_assign_wl(assign_wl),
         .i_pad_now((STREAM == STREAM_GC) && hold_pad),
+        .i_hold_room(failed_merge_ready),
         .i_close_valid(i_close_valid),
         .i_close_sb(i_close_sb),
         .o_open_records(open_notice[stream].records),

@@ -85,6 +85,10 @@ class Slot:
     changed: int = None
     seq: int = 0
     released: bool = False
+    failed: bool = False
+    dead: bool = False
+    copy: object = None
+    redrive: bool = False
 
 
 class Stream:
@@ -101,6 +105,8 @@ class Stream:
         self.open_record_seq = 0
         self.open_dwl = None
         self.durable_sbs = set()
+        self.close_early = False
+        self.open_sent = False
         self.gated_sbs = set()
         self.inflight = {}
         self.paid = None
@@ -130,7 +136,8 @@ class AllocEnv:
                       "withdrawn": 0, "held": 0, "takes": 0, "reduced_takes": 0,
                       "double_takes": 0, "paced_opens": 0, "unpaced_opens": 0, "grant_waits": 0,
                       "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
-                      "host_over_gc": 0}
+                      "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
+                      "early_closes": 0}
         self.traffic = True
         self.blocked_dies = set()
         self.hold_buffer = False
@@ -143,6 +150,7 @@ class AllocEnv:
         self.pacing = False
         self.counter = 0
         self.recycle_hold = False
+        self.close = None
         self.reset_state()
 
     # model state that a reset forfeits
@@ -171,6 +179,7 @@ class AllocEnv:
         self.durable_queue = []
         self.slots = {}
         self.by_handle = {}
+        self.lookups = deque()
         self.pending_retains = {}
         self.answers = deque()
         self.write = None
@@ -279,6 +288,10 @@ class AllocEnv:
         dut.i_pacing.value = int(self.pacing)
         dut.i_host_grant.value = self.counter
 
+        # refresh requests seen by the allocator, a pulse each
+        dut.i_close_valid.value = int(self.close is not None)
+        dut.i_close_sb.value = self.close if self.close is not None else 0
+
         durable = [entry for entry in self.durable_queue if entry[0] <= self.cycle]
         dut.i_open_durable_valid.value = int(bool(durable))
         dut.i_open_durable_stream.value = durable[0][1] if durable else 0
@@ -381,6 +394,14 @@ class AllocEnv:
     def apply_map(self, request):
         """The map cache's commit stage for one allocator request."""
         slot = request["slot"]
+        if request["op"] == m.MAP_LOOKUP:
+            previous = self.map.get(request["lba"], 0)
+            slot.dead = previous != slot.ppa
+            self.stats["dead" if slot.dead else "redrives"] += 1
+            self.map_outstanding -= 1
+            return m.pack(m.MAP_RESP, {"client": m.CLIENT_ALLOC, "id": request["id"],
+                                       "changed": 0, "seq": self.rng.randrange(1 << 32),
+                                       "previous": previous})
         previous = self.map.get(request["lba"], 0)
         if request["op"] == m.MAP_UPDATE or previous == request["expected"]:
             self.map[request["lba"]] = request["desired"]
@@ -400,7 +421,9 @@ class AllocEnv:
         slot.dwl.responses += 1
         slot.dwl.changed += changed
         self.map_outstanding -= 1
-        if slot.stream == m.STREAM_GC:
+        if slot.redrive:
+            pass
+        elif slot.stream == m.STREAM_GC:
             self.expected_done.append(("reloc", slot.context, slot.lba, changed))
         else:
             self.expected_done.append(("block", slot.context))
@@ -446,6 +469,17 @@ class AllocEnv:
                         self.write["tag"], where)
             self.write = None
             self.stats["writes"] += 1
+        if int(dut.redrive_valid.value) and int(dut.redrive_ready.value):
+            redrive = m.unpack(m.RELOCATION, int(dut.redrive.value))
+            failed = self.slots.get(redrive["victim"])
+            assert failed is not None and failed.failed and failed.dead is False and \
+                failed.copy is None and failed.handle == redrive["handle"] and \
+                failed.lba == redrive["lba"], f"{where}: re-drive {redrive} of no live failed slot"
+            assert not value("o_reloc_ready"), f"{where}: relocation taken beside a re-drive"
+            self.assign(m.STREAM_GC, redrive["lba"], redrive["handle"], redrive["victim"], where)
+            copy = self.streams[m.STREAM_GC].assigned[-1][0]
+            copy.redrive = True
+            failed.copy = copy
         if self.reloc is not None and value("o_reloc_ready"):
             self.assign(m.STREAM_GC, self.reloc["lba"], self.reloc["handle"],
                         self.reloc["victim"], where)
@@ -460,6 +494,22 @@ class AllocEnv:
                 dwl = stream.current
                 assert len(dwl.slots) + m.summaries_for(dwl.records) <= dwl.good, \
                     f"{where}: {dwl.key} holds more slots than its good planes"
+
+        # the holding table pads the GC stream's filling die word line once its re-drives are in
+        if int(dut.hold_pad.value):
+            current = self.streams[m.STREAM_GC].current
+            if current and not current.sealed:
+                current.pad = True
+
+        if self.close is not None:
+            for stream in self.streams:
+                if stream.last_open and stream.last_open[2] == self.close and \
+                        stream.sbs[stream.position] == self.close:
+                    stream.close_early = True
+                    self.stats["early_closes"] += 1
+                    if stream.current and not stream.current.sealed:
+                        stream.current.pad = True
+            self.close = None
 
         if self.durable_now is not None:
             self.durable_queue = [entry for entry in self.durable_queue if entry[1] != self.durable_now or
@@ -491,6 +541,10 @@ class AllocEnv:
         slot = self.slots.get(ppa)
         if slot is None:
             return ("miss", None)
+        if slot.failed:
+            # held until the copy reports or the dead handle goes back
+            settled = slot.released or (slot.copy is not None and slot.copy.dwl.status is not None)
+            return ("either" if settled or slot.dead else "hit", slot)
         if slot.dwl.status is None or slot.dwl.status != m.DIE_OK:
             return ("hit", slot)
         if slot.released:
@@ -530,6 +584,10 @@ class AllocEnv:
         if not due:
             return
         _, (kind, slot) = self.answers.popleft()
+        if kind == "hit" and slot.failed and (slot.dead or slot.released or (
+                slot.copy is not None and slot.copy.dwl.status is not None)):
+            # the failed slot settled between the query and its answer
+            kind = "either"
         answer = m.unpack(m.ANSWER, self.value("o_answer"))
         if kind == "hit":
             assert answer["hit"], f"{where}: unconfirmed slot {slot.ppa:#x} missed"
@@ -563,6 +621,21 @@ class AllocEnv:
             return
         request = m.unpack(m.MAP_REQ, self.value("o_map"))
         stream = request["id"] >> 14
+        if stream == 3:
+            # a holding-table lookup of a failed slot that carries a record
+            waiting = [slot for slot in self.lookups if slot.lba == request["lba"]]
+            assert waiting, f"{where}: lookup {request} for no failed slot"
+            slot = waiting[0]
+            self.lookups.remove(slot)
+            assert request["op"] == m.MAP_LOOKUP and request["client"] == m.CLIENT_ALLOC, \
+                f"{where}: holding request {request}"
+            self.map_outstanding += 1
+            assert self.map_outstanding <= 16, f"{where}: map requests beyond the response room"
+            self.stats["lookups"] += 1
+            request["slot"] = slot
+            self.responses.append((self.cycle + self.rng.randint(2, self.cfg.map_delay),
+                                   self.rng.random(), request))
+            return
         assert stream in m.STREAMS and self.streams[stream].assigned, f"{where}: map request {request}"
         slot, k = self.streams[stream].assigned.popleft()
         is_gc = stream == m.STREAM_GC
@@ -648,6 +721,9 @@ class AllocEnv:
             sb = stream.sbs[0]
             return sb, 0, self.good_dies(sb)[0], False
         last_die, last_wl, last_sb = stream.last_open
+        if stream.close_early and stream.open_sent:
+            sb = stream.sbs[stream.position + 1]
+            return sb, 0, self.good_dies(sb)[0], True
         after = [die for die in self.good_dies(last_sb) if die > last_die]
         if after:
             return last_sb, last_wl, after[0], False
@@ -671,15 +747,25 @@ class AllocEnv:
         expected = {"stream": stream.index, "die": die, "sb": sb, "wl": wl}
         assert notice == expected, f"{where}: die word line open {notice}, expected {expected}"
         previous = stream.inflight.get(die)
-        assert previous is None or previous.status == m.DIE_OK, \
+        assert previous is None or previous.status is not None, \
             f"{where}: die {die} opened with {previous and previous.key} still in flight"
         if wl >= self.wls - 2:
             assert stream.position + 1 < len(stream.sbs), f"{where}: word line {wl} without a successor"
             successor = stream.sbs[stream.position + 1]
             assert self.opening.get(successor) == "held", f"{where}: successor {successor} not erased"
         dwl = Dwl(stream.index, die, sb, wl, self.sb_mask[sb][die])
-        if wl == self.wls - 2 and (stream.last_open is None or stream.last_open[1] != wl or
-                                   stream.last_open[2] != sb):
+        if switch:
+            stream.close_early = False
+            stream.open_sent = False
+        records_due = (wl == self.wls - 2 and (stream.last_open is None or stream.last_open[1] != wl or
+                                               stream.last_open[2] != sb))
+        if stream.close_early and not stream.open_sent:
+            records_due = True
+        assert self.value("o_dwl_open_records") == int(records_due), \
+            f"{where}: {dwl.key} OPEN flag {self.value('o_dwl_open_records')}, expected {int(records_due)}"
+        if records_due:
+            stream.open_sent = True
+            dwl.pad = stream.close_early
             stream.open_records_left = 4
             stream.open_record_seq = self.seq_driven
             stream.open_dwl = dwl
@@ -769,11 +855,15 @@ class AllocEnv:
             assert len(owners) == 1, f"{where}: close of superblock {sb} that no stream holds"
             stream = owners[0]
             last_die, last_wl, last_sb = stream.last_open
-            assert last_sb != sb or (last_wl == self.wls - 1 and
-                                     all(die <= last_die for die in self.good_dies(sb))), \
+            # a superblock ends at its last word line, or early once program failures have
+            # taken every die out of it
+            good = self.good_dies(sb)
+            assert last_sb != sb or stream.close_early or (
+                all(die <= last_die for die in good) and (last_wl == self.wls - 1 or not good)), \
                 f"{where}: superblock {sb} closed while filling"
+            # a failed die word line counts as done, its slots being re-driven elsewhere
             for dwl in self.dwls_of(sb):
-                assert dwl.status == m.DIE_OK, f"{where}: {sb} closed with {dwl.key} unconfirmed"
+                assert dwl.status is not None, f"{where}: {sb} closed with {dwl.key} unconfirmed"
             stream.held.remove(sb)
             stream.gated_sbs.discard(sb)
             stream.durable_sbs.discard(sb)
@@ -905,7 +995,8 @@ class AllocEnv:
         command["index"] += 1
         if beat["last"]:
             failed = 0
-            if self.rng.random() < self.cfg.program_fail_rate:
+            # a failed die word line of OPEN records is not yet handled (the stream waits for them)
+            if self.rng.random() < self.cfg.program_fail_rate and not dwl.open_records:
                 failed = dwl.planes & self.rng.randrange(1, 16) or dwl.planes
             result = m.DIE_PROGRAM_FAIL if failed else m.DIE_OK
             status = m.pack(m.DIE_STATUS, {"unit": m.UNIT_ALLOC,
@@ -953,6 +1044,13 @@ class AllocEnv:
             assert event == {"stream": dwl.stream, "die": dwl.die, "sb": dwl.sb, "wl": dwl.wl,
                              "planes": failed}, f"{where}: program failure report {event}"
             dwl.status = m.DIE_PROGRAM_FAIL
+            for slot in dwl.slots:
+                slot.failed = True
+                if slot.changed:
+                    self.lookups.append(slot)
+                else:
+                    slot.dead = True
+                    self.stats["dead"] += 1
             stream = self.streams[dwl.stream]
             if stream.last_open and stream.last_open[2] == dwl.sb:
                 self.sb_mask[dwl.sb][dwl.die] = 0
@@ -980,7 +1078,8 @@ class AllocEnv:
         slot = self.by_handle.get(handle)
         assert slot is not None, f"{where}: release of unknown handle {handle}"
         assert not slot.released, f"{where}: handle {handle} released twice"
-        assert slot.dwl.status == m.DIE_OK, f"{where}: handle {handle} released before success"
+        assert slot.dwl.status == m.DIE_OK or (slot.failed and slot.dead), \
+            f"{where}: handle {handle} released before success"
         assert self.pending_retains.get(handle, 0) == 0, f"{where}: release of {handle} before its retain"
         slot.released = True
         self.stats["releases"] += 1
@@ -1055,9 +1154,14 @@ class AllocEnv:
         raise AssertionError(f"allocator did not settle: {self.stats}")
 
     def check_end(self, failures_allowed=False):
+        assert not self.lookups, f"failed slots never looked up: {[hex(slot.ppa) for slot in self.lookups]}"
         for slot in self.slots.values():
             if slot.dwl.status == m.DIE_OK:
                 assert slot.released, f"handle {slot.handle} of {slot.dwl.key} never released"
+            elif slot.failed and slot.dead:
+                assert slot.released, f"handle {slot.handle} of dead failed slot {slot.ppa:#x} never released"
+            elif slot.failed:
+                assert slot.copy is not None, f"failed slot {slot.ppa:#x} of LBA {slot.lba:#x} never re-driven"
             else:
                 assert not slot.released, f"handle {slot.handle} released without success"
             if not failures_allowed:

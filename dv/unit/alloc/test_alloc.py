@@ -49,13 +49,48 @@ async def summary_overflow(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def program_failures(dut):
-    # a failed die keeps its slots, so each stream stops once it comes back to that die
+    # every failed slot is looked up, then re-driven through the GC stream or released as dead
     config = Config(program_fail_rate=0.15)
     env = await start(dut, config, seed=14)
     await env.run(8000)
     await env.drain(6000)
     env.check_end(failures_allowed=True)
-    assert env.stats["program_fail"] >= 1 and env.stats["releases"] > 50, env.stats
+    stats = env.stats
+    assert stats["program_fail"] >= 3 and stats["releases"] > 50, stats
+    assert stats["lookups"] > 10 and stats["redrives"] > 5 and stats["dead"] > 0, stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def redrive_copy_fails_again(dut):
+    # copies of re-driven slots can fail in turn and are re-driven again
+    config = Config(program_fail_rate=0.2, write_rate=0.7, reloc_rate=0.05, stale_rate=0.0)
+    env = await start(dut, config, seed=15)
+    await env.run(6000)
+    await env.drain(8000)
+    env.check_end(failures_allowed=True)
+    again = [slot for slot in env.slots.values() if slot.redrive and slot.failed]
+    assert again and env.stats["redrives"] > len(again), env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def refresh_closes_open_superblock(dut):
+    # a refresh of an open superblock pads it, sends the OPEN records in the next die word line
+    # and moves the stream to its successor
+    config = Config(cold_rate=0.2)
+    env = await start(dut, config, seed=16)
+    closed = 0
+    for _ in range(6):
+        await env.run(700)
+        for stream in (env.streams[m.STREAM_COLD], env.streams[m.STREAM_GC], env.streams[m.STREAM_HOT]):
+            if stream.last_open and stream.last_open[1] < env.wls - 1 and not stream.close_early and \
+                    stream.last_open[2] == stream.sbs[stream.position]:
+                env.close = stream.sbs[stream.position]
+                closed += 1
+                break
+        await env.run(1)
+    await env.drain(6000)
+    env.check_end()
+    assert env.stats["early_closes"] == closed >= 3 and env.stats["switches"] >= closed, env.stats
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -327,5 +362,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 15, f"expected 15 cocotb tests, ran {num_tests}"
+    assert num_tests == 17, f"expected 17 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
