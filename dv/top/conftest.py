@@ -27,12 +27,6 @@ KNOWN_FAILURES = {
     ("test_top_gc", "overwrite_into_gc"):
         "runs to its end with GC collecting, then fails the end checks: the GC stream holds read buffers for "
         "relocated slots in a die word line that is not padded once GC stops",
-    ("test_top_program_fail", "overwrite_while_program_fails"):
-        "needs the holding table and re-drive after a program failure, which are not yet built",
-    ("test_top_health", "program_failure_on_word_line"):
-        "needs the holding table and re-drive after a program failure, which are not yet built",
-    ("test_top_health", "refresh_idle_open"):
-        "needs the allocator's early close on a refresh of an open superblock, which is not yet built",
     ("test_top_map_errors", "orphans_cleared_by_gc"):
         "needs a committed checkpoint, without which every superblock stays protected, and the GC engine "
         "wired in; format commits no root and the checkpoint request ends without one",
