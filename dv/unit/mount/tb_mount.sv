@@ -1,0 +1,231 @@
+module tb_mount
+  import dcf_pkg::*;
+#(
+    parameter int NUM_DIES   = 4,
+    parameter int NUM_PLANES = 2,
+    parameter int NUM_SBS    = 16,
+    parameter int NUM_WLS    = 8,
+    parameter int NUM_LBAS   = 100000
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  logic [        DRAM_PAGE_W-1:0] map_page,
+    input  logic [        DRAM_PAGE_W-1:0] bitmap_page,
+    input  logic [        DRAM_PAGE_W-1:0] bad_block_page,
+    input  logic [        DRAM_PAGE_W-1:0] read_count_page,
+    input  logic [        DRAM_PAGE_W-1:0] sort_page,
+    input  logic [        DRAM_PAGE_W-1:0] sort_size,
+    input  logic [        DRAM_PAGE_W-1:0] scratch_page,
+    output logic                           busy,
+    output logic                           mounted,
+    output logic                           done,
+    output logic                           fail,
+    output logic [                    3:0] fail_cause,
+    output logic                           summary_lost,
+    output logic                           die_valid,
+    input  logic                           die_ready,
+    output logic [              DIE_W-1:0] die_id,
+    output logic                           die_first,
+    output logic                           die_last,
+    output logic [         DIE_BEAT_W-1:0] die_data,
+    input  logic [           MAX_DIES-1:0] die_ready_bits,
+    input  logic [           MAX_DIES-1:0] die_open,
+    input  logic                           status_valid,
+    output logic                           status_ready,
+    input  logic [$bits(die_status_t)-1:0] status,
+    output logic                           cursor_load,
+    output logic [$bits(root_cursor_t)-1:0] cursor,
+    output logic                           committed_load,
+    output logic [$bits(checkpoint_info_t)-1:0] committed,
+    output logic [   AXI_ID_W-1:0] axi_awid,
+    output logic [ AXI_ADDR_W-1:0] axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] axi_awlen,
+    output logic [            2:0] axi_awsize,
+    output logic [            1:0] axi_awburst,
+    output logic                   axi_awvalid,
+    input  logic                   axi_awready,
+    output logic [ AXI_DATA_W-1:0] axi_wdata,
+    output logic [ AXI_STRB_W-1:0] axi_wstrb,
+    output logic                   axi_wlast,
+    output logic                   axi_wvalid,
+    input  logic                   axi_wready,
+    input  logic [   AXI_ID_W-1:0] axi_bid,
+    input  logic [ AXI_RESP_W-1:0] axi_bresp,
+    input  logic                   axi_bvalid,
+    output logic                   axi_bready,
+    output logic [   AXI_ID_W-1:0] axi_arid,
+    output logic [ AXI_ADDR_W-1:0] axi_araddr,
+    output logic [  AXI_LEN_W-1:0] axi_arlen,
+    output logic [            2:0] axi_arsize,
+    output logic [            1:0] axi_arburst,
+    output logic                   axi_arvalid,
+    input  logic                   axi_arready,
+    input  logic [   AXI_ID_W-1:0] axi_rid,
+    input  logic [ AXI_DATA_W-1:0] axi_rdata,
+    input  logic [ AXI_RESP_W-1:0] axi_rresp,
+    input  logic                   axi_rlast,
+    input  logic                   axi_rvalid,
+    output logic                   axi_rready
+);
+
+  localparam int MOUNT_PORT = 1 + int'(DRAM_CLIENT_MOUNT);
+
+  logic                          hold_r = 1'b1;
+  logic                          unit_rst_n;
+
+  logic         [DRAM_PORTS-1:0] ar_valid;
+  logic         [DRAM_PORTS-1:0] ar_ready;
+  dram_cmd_t    [DRAM_PORTS-1:0] ar;
+  logic         [DRAM_PORTS-1:0] aw_valid;
+  logic         [DRAM_PORTS-1:0] aw_ready;
+  dram_cmd_t    [DRAM_PORTS-1:0] aw;
+  logic         [DRAM_PORTS-1:0] w_valid;
+  logic         [DRAM_PORTS-1:0] w_ready;
+  dram_wbeat_t  [DRAM_PORTS-1:0] w;
+  logic         [DRAM_PORTS-1:0] r_valid;
+  logic         [DRAM_PORTS-1:0] r_ready;
+  dram_rbeat_t                   r;
+  logic         [DRAM_PORTS-1:0] b_valid;
+  logic         [DRAM_PORTS-1:0] b_ready;
+  dram_bresp_t                   b;
+  logic                          mount_ar_valid;
+  dram_cmd_t                     mount_ar;
+  logic                          mount_r_ready;
+  regs_config_t                  config_bits;
+  die_beat_t                     beat;
+  fatal_cause_e                  cause;
+  logic         [AXI_RESP_W-1:0] bresp;
+  logic         [AXI_RESP_W-1:0] rresp;
+
+  // With random initial state the simulator can see a clock edge at time zero, before the test
+  // drives reset, so the units are held in reset for that edge.
+  always_ff @(posedge clk) begin
+    hold_r <= 1'b0;
+  end
+
+  assign unit_rst_n = rst_n && !hold_r;
+
+  always_comb begin
+    config_bits = '0;
+    config_bits.map_base = map_page;
+    config_bits.bitmap_base = bitmap_page;
+    config_bits.bad_block_base = bad_block_page;
+    config_bits.read_count_base = read_count_page;
+    config_bits.sort_base = sort_page;
+    config_bits.sort_size = sort_size;
+    config_bits.scratch_base = scratch_page;
+  end
+
+  // the mount sequencer is the only client
+  always_comb begin
+    ar_valid = '0;
+    ar = '0;
+    aw_valid = '0;
+    aw = '0;
+    w_valid = '0;
+    w = '0;
+    r_ready = '0;
+    b_ready = '0;
+    ar_valid[MOUNT_PORT] = mount_ar_valid;
+    ar[MOUNT_PORT] = mount_ar;
+    r_ready[MOUNT_PORT] = mount_r_ready;
+  end
+
+  dcf_mount #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (unit_rst_n),
+      .i_start           (start),
+      .i_config          (config_bits),
+      .o_busy            (busy),
+      .o_mounted         (mounted),
+      .o_done            (done),
+      .o_fail            (fail),
+      .o_fail_cause      (cause),
+      .o_summary_lost    (summary_lost),
+      .o_die_valid       (die_valid),
+      .i_die_ready       (die_ready),
+      .o_die             (beat),
+      .i_die_ready_bits  (die_ready_bits),
+      .i_die_open        (die_open),
+      .i_status_valid    (status_valid),
+      .o_status_ready    (status_ready),
+      .i_status          (die_status_t'(status)),
+      .o_dram_ar_valid   (mount_ar_valid),
+      .i_dram_ar_ready   (ar_ready[MOUNT_PORT]),
+      .o_dram_ar         (mount_ar),
+      .i_dram_r_valid    (r_valid[MOUNT_PORT]),
+      .o_dram_r_ready    (mount_r_ready),
+      .i_dram_r          (r),
+      .o_dram_error_valid(),
+      .o_dram_error      (),
+      .o_cursor_load     (cursor_load),
+      .o_cursor          (cursor),
+      .o_committed_load  (committed_load),
+      .o_committed       (committed)
+  );
+
+  assign fail_cause = cause;
+  assign die_id = beat.die;
+  assign die_first = beat.first;
+  assign die_last = beat.last;
+  assign die_data = beat.data;
+  assign bresp = axi_bresp;
+  assign rresp = axi_rresp;
+
+  dcf_dram_port u_dram_port (
+      .i_clk        (clk),
+      .i_rst_n      (unit_rst_n),
+      .i_ar_valid   (ar_valid),
+      .o_ar_ready   (ar_ready),
+      .i_ar         (ar),
+      .i_aw_valid   (aw_valid),
+      .o_aw_ready   (aw_ready),
+      .i_aw         (aw),
+      .i_w_valid    (w_valid),
+      .o_w_ready    (w_ready),
+      .i_w          (w),
+      .o_r_valid    (r_valid),
+      .i_r_ready    (r_ready),
+      .o_r          (r),
+      .o_b_valid    (b_valid),
+      .i_b_ready    (b_ready),
+      .o_b          (b),
+      .o_axi_awid   (axi_awid),
+      .o_axi_awaddr (axi_awaddr),
+      .o_axi_awlen  (axi_awlen),
+      .o_axi_awsize (axi_awsize),
+      .o_axi_awburst(axi_awburst),
+      .o_axi_awvalid(axi_awvalid),
+      .i_axi_awready(axi_awready),
+      .o_axi_wdata  (axi_wdata),
+      .o_axi_wstrb  (axi_wstrb),
+      .o_axi_wlast  (axi_wlast),
+      .o_axi_wvalid (axi_wvalid),
+      .i_axi_wready (axi_wready),
+      .i_axi_bid    (axi_bid),
+      .i_axi_bresp  (bresp),
+      .i_axi_bvalid (axi_bvalid),
+      .o_axi_bready (axi_bready),
+      .o_axi_arid   (axi_arid),
+      .o_axi_araddr (axi_araddr),
+      .o_axi_arlen  (axi_arlen),
+      .o_axi_arsize (axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .i_axi_rid    (axi_rid),
+      .i_axi_rdata  (axi_rdata),
+      .i_axi_rresp  (rresp),
+      .i_axi_rlast  (axi_rlast),
+      .i_axi_rvalid (axi_rvalid),
+      .o_axi_rready (axi_rready)
+  );
+
+endmodule

@@ -1,0 +1,364 @@
+module dcf_mount
+  import dcf_pkg::*;
+  import dcf_mount_pkg::*;
+#(
+    parameter int NUM_DIES   = MAX_DIES,
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int NUM_SBS    = MAX_SBS,
+    parameter int NUM_WLS    = MAX_WLS,
+    parameter int NUM_LBAS   = MAX_LBAS
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start,
+    input  regs_config_t                        i_config,
+    output logic                                o_busy,
+    output logic                                o_mounted,
+    output logic                                o_done,
+    output logic                                o_fail,
+    output fatal_cause_e                        o_fail_cause,
+    output logic                                o_summary_lost,
+    output logic                                o_die_valid,
+    input  logic                                i_die_ready,
+    output die_beat_t                           o_die,
+    input  logic             [    MAX_DIES-1:0] i_die_ready_bits,
+    input  logic             [    MAX_DIES-1:0] i_die_open,
+    input  logic                                i_status_valid,
+    output logic                                o_status_ready,
+    input  die_status_t                         i_status,
+    output logic                                o_dram_ar_valid,
+    input  logic                                i_dram_ar_ready,
+    output dram_cmd_t                           o_dram_ar,
+    input  logic                                i_dram_r_valid,
+    output logic                                o_dram_r_ready,
+    input  dram_rbeat_t                         i_dram_r,
+    output logic                                o_dram_error_valid,
+    output dram_error_t                         o_dram_error,
+    output logic                                o_cursor_load,
+    output root_cursor_t                        o_cursor,
+    output logic                                o_committed_load,
+    output checkpoint_info_t                    o_committed
+);
+
+  localparam logic [AXI_ID_W-1:0] MOUNT_ID = {~AXI_ID_MAP_CACHE, DRAM_CLIENT_MOUNT, 2'b00};
+  localparam int INFO_BEATS = ROOT_RESUME_ENTRY - ROOT_CHECKPOINT_ENTRY;
+  localparam int ENTRY_BYTES_W = 4;
+  localparam int INFO_W = 5;
+
+  typedef enum logic [2:0] {
+    MOUNT_IDLE,
+    MOUNT_ROOT,
+    MOUNT_INFO_ASK,
+    MOUNT_INFO_TAKE,
+    MOUNT_LOAD,
+    MOUNT_LOADED,
+    MOUNT_FAIL
+  } mount_state_e;
+
+  mount_state_e                     state_r;
+  fatal_cause_e                     cause_r;
+  logic                             fail_r;
+  logic                             info_error_r;
+
+  // working pages
+  logic             [DRAM_PAGE_W-1:0] root_page_r;
+
+  // root search
+  logic                             root_start;
+  logic                             root_done;
+  logic                             root_fail;
+  fatal_cause_e                     root_cause;
+  root_cursor_t                     cursor;
+  root_header_t                     header;
+  logic                             root_die_valid;
+  die_beat_t                        root_die;
+  logic                             root_ar_valid;
+  dram_cmd_t                        root_ar;
+
+  // root body
+  logic             [     INFO_W-1:0] info_beat_r;
+  logic             [            1:0] info_field_r;
+  logic             [            2:0] info_position_r;
+  position_entry_t                  info_entry;
+  checkpoint_info_t                 committed_r;
+  logic                             fresh_r;
+
+  // checkpoint load
+  logic                             load_start;
+  logic                             load_done;
+  logic                             load_fail;
+  logic                             load_die_valid;
+  die_beat_t                        load_die;
+  logic                             load_ar_valid;
+  dram_cmd_t                        load_ar;
+
+  logic                             dram_error;
+  logic                             root_busy_r;
+  logic                             load_start_r;
+  logic                             cursor_load_r;
+  logic                             committed_load_r;
+  root_cursor_t                     cursor_r;
+
+  assign root_start = state_r == MOUNT_IDLE && i_start;
+  assign load_start = state_r == MOUNT_INFO_TAKE && i_dram_r_valid && i_dram_r.last &&
+      i_dram_r.resp == AXI_RESP_OKAY && !info_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      root_page_r <= '0;
+    end else if (root_start) begin
+      root_page_r <= i_config.scratch_base + SCRATCH_MOUNT_ROOT;
+    end
+  end
+
+  dcf_mount_root #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS)
+  ) u_root (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (state_r == MOUNT_ROOT && !root_busy_r),
+      .i_root_page     (root_page_r),
+      .o_done          (root_done),
+      .o_fail          (root_fail),
+      .o_fail_cause    (root_cause),
+      .o_cursor        (cursor),
+      .o_header        (header),
+      .o_die_valid     (root_die_valid),
+      .i_die_ready     (i_die_ready),
+      .o_die           (root_die),
+      .i_die_ready_bits(i_die_ready_bits),
+      .i_die_open      (i_die_open),
+      .i_status_valid  (i_status_valid && state_r == MOUNT_ROOT),
+      .i_status        (i_status),
+      .o_dram_ar_valid (root_ar_valid),
+      .i_dram_ar_ready (i_dram_ar_ready),
+      .o_dram_ar       (root_ar),
+      .i_dram_r_valid  (i_dram_r_valid && state_r == MOUNT_ROOT),
+      .i_dram_r        (i_dram_r)
+  );
+
+  dcf_mount_load #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_load (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (load_start_r),
+      .i_fresh          (fresh_r),
+      .i_sbs_used       (committed_r.sbs_used),
+      .i_sbs            (committed_r.sbs),
+      .i_root_page      (root_page_r),
+      .i_map_page       (i_config.map_base),
+      .i_bitmap_page    (i_config.bitmap_base),
+      .i_bad_block_page (i_config.bad_block_base),
+      .i_read_count_page(i_config.read_count_base),
+      .i_table_page     (i_config.scratch_base),
+      .o_done           (load_done),
+      .o_fail           (load_fail),
+      .o_die_valid      (load_die_valid),
+      .i_die_ready      (i_die_ready),
+      .o_die            (load_die),
+      .i_die_ready_bits (i_die_ready_bits),
+      .i_die_open       (i_die_open),
+      .i_status_valid   (i_status_valid && state_r == MOUNT_LOAD),
+      .i_status         (i_status),
+      .o_dram_ar_valid  (load_ar_valid),
+      .i_dram_ar_ready  (i_dram_ar_ready),
+      .o_dram_ar        (load_ar),
+      .i_dram_r_valid   (i_dram_r_valid && state_r == MOUNT_LOAD),
+      .i_dram_r         (i_dram_r)
+  );
+
+  // die and DRAM clients of the running step
+  always_comb begin
+    o_die_valid = 1'b0;
+    o_die = '0;
+    o_dram_ar_valid = 1'b0;
+    o_dram_ar = '0;
+    case (state_r)
+      MOUNT_ROOT: begin
+        o_die_valid = root_die_valid;
+        o_die = root_die;
+        o_dram_ar_valid = root_ar_valid;
+        o_dram_ar = root_ar;
+      end
+      MOUNT_INFO_ASK: begin
+        o_dram_ar_valid = 1'b1;
+        o_dram_ar.addr = page_address(root_page_r);
+        o_dram_ar.addr[ENTRY_BYTES_W+:7] = 7'(ROOT_CHECKPOINT_ENTRY);
+        o_dram_ar.len = AXI_LEN_W'(INFO_BEATS - 1);
+      end
+      MOUNT_LOAD: begin
+        o_die_valid = load_die_valid;
+        o_die = load_die;
+        o_dram_ar_valid = load_ar_valid;
+        o_dram_ar = load_ar;
+      end
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_LOADED, MOUNT_FAIL: ;
+      default: ;
+    endcase
+    o_dram_ar.tag = DRAM_TAG_W'(0);
+  end
+
+  assign o_status_ready = 1'b1;
+  assign o_dram_r_ready = 1'b1;
+  assign info_entry = position_entry_t'(i_dram_r.data);
+  assign dram_error = i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= MOUNT_IDLE;
+      cause_r <= FATAL_NONE;
+      fail_r <= 1'b0;
+      root_busy_r <= 1'b0;
+      info_beat_r <= '0;
+      info_field_r <= '0;
+      info_position_r <= '0;
+      info_error_r <= 1'b0;
+      load_start_r <= 1'b0;
+      cursor_load_r <= 1'b0;
+      committed_load_r <= 1'b0;
+      fresh_r <= 1'b0;
+      cursor_r <= '0;
+    end else begin
+      fail_r <= 1'b0;
+      load_start_r <= load_start;
+      cursor_load_r <= 1'b0;
+      committed_load_r <= 1'b0;
+      case (state_r)
+        MOUNT_IDLE: begin
+          if (i_start) begin
+            state_r <= MOUNT_ROOT;
+            root_busy_r <= 1'b0;
+          end
+        end
+
+        MOUNT_ROOT: begin
+          root_busy_r <= 1'b1;
+          if (root_done) begin
+            state_r <= MOUNT_INFO_ASK;
+            cursor_r <= cursor;
+            cursor_load_r <= 1'b1;
+            fresh_r <= header.fresh;
+          end else if (root_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= root_cause;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        MOUNT_INFO_ASK: begin
+          info_beat_r <= '0;
+          info_field_r <= '0;
+          info_position_r <= '0;
+          info_error_r <= 1'b0;
+          if (i_dram_ar_ready) begin
+            state_r <= MOUNT_INFO_TAKE;
+          end
+        end
+
+        // checkpoint superblocks and stream positions, three entries each
+        MOUNT_INFO_TAKE: begin
+          if (i_dram_r_valid) begin
+            info_beat_r <= info_beat_r + 1'b1;
+            info_field_r <= (info_field_r == 2'd2) ? 2'd0 : info_field_r + 1'b1;
+            if (info_field_r == 2'd2) begin
+              info_position_r <= info_position_r + 1'b1;
+            end
+            if (dram_error) begin
+              info_error_r <= 1'b1;
+            end
+            if (i_dram_r.last) begin
+              if (dram_error || info_error_r) begin
+                state_r <= MOUNT_FAIL;
+                cause_r <= FATAL_CHECKPOINT_READ;
+                fail_r  <= 1'b1;
+              end else begin
+                state_r <= MOUNT_LOAD;
+                committed_load_r <= 1'b1;
+              end
+            end
+          end
+        end
+
+        MOUNT_LOAD: begin
+          if (load_done) begin
+            state_r <= MOUNT_LOADED;
+          end else if (load_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= FATAL_CHECKPOINT_READ;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        MOUNT_FAIL: begin
+          if (i_start) begin
+            state_r <= MOUNT_ROOT;
+            root_busy_r <= 1'b0;
+          end
+        end
+
+        MOUNT_LOADED: ;
+        default: ;
+      endcase
+    end
+  end
+
+  // positions of the root body
+  always_ff @(posedge i_clk) begin
+    if (state_r == MOUNT_ROOT && root_done) begin
+      committed_r.s0 <= header.s0;
+      committed_r.sbs_used <= header.checkpoint_sbs;
+    end
+    if (state_r == MOUNT_INFO_TAKE && i_dram_r_valid) begin
+      if (info_position_r < 3'(unsigned'(CHECKPOINT_SBS))) begin
+        if (info_field_r == 2'd0) begin
+          committed_r.sbs[info_position_r[1:0]] <= info_entry.sb;
+        end
+      end else begin
+        case (info_field_r)
+          2'd0: begin
+            committed_r.streams[info_position_r-3'(unsigned'(CHECKPOINT_SBS))].sb <= info_entry.sb;
+            committed_r.streams[info_position_r-3'(unsigned'(CHECKPOINT_SBS))].wl <= info_entry.wl;
+            committed_r.streams[info_position_r-3'(unsigned'(CHECKPOINT_SBS))].die <= info_entry.die;
+            committed_r.streams[info_position_r-3'(unsigned'(CHECKPOINT_SBS))].valid <= info_entry.valid;
+          end
+          2'd1: begin
+            committed_r.streams[info_position_r-3'(unsigned'(CHECKPOINT_SBS))].members[AXI_DATA_W-1:0] <=
+                i_dram_r.data;
+          end
+          default: begin
+            committed_r.streams[info_position_r-3'(unsigned'(CHECKPOINT_SBS))]
+                .members[MEMBER_MASK_W-1:AXI_DATA_W] <= i_dram_r.data;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign o_busy = state_r != MOUNT_IDLE && state_r != MOUNT_FAIL;
+  assign o_mounted = 1'b0;
+  assign o_done = 1'b0;
+  assign o_fail = fail_r;
+  assign o_fail_cause = cause_r;
+  assign o_summary_lost = 1'b0;
+  assign o_dram_error_valid = dram_error;
+  assign o_dram_error = '{write: 1'b0, id: MOUNT_ID, addr: '0};
+  assign o_cursor_load = cursor_load_r;
+  assign o_cursor = cursor_r;
+  assign o_committed_load = committed_load_r;
+  assign o_committed = committed_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dram_ar_valid |-> o_dram_ar.len == '0 ||
+      state_r != MOUNT_ROOT)
+  else $error("root entry read longer than one beat");
+`endif
+
+endmodule
