@@ -2,4 +2,5 @@ rtl/mount/dcf_mount_pkg.sv
 rtl/mount/dcf_format.sv
 rtl/mount/dcf_mount_root.sv
 rtl/mount/dcf_mount_load.sv
+rtl/mount/dcf_mount_scan.sv
 rtl/mount/dcf_mount.sv

@@ -32,12 +32,28 @@ module dcf_mount
     input  logic                                i_dram_r_valid,
     output logic                                o_dram_r_ready,
     input  dram_rbeat_t                         i_dram_r,
+    output logic                                o_dram_aw_valid,
+    input  logic                                i_dram_aw_ready,
+    output dram_cmd_t                           o_dram_aw,
+    output logic                                o_dram_w_valid,
+    input  logic                                i_dram_w_ready,
+    output dram_wbeat_t                         o_dram_w,
+    input  logic                                i_dram_b_valid,
+    output logic                                o_dram_b_ready,
+    input  dram_bresp_t                         i_dram_b,
     output logic                                o_dram_error_valid,
     output dram_error_t                         o_dram_error,
     output logic                                o_cursor_load,
     output root_cursor_t                        o_cursor,
     output logic                                o_committed_load,
-    output checkpoint_info_t                    o_committed
+    output checkpoint_info_t                    o_committed,
+    output logic                                o_seq_load,
+    output logic             [       SEQ_W-1:0] o_seq_start,
+    output logic                                o_resume_load,
+    output stream_position_t [     STREAMS-1:0] o_resume,
+    output logic                                o_protect_valid,
+    input  logic                                i_protect_ready,
+    output sb_update_t                          o_protect
 );
 
   localparam logic [AXI_ID_W-1:0] MOUNT_ID = {~AXI_ID_MAP_CACHE, DRAM_CLIENT_MOUNT, 2'b00};
@@ -51,7 +67,8 @@ module dcf_mount
     MOUNT_INFO_ASK,
     MOUNT_INFO_TAKE,
     MOUNT_LOAD,
-    MOUNT_LOADED,
+    MOUNT_SCAN,
+    MOUNT_SCANNED,
     MOUNT_FAIL
   } mount_state_e;
 
@@ -76,6 +93,25 @@ module dcf_mount
   dram_cmd_t                        root_ar;
 
   // root body
+  logic             [DRAM_PAGE_W-1:0] summary_page_r;
+  logic             [DRAM_PAGE_W-1:0] tail_page_r;
+
+  // scan
+  logic                             scan_done;
+  logic                             scan_fail;
+  logic                             scan_die_valid;
+  die_beat_t                        scan_die;
+  logic                             scan_ar_valid;
+  logic                             scan_aw_valid;
+  logic                             scan_w_valid;
+  dram_cmd_t                        scan_ar;
+  logic                             scan_protect_valid;
+  logic             [       SB_W-1:0] scan_protect_sb;
+  logic                             summary_lost;
+  logic             [      SEQ_W-1:0] seq_resume;
+  logic [STREAMS-1:0][SB_W-1:0] resume_sb;
+  logic [STREAMS-1:0][WL_W:0] resume_written;
+
   logic             [     INFO_W-1:0] info_beat_r;
   logic             [            1:0] info_field_r;
   logic             [            2:0] info_position_r;
@@ -94,6 +130,9 @@ module dcf_mount
 
   logic                             dram_error;
   logic                             root_busy_r;
+  logic                             seq_load_r;
+  logic                             resume_load_r;
+  logic             [        WL_W:0] continue_wl          [STREAMS];
   logic                             load_start_r;
   logic                             cursor_load_r;
   logic                             committed_load_r;
@@ -106,8 +145,12 @@ module dcf_mount
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       root_page_r <= '0;
+      summary_page_r <= '0;
+      tail_page_r <= '0;
     end else if (root_start) begin
       root_page_r <= i_config.scratch_base + SCRATCH_MOUNT_ROOT;
+      summary_page_r <= i_config.scratch_base + SCRATCH_MOUNT_SUMMARY;
+      tail_page_r <= i_config.scratch_base + SCRATCH_MOUNT_TAIL;
     end
   end
 
@@ -175,6 +218,59 @@ module dcf_mount
       .i_dram_r         (i_dram_r)
   );
 
+  dcf_mount_scan #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_WLS   (NUM_WLS)
+  ) u_scan (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (state_r == MOUNT_LOAD && load_done),
+      .i_s0            (committed_r.s0),
+      .i_streams       (committed_r.streams),
+      .i_summary_page  (summary_page_r),
+      .i_tail_page     (tail_page_r),
+      .i_sort_page     (i_config.sort_base),
+      .i_sort_size     (i_config.sort_size),
+      .i_bad_block_page(i_config.bad_block_base),
+      .o_done          (scan_done),
+      .o_fail          (scan_fail),
+      .o_summary_lost  (summary_lost),
+      .o_seq_resume    (seq_resume),
+      .o_resume_sb     (resume_sb),
+      .o_resume_written(resume_written),
+      .o_protect_valid (scan_protect_valid),
+      .i_protect_ready (i_protect_ready),
+      .o_protect_sb    (scan_protect_sb),
+      .o_die_valid     (scan_die_valid),
+      .i_die_ready     (i_die_ready),
+      .o_die           (scan_die),
+      .i_die_ready_bits(i_die_ready_bits),
+      .i_die_open      (i_die_open),
+      .i_status_valid  (i_status_valid && state_r == MOUNT_SCAN),
+      .i_status        (i_status),
+      .o_dram_ar_valid (scan_ar_valid),
+      .i_dram_ar_ready (i_dram_ar_ready),
+      .o_dram_ar       (scan_ar),
+      .i_dram_r_valid  (i_dram_r_valid && state_r == MOUNT_SCAN),
+      .i_dram_r        (i_dram_r),
+      .o_dram_aw_valid (scan_aw_valid),
+      .i_dram_aw_ready (i_dram_aw_ready),
+      .o_dram_aw       (o_dram_aw),
+      .o_dram_w_valid  (scan_w_valid),
+      .i_dram_w_ready  (i_dram_w_ready),
+      .o_dram_w        (o_dram_w),
+      .i_dram_b_valid  (i_dram_b_valid),
+      .i_dram_b        (i_dram_b)
+  );
+
+  // no transfer while in reset
+  assign o_dram_aw_valid = scan_aw_valid && i_rst_n;
+  assign o_dram_w_valid = scan_w_valid && i_rst_n;
+  assign o_dram_b_ready = i_rst_n;
+  assign o_protect_valid = scan_protect_valid && i_rst_n;
+  assign o_protect = '{kind: SB_UPDATE_PROTECT, sb: scan_protect_sb, state: SB_FREE};
+
   // die and DRAM clients of the running step
   always_comb begin
     o_die_valid = 1'b0;
@@ -200,14 +296,22 @@ module dcf_mount
         o_dram_ar_valid = load_ar_valid;
         o_dram_ar = load_ar;
       end
-      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_LOADED, MOUNT_FAIL: ;
+      MOUNT_SCAN: begin
+        o_die_valid = scan_die_valid;
+        o_die = scan_die;
+        o_dram_ar_valid = scan_ar_valid;
+        o_dram_ar = scan_ar;
+      end
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_SCANNED, MOUNT_FAIL: ;
       default: ;
     endcase
     o_dram_ar.tag = DRAM_TAG_W'(0);
+    o_die_valid = o_die_valid && i_rst_n;
+    o_dram_ar_valid = o_dram_ar_valid && i_rst_n;
   end
 
-  assign o_status_ready = 1'b1;
-  assign o_dram_r_ready = 1'b1;
+  assign o_status_ready = i_rst_n;
+  assign o_dram_r_ready = i_rst_n;
   assign info_entry = position_entry_t'(i_dram_r.data);
   assign dram_error = i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY;
 
@@ -216,6 +320,8 @@ module dcf_mount
       state_r <= MOUNT_IDLE;
       cause_r <= FATAL_NONE;
       fail_r <= 1'b0;
+      seq_load_r <= 1'b0;
+      resume_load_r <= 1'b0;
       root_busy_r <= 1'b0;
       info_beat_r <= '0;
       info_field_r <= '0;
@@ -228,6 +334,8 @@ module dcf_mount
       cursor_r <= '0;
     end else begin
       fail_r <= 1'b0;
+      seq_load_r <= 1'b0;
+      resume_load_r <= 1'b0;
       load_start_r <= load_start;
       cursor_load_r <= 1'b0;
       committed_load_r <= 1'b0;
@@ -289,7 +397,7 @@ module dcf_mount
 
         MOUNT_LOAD: begin
           if (load_done) begin
-            state_r <= MOUNT_LOADED;
+            state_r <= MOUNT_SCAN;
           end else if (load_fail) begin
             state_r <= MOUNT_FAIL;
             cause_r <= FATAL_CHECKPOINT_READ;
@@ -304,7 +412,19 @@ module dcf_mount
           end
         end
 
-        MOUNT_LOADED: ;
+        MOUNT_SCAN: begin
+          if (scan_done) begin
+            state_r <= MOUNT_SCANNED;
+            seq_load_r <= 1'b1;
+            resume_load_r <= 1'b1;
+          end else if (scan_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= FATAL_CHECKPOINT_READ;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        MOUNT_SCANNED: ;
         default: ;
       endcase
     end
@@ -342,12 +462,27 @@ module dcf_mount
     end
   end
 
+  // A stream continues in place two word lines above its highest written one, after a mount pad,
+  // while that leaves room, and otherwise in a fresh superblock.
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      continue_wl[stream] = resume_written[stream] + (WL_W + 1)'(2'd2);
+      o_resume[stream].open = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2));
+      o_resume[stream].sb = resume_sb[stream];
+      o_resume[stream].wl = continue_wl[stream][WL_W-1:0];
+    end
+  end
+
+  assign o_seq_load = seq_load_r;
+  assign o_seq_start = seq_resume;
+  assign o_resume_load = resume_load_r;
+
   assign o_busy = state_r != MOUNT_IDLE && state_r != MOUNT_FAIL;
   assign o_mounted = 1'b0;
   assign o_done = 1'b0;
   assign o_fail = fail_r;
   assign o_fail_cause = cause_r;
-  assign o_summary_lost = 1'b0;
+  assign o_summary_lost = summary_lost;
   assign o_dram_error_valid = dram_error;
   assign o_dram_error = '{write: 1'b0, id: MOUNT_ID, addr: '0};
   assign o_cursor_load = cursor_load_r;

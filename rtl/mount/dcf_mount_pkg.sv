@@ -2,6 +2,9 @@ package dcf_mount_pkg;
 
   import dcf_pkg::*;
 
+  // full tail-check reads land in the four scratch pages below the working pages
+  localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_TAIL = DRAM_PAGE_W'(12'h1f8);
+
   // root slot entries
   localparam int ROOT_CHECKPOINT_ENTRY = 1;
   localparam int ROOT_STREAM_ENTRY = 13;
@@ -38,6 +41,19 @@ package dcf_mount_pkg;
     for (int die = MAX_DIES - 1; die >= 0; die--) begin
       if (dies[die] && die >= int'(start)) begin
         found = (DIE_W + 1)'(unsigned'(die));
+      end
+    end
+    return found;
+  endfunction
+
+  // next lower plane of a mask, or the plane itself when there is none
+  function automatic logic [PLANE_W-1:0] plane_below(input logic [MAX_PLANES-1:0] planes,
+                                                     input logic [PLANE_W-1:0] current);
+    logic [PLANE_W-1:0] found;
+    found = current;
+    for (int plane = 0; plane < MAX_PLANES; plane++) begin
+      if (planes[plane] && plane < int'(current)) begin
+        found = PLANE_W'(unsigned'(plane));
       end
     end
     return found;

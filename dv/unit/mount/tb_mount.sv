@@ -38,6 +38,14 @@ module tb_mount
     output logic [$bits(root_cursor_t)-1:0] cursor,
     output logic                           committed_load,
     output logic [$bits(checkpoint_info_t)-1:0] committed,
+    output logic                           seq_load,
+    output logic [              SEQ_W-1:0] seq_start,
+    output logic                           resume_load,
+    output logic [$bits(stream_position_t)*STREAMS-1:0] resume,
+    output logic                           protect_valid,
+    input  logic                           protect_ready,
+    output logic [               SB_W-1:0] protect_sb,
+    output logic [                    1:0] protect_kind,
     output logic [   AXI_ID_W-1:0] axi_awid,
     output logic [ AXI_ADDR_W-1:0] axi_awaddr,
     output logic [  AXI_LEN_W-1:0] axi_awlen,
@@ -92,6 +100,12 @@ module tb_mount
   logic                          mount_ar_valid;
   dram_cmd_t                     mount_ar;
   logic                          mount_r_ready;
+  logic                          mount_aw_valid;
+  dram_cmd_t                     mount_aw;
+  logic                          mount_w_valid;
+  dram_wbeat_t                   mount_w;
+  logic                          mount_b_ready;
+  sb_update_t                    protect;
   regs_config_t                  config_bits;
   die_beat_t                     beat;
   fatal_cause_e                  cause;
@@ -130,6 +144,11 @@ module tb_mount
     ar_valid[MOUNT_PORT] = mount_ar_valid;
     ar[MOUNT_PORT] = mount_ar;
     r_ready[MOUNT_PORT] = mount_r_ready;
+    aw_valid[MOUNT_PORT] = mount_aw_valid;
+    aw[MOUNT_PORT] = mount_aw;
+    w_valid[MOUNT_PORT] = mount_w_valid;
+    w[MOUNT_PORT] = mount_w;
+    b_ready[MOUNT_PORT] = mount_b_ready;
   end
 
   dcf_mount #(
@@ -163,13 +182,32 @@ module tb_mount
       .i_dram_r_valid    (r_valid[MOUNT_PORT]),
       .o_dram_r_ready    (mount_r_ready),
       .i_dram_r          (r),
+      .o_dram_aw_valid   (mount_aw_valid),
+      .i_dram_aw_ready   (aw_ready[MOUNT_PORT]),
+      .o_dram_aw         (mount_aw),
+      .o_dram_w_valid    (mount_w_valid),
+      .i_dram_w_ready    (w_ready[MOUNT_PORT]),
+      .o_dram_w          (mount_w),
+      .i_dram_b_valid    (b_valid[MOUNT_PORT]),
+      .o_dram_b_ready    (mount_b_ready),
+      .i_dram_b          (b),
       .o_dram_error_valid(),
       .o_dram_error      (),
       .o_cursor_load     (cursor_load),
       .o_cursor          (cursor),
       .o_committed_load  (committed_load),
-      .o_committed       (committed)
+      .o_committed       (committed),
+      .o_seq_load        (seq_load),
+      .o_seq_start       (seq_start),
+      .o_resume_load     (resume_load),
+      .o_resume          (resume),
+      .o_protect_valid   (protect_valid),
+      .i_protect_ready   (protect_ready),
+      .o_protect         (protect)
   );
+
+  assign protect_sb = protect.sb;
+  assign protect_kind = protect.kind;
 
   assign fail_cause = cause;
   assign die_id = beat.die;

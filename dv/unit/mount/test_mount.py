@@ -38,6 +38,9 @@ OK, UNCORRECTABLE, ERASED = 0, 3, 4
 FATAL_NO_ROOT = 3
 FATAL_ROOT_PARAMETERS = 4
 FATAL_CHECKPOINT_READ = 5
+SB_UPDATE_PROTECT = 1
+SUMMARY_MAGIC = 0xD5F1
+CONTROL_OPEN, CONTROL_RETIRE = 1, 2
 
 
 def geometry():
@@ -130,7 +133,7 @@ class Bench:
             ("scratch_page", SCRATCH_PAGE),
         ):
             getattr(dut, name).value = value
-        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status"):
+        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "protect_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start(start_high=False))
@@ -145,6 +148,10 @@ class Bench:
         self.events = []
         self.cursors = []
         self.committed = []
+        self.protected = []
+        self.seq_loads = []
+        self.resumes = []
+        self.lost = 0
         self.ready_probability = 0.7
         cocotb.start_soon(self.monitor())
 
@@ -172,6 +179,7 @@ class Bench:
                     ready_bits |= 1 << die
             dut.die_ready_bits.value = ready_bits
             dut.die_ready.value = 1
+            dut.protect_ready.value = int(random.random() < 0.5)
 
             # present the oldest due status, after its slot is in DRAM
             if status_up is None:
@@ -209,6 +217,16 @@ class Bench:
                 self.committed.append(int(dut.committed.value))
             if int(dut.fail.value):
                 self.fail_cause = int(dut.fail_cause.value)
+            if int(dut.protect_valid.value) and int(dut.protect_ready.value):
+                assert int(dut.protect_kind.value) == SB_UPDATE_PROTECT, "superblock update that is not a protect"
+                self.protected.append(int(dut.protect_sb.value))
+            self.lost += int(dut.summary_lost.value)
+            if int(dut.seq_load.value):
+                self.seq_loads.append(int(dut.seq_start.value))
+            if int(dut.resume_load.value):
+                value = int(dut.resume.value)
+                self.resumes.append([(field(value, 21 * s + 20, 21 * s + 20), field(value, 21 * s + 9, 21 * s),
+                                      field(value, 21 * s + 19, 21 * s + 10)) for s in range(3)])
 
     def take_command(self, ready_bits):
         dut = self.dut
@@ -310,13 +328,13 @@ def place_roots(bench, roots, excluded_dies, checkpoint, spoil_excluded):
                     bench.nand.spoil(die, 0, root_sb, 3 * wl, 0)
 
 
-def place_image(bench, checkpoint):
+def place_image(bench, checkpoint, zero_parts=()):
     g = bench.g
     expected = {}
     flat = []
     for name, base, slots in image_parts(g):
         for index in range(slots):
-            data = random.randbytes(PAGE)
+            data = bytes(PAGE) if name in zero_parts else random.randbytes(PAGE)
             expected[base + PAGE * index] = data
             flat.append(data)
     pages = list(image_pages(g, checkpoint["sbs"]))
@@ -520,6 +538,182 @@ async def root_of_other_geometry(dut):
     assert "fail" in bench.events and bench.fail_cause == FATAL_ROOT_PARAMETERS
 
 
+# records and summaries (interface specification, Records and summaries)
+def map_record(seq, lba, previous, desired):
+    return (seq << 96) | (lba << 64) | (previous << 32) | desired
+
+
+def control_record(kind, stream=0, sb=0, chunk=0, die=0, plane=0, payload=0, seq=0):
+    return ((seq << 96) | (1 << 95) | (kind << 91) | (stream << 89) | (sb << 79) | (chunk << 77) | (die << 71)
+            | (plane << 69) | payload)
+
+
+def summary_header(stream, sb, wl, die, records, index, summaries, first_seq, mount_pad=False, dropped=False):
+    return ((SUMMARY_MAGIC << 112) | (stream << 110) | (int(mount_pad) << 109) | (int(dropped) << 108) | (sb << 98)
+            | (wl << 88) | (die << 82) | (records << 74) | (index << 68) | (summaries << 62) | (first_seq << 30))
+
+
+def good_positions(members, die):
+    """Positions k of a die word line on member planes, as (plane, level, slot), highest first."""
+    found = []
+    for plane in range(4):
+        if members >> (die * 4 + plane) & 1:
+            for level in range(3):
+                for slot in range(4):
+                    found.append((plane, level, slot))
+    return list(reversed(found))
+
+
+class Journal:
+    """Die word lines written into the NAND model from the record and summary formats."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.kept = []
+        self.dropped = []
+
+    def write(self, stream, sb, members, wl, die, records, kept=True, mount_pad=False, dropped=False,
+              spoil=None, summary_unreadable=False):
+        nand = self.bench.nand
+        positions = good_positions(members, die)
+        chunks = [records[i:i + 255] for i in range(0, len(records), 255)] or [[]]
+        for index, chunk in enumerate(chunks):
+            map_seqs = [record >> 96 for record in chunk if not record >> 95 & 1]
+            header = summary_header(stream, sb, wl, die, len(chunk), index, len(chunks),
+                                    chunk[0] >> 96 if chunk else 0, mount_pad, dropped)
+            body = [header] + chunk + [0] * (255 - len(chunk))
+            plane, level, slot = positions[index]
+            nand.program(die, plane, sb, 3 * wl + level, slot,
+                         b"".join(value.to_bytes(ENTRY, "little") for value in body))
+            del map_seqs
+        for plane, level, slot in positions[len(chunks):]:
+            nand.program(die, plane, sb, 3 * wl + level, slot, random.randbytes(PAGE))
+        if spoil is not None:
+            plane, level = spoil
+            for slot in range(4):
+                nand.spoil(die, plane, sb, 3 * wl + level, slot)
+        if summary_unreadable:
+            plane, level, slot = positions[0]
+            nand.spoil(die, plane, sb, 3 * wl + level, slot)
+        maps = [record for record in records if not record >> 95 & 1]
+        (self.kept if kept else self.dropped).extend(maps)
+
+
+def open_records(stream, successor, members):
+    return [control_record(CONTROL_OPEN, stream=stream, sb=successor, chunk=chunk,
+                           payload=(members >> (64 * chunk)) & ((1 << 64) - 1)) for chunk in range(4)]
+
+
+def scan_scenario(bench, s0):
+    """Three chains written from the formats. Returns the journal and the expected outcome."""
+    all_members = members_of([(d, p) for d in range(4) for p in range(2)])
+    successor_members = members_of([(d, p) for d in range(4) for p in range(2) if (d, p) != (3, 1)])
+    cold_members = members_of([(0, 0), (1, 0), (2, 1), (3, 1)])
+    journal = Journal(bench)
+    seq = iter(range(s0 - 6, s0 + 400))
+    lba = iter(range(1, 10_000))
+
+    def records(count, skip=()):
+        made = []
+        for _ in range(count):
+            value = next(seq)
+            if value in skip:
+                continue
+            made.append(map_record(value, next(lba), 0, random.randrange(1, 1 << 31)))
+        return made
+
+    # hot stream: superblock 11 from word line 3, then its successor 14
+    for wl in (3, 4, 5):
+        for die in range(4):
+            extra = open_records(0, 14, successor_members) if (wl, die) == (5, 2) else []
+            # a hole: sequence s0 + 20 is never written
+            journal.write(0, 11, all_members, wl, die, records(3, skip={s0 + 20}) + extra)
+    journal.write(0, 11, all_members, 6, 1, records(2))
+    # die 0's last word line is torn: one page reads uncorrectable, so its records are dropped
+    journal.write(0, 11, all_members, 6, 0, records(2), kept=False, spoil=(1, 1))
+    retire = control_record(CONTROL_RETIRE, sb=14, die=1, plane=1)
+    journal.write(0, 14, successor_members, 0, 0, records(2) + [retire])
+    journal.write(0, 14, successor_members, 0, 1, records(2))
+    # die 1's tail in superblock 14 reads good but its block is retired, so its records go
+    journal.write(0, 14, successor_members, 1, 1, records(2), kept=False)
+    journal.write(0, 14, successor_members, 0, 2, records(3), kept=False)
+    # die 2 resumed after a dropped tail: the mount pad drops word line 0 of that die
+    journal.write(0, 14, successor_members, 1, 2, [], mount_pad=True, dropped=True)
+
+    # cold stream: superblock 12, with an unreadable summary and a word line of two summary slots
+    journal.write(1, 12, cold_members, 0, 0, records(2), kept=False, summary_unreadable=True)
+    journal.write(1, 12, cold_members, 0, 1, records(2))
+    journal.write(1, 12, cold_members, 0, 3, records(2))
+    journal.write(1, 12, cold_members, 1, 3, records(300))
+    # the newest word line of die 3 is its tail and reads good, so it is kept
+    # The hot and cold streams last wrote word line 1 of 14 and 12 and continue at word line 3, and GC
+    # wrote nothing in 13 and continues at word line 1, each after a mount pad.
+    resume = [(1, 14, 3), (1, 12, 3), (1, 13, 1)]
+    return journal, {"resume": resume, "protected": [11, 14, 12, 13], "lost": 1}
+
+
+def scan_checkpoint():
+    return {
+        "s0": 1000,
+        "sbs": [(5, members_of([(2, 1)])), (9, members_of([(0, 0), (0, 1), (1, 1), (3, 0)]))],
+        "streams": [
+            (11, 3, 1, True, members_of([(d, p) for d in range(4) for p in range(2)])),
+            (12, 0, 0, True, members_of([(0, 0), (1, 0), (2, 1), (3, 1)])),
+            (13, 6, 2, True, members_of([(1, 1), (2, 0)])),
+        ],
+    }
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def scan_chains_tails_and_sort_area(dut):
+    bench = await start(dut)
+    g = bench.g
+    checkpoint = scan_checkpoint()
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks",))
+    s0 = checkpoint["s0"]
+    journal, outcome = scan_scenario(bench, s0)
+
+    # stale entries in the sort area, one of them matching its index
+    sort_base = SORT_PAGE * PAGE
+    entries = SORT_SIZE * 256
+    bench.ram.mem.write(sort_base, random.randbytes(entries * ENTRY))
+    bench.ram.mem.write(sort_base + 5 * ENTRY, map_record(s0 + 5, 77, 0, 1234).to_bytes(ENTRY, "little"))
+    sorted_kept = {record >> 96: record for record in journal.kept if 0 <= (record >> 96) - s0 < entries}
+    dropped_in_range = [record >> 96 for record in journal.dropped if 0 <= (record >> 96) - s0 < entries]
+    assert len(sorted_kept) > 300 and len(dropped_in_range) >= 6, "scenario lost its kept or dropped records"
+    assert s0 + 20 not in sorted_kept and s0 + 5 in sorted_kept and not set(dropped_in_range) & set(sorted_kept)
+
+    await bench.run(lambda: len(bench.protected) == len(outcome["protected"]) or "fail" in bench.events,
+                    limit=2_000_000)
+    await ClockCycles(dut.clk, 300, rising=False)
+    assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
+    assert bench.protected == outcome["protected"], bench.protected
+    assert bench.lost == outcome["lost"], f"{bench.lost} summaries reported lost"
+
+    image = bench.ram.mem.read(sort_base, entries * ENTRY)
+    for index in range(entries):
+        value = int.from_bytes(image[index * ENTRY:(index + 1) * ENTRY], "little")
+        seq = s0 + index
+        if seq in sorted_kept:
+            assert value == sorted_kept[seq], f"sort entry {index} is {value:#x}"
+        else:
+            is_record = not value >> 95 & 1 and value >> 96 == seq
+            assert not is_record, f"sort entry {index} holds record {value:#x} that should be a hole"
+
+    # the sequence resumes one past the newest record read, dropped ones included
+    newest = max(record >> 96 for record in journal.kept + journal.dropped)
+    assert bench.seq_loads == [newest + 1], (bench.seq_loads, newest)
+    assert bench.resumes == [outcome["resume"]], bench.resumes
+
+    # the retire mark reached the bad-block table
+    bit = 14 * 256 + 1 * 4 + 1
+    table = bench.ram.mem.read(BAD_BLOCK_PAGE * PAGE, g["NUM_SBS"] * 32)
+    assert table[bit // 8] >> (bit % 8) & 1, "RETIRE did not mark the block bad"
+    assert sum(bin(byte).count("1") for byte in table) == 1, "other bad-block bits changed"
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
@@ -555,5 +749,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 6, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 7, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"

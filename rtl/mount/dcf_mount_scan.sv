@@ -1,0 +1,736 @@
+module dcf_mount_scan
+  import dcf_pkg::*;
+  import dcf_mount_pkg::*;
+#(
+    parameter int NUM_DIES   = MAX_DIES,
+    parameter int NUM_PLANES = MAX_PLANES,
+    parameter int NUM_WLS    = MAX_WLS
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_start,
+    input  logic             [        SEQ_W-1:0] i_s0,
+    input  root_position_t   [      STREAMS-1:0] i_streams,
+    input  logic             [  DRAM_PAGE_W-1:0] i_summary_page,
+    input  logic             [  DRAM_PAGE_W-1:0] i_tail_page,
+    input  logic             [  DRAM_PAGE_W-1:0] i_sort_page,
+    input  logic             [  DRAM_PAGE_W-1:0] i_sort_size,
+    input  logic             [  DRAM_PAGE_W-1:0] i_bad_block_page,
+    output logic                                 o_done,
+    output logic                                 o_fail,
+    output logic                                 o_summary_lost,
+    output logic             [        SEQ_W-1:0] o_seq_resume,
+    output logic             [STREAMS-1:0][SB_W-1:0] o_resume_sb,
+    output logic             [STREAMS-1:0][WL_W:0] o_resume_written,
+    output logic                                 o_protect_valid,
+    input  logic                                 i_protect_ready,
+    output logic             [         SB_W-1:0] o_protect_sb,
+    output logic                                 o_die_valid,
+    input  logic                                 i_die_ready,
+    output die_beat_t                            o_die,
+    input  logic             [     MAX_DIES-1:0] i_die_ready_bits,
+    input  logic             [     MAX_DIES-1:0] i_die_open,
+    input  logic                                 i_status_valid,
+    input  die_status_t                          i_status,
+    output logic                                 o_dram_ar_valid,
+    input  logic                                 i_dram_ar_ready,
+    output dram_cmd_t                            o_dram_ar,
+    input  logic                                 i_dram_r_valid,
+    input  dram_rbeat_t                          i_dram_r,
+    output logic                                 o_dram_aw_valid,
+    input  logic                                 i_dram_aw_ready,
+    output dram_cmd_t                            o_dram_aw,
+    output logic                                 o_dram_w_valid,
+    input  logic                                 i_dram_w_ready,
+    output dram_wbeat_t                          o_dram_w,
+    input  logic                                 i_dram_b_valid,
+    input  dram_bresp_t                          i_dram_b
+);
+
+  localparam logic [MAX_DIES-1:0] PRESENT = MAX_DIES'((65'd1 << NUM_DIES) - 1);
+  localparam logic [MAX_PLANES-1:0] PLANES = MAX_PLANES'((1 << NUM_PLANES) - 1);
+  localparam logic [WL_W-1:0] LAST_WL = WL_W'(NUM_WLS - 1);
+  localparam logic [LEVEL_W-1:0] UPPER = LEVEL_W'(2);
+  localparam int CLEAR_BEATS = 16;
+  localparam int ENTRY_BYTES_W = 4;
+  localparam int SORT_INDEX_W = DRAM_PAGE_W + 8;
+  localparam int PENDING_W = 8;
+  localparam int BAD_INDEX_W = SB_W + DIE_W + PLANE_W;
+
+  // A sort entry with only the control bit set never matches its index, so cleared entries read as
+  // holes whatever S0 is.
+  localparam logic [RECORD_W-1:0] HOLE = RECORD_W'(1'b1) << 95;
+
+  typedef enum logic [4:0] {
+    SCAN_IDLE,
+    SCAN_CLEAR_ADDRESS,
+    SCAN_CLEAR_DATA,
+    SCAN_STREAM,
+    SCAN_SB_START,
+    SCAN_WL_START,
+    SCAN_DIE,
+    SCAN_READ,
+    SCAN_READ_WAIT,
+    SCAN_SUMMARY,
+    SCAN_HEADER,
+    SCAN_RECORD,
+    SCAN_RECORD_TAKE,
+    SCAN_RETIRE_READ,
+    SCAN_RETIRE_WRITE,
+    SCAN_SCATTER,
+    SCAN_SUMMARY_NEXT,
+    SCAN_DECIDE,
+    SCAN_DIE_NEXT,
+    SCAN_TAIL_TABLE,
+    SCAN_TAIL_DIE,
+    SCAN_TAIL_PAGE,
+    SCAN_TAIL_NEXT,
+    SCAN_SB_END,
+    SCAN_DRAIN,
+    SCAN_DONE,
+    SCAN_FAIL
+  } scan_state_e;
+
+  // what a summary read is for
+  typedef enum logic [1:0] {
+    PASS_FIRST,
+    PASS_RELEASE,
+    PASS_TAIL
+  } pass_e;
+
+  scan_state_e                        state_r;
+  scan_state_e                        after_read_r;
+  pass_e                              pass_r;
+  logic                               error_r;
+
+  // sort area clear
+  logic         [   SORT_INDEX_W-1:0] clear_left_r;
+  logic         [     AXI_ADDR_W-1:0] clear_addr_r;
+  logic         [                4:0] clear_beat_r;
+
+  // chain position
+  logic         [      STREAM_W-1:0] stream_r;
+  logic         [          SB_W-1:0] sb_r;
+  logic         [ MEMBER_MASK_W-1:0] members_r;
+  logic         [      MAX_DIES-1:0] member_dies_r;
+  logic         [          WL_W-1:0] start_wl_r;
+  logic         [          WL_W-1:0] wl_r;
+  logic         [         DIE_W-1:0] die_r;
+  logic                              nonerased_r;
+  logic         [            WL_W:0] written_r;
+  logic         [    MAX_PLANES-1:0] die_planes;
+  logic         [           DIE_W:0] first_die;
+  logic         [           DIE_W:0] next_die;
+
+  // successor from OPEN records
+  logic         [          SB_W-1:0] successor_sb_r;
+  logic         [ MEMBER_MASK_W-1:0] successor_members_r;
+  logic         [               3:0] successor_chunks_r;
+
+  // held word line of each die
+  logic         [      MAX_DIES-1:0] held_valid_r;
+  logic         [          WL_W-1:0] held_wl_r        [MAX_DIES];
+
+  // die read in progress
+  logic         [          WL_W-1:0] read_wl_r;
+  logic         [       PLANE_W-1:0] plane_r;
+  logic         [       LEVEL_W-1:0] level_r;
+  logic         [        SLOT_W-1:0] slot_r;
+  logic         [SLOTS_PER_PAGE-1:0] read_slots_r;
+  logic         [     AXI_ADDR_W-1:0] read_addr_r;
+  logic                              read_ok_r;
+  logic                              read_erased_r;
+  logic                              die_issue;
+
+  // summary being read
+  summary_header_t                   header_r;
+  logic         [               5:0] summary_index_r;
+  logic         [               5:0] summaries_r;
+  logic                              pad_drop_r;
+  logic         [               7:0] record_r;
+  logic         [      RECORD_W-1:0] entry_r;
+  map_record_t                       map_entry;
+  control_record_t                   control_entry;
+  logic                              lost_r;
+
+  // sequence bounds
+  logic         [         SEQ_W-1:0] index;
+  logic                              seen_r;
+  logic         [         SEQ_W-1:0] top_index_r;
+  logic         [    SORT_INDEX_W-1:0] sort_entries;
+
+  // retire marks
+  logic         [   BAD_INDEX_W-1:0] retire_index;
+  logic         [     AXI_ADDR_W-1:0] retire_word_r;
+  logic         [                6:0] retire_bit_r;
+  logic                              after_release_tail_r;
+
+  // tail check
+  logic         [ MEMBER_MASK_W-1:0] bad_r;
+  logic                              table_high_r;
+
+  // DRAM accesses
+  logic                              fetch_valid;
+  logic         [     AXI_ADDR_W-1:0] fetch_addr;
+  logic         [     AXI_LEN_W-1:0] fetch_len;
+  logic                              fetch_sent_r;
+  logic                              ar_take;
+  logic                              store_valid;
+  logic         [     AXI_ADDR_W-1:0] store_addr;
+  logic         [      RECORD_W-1:0] store_data;
+  logic                              aw_sent_r;
+  logic                              w_sent_r;
+  logic         [        PENDING_W-1:0] pending_r;
+  logic                              aw_take;
+  logic                              w_take;
+  logic         [        PENDING_W-1:0] issued;
+
+  assign map_entry = map_record_t'(entry_r);
+  assign control_entry = control_record_t'(entry_r);
+  assign index = map_entry.seq - i_s0;
+  assign retire_index = {control_entry.sb, control_entry.die, control_entry.plane};
+  assign sort_entries = {i_sort_size, 8'h00};
+
+  assign die_planes = members_r[{die_r, 2'b00}+:MAX_PLANES] & PLANES;
+  assign first_die = die_from(member_dies_r, '0);
+  assign next_die = die_from(member_dies_r, (DIE_W + 1)'(die_r) + 1'b1);
+
+  // die reads, one at a time
+  always_comb begin
+    o_die = '0;
+    o_die.die = die_r;
+    o_die.first = 1'b1;
+    o_die.last = 1'b1;
+    o_die.data = read_header(
+        die_r, '0, MAX_PLANES'(1'b1) << plane_r, sb_r, wl_page(read_wl_r, level_r), read_slots_r,
+        read_addr_r
+    );
+  end
+
+  assign o_die_valid = state_r == SCAN_READ && i_die_ready_bits[die_r] && !i_die_open[die_r];
+  assign die_issue = o_die_valid && i_die_ready;
+
+  // DRAM reads of headers, records and the bad-block table
+  always_comb begin
+    fetch_valid = 1'b0;
+    fetch_addr = page_address(i_summary_page);
+    fetch_len = '0;
+    if (state_r == SCAN_SUMMARY) begin
+      fetch_valid = read_ok_r;
+    end else if (state_r == SCAN_RECORD) begin
+      fetch_valid = record_r != header_r.records;
+      fetch_addr[ENTRY_BYTES_W+:8] = record_r + 1'b1;
+    end else if (state_r == SCAN_RETIRE_READ) begin
+      fetch_valid = 1'b1;
+      fetch_addr  = page_address(i_bad_block_page) + retire_word_r;
+    end else if (state_r == SCAN_TAIL_TABLE) begin
+      fetch_valid = 1'b1;
+      fetch_addr  = page_address(i_bad_block_page) + AXI_ADDR_W'({sb_r, 5'b00000});
+      fetch_len   = AXI_LEN_W'(1);
+    end
+  end
+
+  assign o_dram_ar_valid = fetch_valid && !fetch_sent_r;
+  assign o_dram_ar = '{tag: '0, addr: fetch_addr, len: fetch_len};
+  assign ar_take = o_dram_ar_valid && i_dram_ar_ready;
+
+  // DRAM writes of sort entries, retire marks and the clear
+  always_comb begin
+    store_valid = 1'b0;
+    store_addr = '0;
+    store_data = '0;
+    if (state_r == SCAN_RETIRE_WRITE) begin
+      store_valid = 1'b1;
+      store_addr  = page_address(i_bad_block_page) + retire_word_r;
+      store_data  = entry_r;
+    end else if (state_r == SCAN_SCATTER) begin
+      store_valid = 1'b1;
+      store_addr  = page_address(i_sort_page) + AXI_ADDR_W'({index, 4'h0});
+      store_data  = entry_r;
+    end
+  end
+
+  assign o_dram_aw_valid = (store_valid && !aw_sent_r) ||
+      (state_r == SCAN_CLEAR_ADDRESS && clear_left_r != '0);
+  always_comb begin
+    o_dram_aw = '{tag: '0, addr: store_addr, len: '0};
+    if (state_r == SCAN_CLEAR_ADDRESS) begin
+      o_dram_aw.addr = clear_addr_r;
+      o_dram_aw.len = AXI_LEN_W'(CLEAR_BEATS - 1);
+    end
+  end
+  assign o_dram_w_valid = (store_valid && !w_sent_r) || state_r == SCAN_CLEAR_DATA;
+  always_comb begin
+    o_dram_w = '{data: store_data, strb: '1, last: 1'b1};
+    if (state_r == SCAN_CLEAR_DATA) begin
+      o_dram_w.data = HOLE;
+      o_dram_w.last = clear_beat_r == 5'(unsigned'(CLEAR_BEATS - 1));
+    end
+  end
+  assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
+  assign w_take = o_dram_w_valid && i_dram_w_ready;
+  assign issued = PENDING_W'(aw_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SCAN_IDLE;
+      after_read_r <= SCAN_IDLE;
+      pass_r <= PASS_FIRST;
+      error_r <= 1'b0;
+      clear_left_r <= '0;
+      clear_addr_r <= '0;
+      clear_beat_r <= '0;
+      stream_r <= '0;
+      sb_r <= '0;
+      start_wl_r <= '0;
+      wl_r <= '0;
+      die_r <= '0;
+      nonerased_r <= 1'b0;
+      written_r <= '0;
+      successor_sb_r <= '0;
+      successor_chunks_r <= '0;
+      held_valid_r <= '0;
+      read_wl_r <= '0;
+      plane_r <= '0;
+      level_r <= '0;
+      slot_r <= '0;
+      read_slots_r <= '0;
+      read_addr_r <= '0;
+      read_ok_r <= 1'b0;
+      read_erased_r <= 1'b0;
+      summary_index_r <= '0;
+      summaries_r <= '0;
+      pad_drop_r <= 1'b0;
+      record_r <= '0;
+      lost_r <= 1'b0;
+      seen_r <= 1'b0;
+      top_index_r <= '0;
+      table_high_r <= 1'b0;
+      fetch_sent_r <= 1'b0;
+      aw_sent_r <= 1'b0;
+      w_sent_r <= 1'b0;
+      pending_r <= '0;
+      retire_word_r <= '0;
+      retire_bit_r <= '0;
+      after_release_tail_r <= 1'b0;
+      o_resume_sb <= '0;
+      o_resume_written <= '0;
+    end else begin
+      lost_r <= 1'b0;
+      pending_r <= pending_r + issued - PENDING_W'(i_dram_b_valid);
+      if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
+        error_r <= 1'b1;
+      end
+      if (ar_take) begin
+        fetch_sent_r <= 1'b1;
+      end
+      if (store_valid && aw_take) begin
+        aw_sent_r <= 1'b1;
+      end
+      if (store_valid && w_take) begin
+        w_sent_r <= 1'b1;
+      end
+
+      case (state_r)
+        SCAN_IDLE, SCAN_DONE, SCAN_FAIL: begin
+          if (i_start) begin
+            state_r <= SCAN_CLEAR_ADDRESS;
+            error_r <= 1'b0;
+            clear_left_r <= sort_entries;
+            clear_addr_r <= page_address(i_sort_page);
+            stream_r <= '0;
+            seen_r <= 1'b0;
+            top_index_r <= '0;
+          end else if (state_r != SCAN_IDLE) begin
+            state_r <= SCAN_IDLE;
+          end
+        end
+
+        // every sort entry starts as a hole
+        SCAN_CLEAR_ADDRESS: begin
+          clear_beat_r <= '0;
+          if (clear_left_r == '0) begin
+            state_r <= SCAN_STREAM;
+          end else if (aw_take) begin
+            state_r <= SCAN_CLEAR_DATA;
+          end
+        end
+
+        SCAN_CLEAR_DATA: begin
+          if (w_take) begin
+            clear_beat_r <= clear_beat_r + 1'b1;
+            if (o_dram_w.last) begin
+              state_r <= SCAN_CLEAR_ADDRESS;
+              clear_left_r <= clear_left_r - SORT_INDEX_W'(unsigned'(CLEAR_BEATS));
+              clear_addr_r <= clear_addr_r + AXI_ADDR_W'(unsigned'(CLEAR_BEATS * 16));
+            end
+          end
+        end
+
+        // each stream's chain from the root's position
+        SCAN_STREAM: begin
+          if (int'(stream_r) == STREAMS) begin
+            state_r <= SCAN_DRAIN;
+          end else if (!i_streams[stream_r].valid) begin
+            stream_r <= stream_r + 1'b1;
+          end else begin
+            state_r <= SCAN_SB_START;
+            sb_r <= i_streams[stream_r].sb;
+            members_r <= i_streams[stream_r].members;
+            start_wl_r <= i_streams[stream_r].wl;
+          end
+        end
+
+        SCAN_SB_START: begin
+          state_r <= SCAN_WL_START;
+          wl_r <= start_wl_r;
+          held_valid_r <= '0;
+          successor_chunks_r <= '0;
+          written_r <= '1;
+        end
+
+        SCAN_WL_START: begin
+          nonerased_r <= 1'b0;
+          die_r <= first_die[DIE_W-1:0];
+          state_r <= first_die[DIE_W] ? SCAN_TAIL_TABLE : SCAN_DIE;
+        end
+
+        // primary summary: highest member plane, upper page, slot 3
+        SCAN_DIE: begin
+          pass_r <= PASS_FIRST;
+          read_wl_r <= wl_r;
+          summary_index_r <= '0;
+          summaries_r <= 6'd1;
+          pad_drop_r <= 1'b0;
+          plane_r <= highest_plane(die_planes);
+          level_r <= UPPER;
+          slot_r <= 2'd3;
+          read_slots_r <= 4'b1000;
+          read_addr_r <= page_address(i_summary_page);
+          after_read_r <= SCAN_SUMMARY;
+          state_r <= SCAN_READ;
+        end
+
+        SCAN_READ: begin
+              read_ok_r <= 1'b1;
+          read_erased_r <= 1'b1;
+          if (die_issue) begin
+            state_r <= SCAN_READ_WAIT;
+          end
+        end
+
+        SCAN_READ_WAIT: begin
+          if (i_status_valid) begin
+            if (i_status.result != DIE_OK) begin
+              read_ok_r <= 1'b0;
+            end
+            if (i_status.result != DIE_ERASED) begin
+              read_erased_r <= 1'b0;
+            end
+            if (i_status.last) begin
+              state_r <= after_read_r;
+            end
+          end
+        end
+
+        // a summary slot has been read into the working page
+        SCAN_SUMMARY: begin
+          if (!read_ok_r) begin
+            if (read_erased_r && summary_index_r == '0) begin
+              state_r <= (pass_r == PASS_FIRST) ? SCAN_DIE_NEXT : SCAN_SUMMARY_NEXT;
+            end else begin
+              lost_r <= pass_r == PASS_FIRST;
+              if (pass_r == PASS_FIRST && summary_index_r == '0) begin
+                nonerased_r <= 1'b1;
+                written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ?
+                    (WL_W + 1)'(wl_r) : written_r;
+              end
+              state_r <= (summary_index_r == '0 && pass_r == PASS_FIRST) ? SCAN_DIE_NEXT :
+                  SCAN_SUMMARY_NEXT;
+            end
+          end else if (i_dram_r_valid) begin
+            fetch_sent_r <= 1'b0;
+            state_r <= SCAN_HEADER;
+          end
+        end
+
+        SCAN_HEADER: begin
+          record_r <= '0;
+          if (header_r.magic != SUMMARY_MAGIC || header_r.sb != sb_r ||
+              header_r.wl != read_wl_r || header_r.die != die_r ||
+              header_r.summary_index != summary_index_r) begin
+            lost_r <= pass_r == PASS_FIRST;
+            state_r <= (summary_index_r == '0 && pass_r == PASS_FIRST) ? SCAN_DIE_NEXT :
+                SCAN_SUMMARY_NEXT;
+          end else begin
+            state_r <= SCAN_RECORD;
+            if (summary_index_r == '0) begin
+              summaries_r <= header_r.summaries;
+              pad_drop_r <= header_r.mount_pad && header_r.previous_dropped;
+              if (pass_r == PASS_FIRST) begin
+                nonerased_r <= 1'b1;
+                written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ?
+                    (WL_W + 1)'(wl_r) : written_r;
+              end
+            end
+          end
+        end
+
+        SCAN_RECORD: begin
+          if (record_r == header_r.records) begin
+            state_r <= SCAN_SUMMARY_NEXT;
+          end else if (i_dram_r_valid) begin
+            fetch_sent_r <= 1'b0;
+            state_r <= SCAN_RECORD_TAKE;
+          end
+        end
+
+        // act on one record
+        SCAN_RECORD_TAKE: begin
+          record_r <= record_r + 1'b1;
+          state_r  <= SCAN_RECORD;
+          if (!map_entry.control) begin
+            if (pass_r == PASS_FIRST && index[SEQ_W-1] == 1'b0 &&
+                (!seen_r || index > top_index_r)) begin
+              seen_r <= 1'b1;
+              top_index_r <= index;
+            end
+            if (pass_r == PASS_RELEASE && index < SEQ_W'(sort_entries)) begin
+              state_r <= SCAN_SCATTER;
+            end
+          end else if (pass_r == PASS_FIRST) begin
+            if (control_entry.kind == CONTROL_OPEN && control_entry.stream == stream_r) begin
+              if (successor_chunks_r == '0 || control_entry.sb != successor_sb_r) begin
+                successor_chunks_r <= 4'b0001 << control_entry.chunk;
+              end else begin
+                successor_chunks_r <= successor_chunks_r | (4'b0001 << control_entry.chunk);
+              end
+              successor_sb_r <= control_entry.sb;
+              successor_members_r[{control_entry.chunk, 6'd0}+:64] <= control_entry.payload;
+            end else if (control_entry.kind == CONTROL_RETIRE) begin
+              state_r <= SCAN_RETIRE_READ;
+              retire_word_r <= AXI_ADDR_W'(retire_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
+              retire_bit_r <= retire_index[6:0];
+            end
+          end
+        end
+
+        // RETIRE sets the block's bit in the bad-block table
+        SCAN_RETIRE_READ: begin
+          if (fetch_sent_r && i_dram_r_valid) begin
+            fetch_sent_r <= 1'b0;
+            aw_sent_r <= 1'b0;
+            w_sent_r <= 1'b0;
+            state_r <= SCAN_RETIRE_WRITE;
+          end
+        end
+
+        SCAN_RETIRE_WRITE, SCAN_SCATTER: begin
+          if ((aw_sent_r || aw_take) && (w_sent_r || w_take)) begin
+            aw_sent_r <= 1'b0;
+            w_sent_r <= 1'b0;
+            state_r <= SCAN_RECORD;
+          end
+        end
+
+        // the next summary slot sits at the next lower member position
+        SCAN_SUMMARY_NEXT: begin
+          summary_index_r <= summary_index_r + 1'b1;
+          if (summary_index_r + 1'b1 < summaries_r) begin
+            state_r <= SCAN_READ;
+            after_read_r <= SCAN_SUMMARY;
+            if (slot_r != '0) begin
+              slot_r <= slot_r - 1'b1;
+              read_slots_r <= read_slots_r >> 1;
+            end else if (level_r != '0) begin
+              level_r <= level_r - 1'b1;
+              slot_r <= 2'd3;
+              read_slots_r <= 4'b1000;
+            end else begin
+              plane_r <= plane_below(die_planes, plane_r);
+              level_r <= UPPER;
+              slot_r <= 2'd3;
+              read_slots_r <= 4'b1000;
+            end
+          end else if (pass_r == PASS_FIRST) begin
+            state_r <= SCAN_DECIDE;
+          end else if (pass_r == PASS_RELEASE && after_release_tail_r) begin
+            state_r <= SCAN_TAIL_NEXT;
+          end else begin
+            held_wl_r[die_r] <= wl_r;
+            state_r <= SCAN_DIE_NEXT;
+          end
+        end
+
+        // this word line is held, and the one held before is released or dropped
+        SCAN_DECIDE: begin
+          held_valid_r[die_r] <= 1'b1;
+          if (held_valid_r[die_r] && !pad_drop_r) begin
+            pass_r <= PASS_RELEASE;
+            after_release_tail_r <= 1'b0;
+            read_wl_r <= held_wl_r[die_r];
+            summary_index_r <= '0;
+            summaries_r <= 6'd1;
+            plane_r <= highest_plane(die_planes);
+            level_r <= UPPER;
+            slot_r <= 2'd3;
+            read_slots_r <= 4'b1000;
+            after_read_r <= SCAN_SUMMARY;
+            state_r <= SCAN_READ;
+          end else begin
+            held_wl_r[die_r] <= wl_r;
+            state_r <= SCAN_DIE_NEXT;
+          end
+        end
+
+        SCAN_DIE_NEXT: begin
+          if (!next_die[DIE_W]) begin
+            die_r   <= next_die[DIE_W-1:0];
+            state_r <= SCAN_DIE;
+          end else if (!nonerased_r || wl_r == LAST_WL) begin
+            state_r <= SCAN_TAIL_TABLE;
+            table_high_r <= 1'b0;
+          end else begin
+            wl_r <= wl_r + 1'b1;
+            state_r <= SCAN_WL_START;
+          end
+        end
+
+        // tail check of every held word line
+        SCAN_TAIL_TABLE: begin
+          if (fetch_sent_r && i_dram_r_valid) begin
+            table_high_r <= 1'b1;
+            if (i_dram_r.resp != AXI_RESP_OKAY) begin
+              error_r <= 1'b1;
+            end
+            if (i_dram_r.last) begin
+              fetch_sent_r <= 1'b0;
+              die_r <= first_die[DIE_W-1:0];
+              state_r <= SCAN_TAIL_DIE;
+            end
+          end
+        end
+
+        SCAN_TAIL_DIE: begin
+          if (!held_valid_r[die_r] || (bad_r[{die_r, 2'b00}+:MAX_PLANES] & die_planes) != '0) begin
+            state_r <= SCAN_TAIL_NEXT;
+          end else begin
+            pass_r <= PASS_TAIL;
+            read_wl_r <= held_wl_r[die_r];
+            plane_r <= lowest_plane(die_planes);
+            level_r <= '0;
+            read_slots_r <= '1;
+            read_addr_r <= page_address(i_tail_page);
+            after_read_r <= SCAN_TAIL_PAGE;
+            state_r <= SCAN_READ;
+          end
+        end
+
+        // full read, page by page, then the records are released
+        SCAN_TAIL_PAGE: begin
+          if (!read_ok_r) begin
+            state_r <= SCAN_TAIL_NEXT;
+          end else if (level_r != UPPER) begin
+            level_r <= level_r + 1'b1;
+            state_r <= SCAN_READ;
+          end else if (plane_after(die_planes, plane_r) != plane_r) begin
+            plane_r <= plane_after(die_planes, plane_r);
+            level_r <= '0;
+            state_r <= SCAN_READ;
+          end else begin
+            pass_r <= PASS_RELEASE;
+            after_release_tail_r <= 1'b1;
+            summary_index_r <= '0;
+            summaries_r <= 6'd1;
+            plane_r <= highest_plane(die_planes);
+            level_r <= UPPER;
+            slot_r <= 2'd3;
+            read_slots_r <= 4'b1000;
+            read_addr_r <= page_address(i_summary_page);
+            after_read_r <= SCAN_SUMMARY;
+            state_r <= SCAN_READ;
+          end
+        end
+
+        SCAN_TAIL_NEXT: begin
+          if (!next_die[DIE_W]) begin
+            die_r   <= next_die[DIE_W-1:0];
+            state_r <= SCAN_TAIL_DIE;
+          end else begin
+            state_r <= SCAN_SB_END;
+          end
+        end
+
+        // protect the superblock, then follow the successor or end the chain
+        SCAN_SB_END: begin
+          if (i_protect_ready) begin
+            if (successor_chunks_r == 4'b1111) begin
+              sb_r <= successor_sb_r;
+              members_r <= successor_members_r;
+              start_wl_r <= '0;
+              state_r <= SCAN_SB_START;
+            end else begin
+              o_resume_sb[stream_r] <= sb_r;
+              o_resume_written[stream_r] <= written_r;
+              stream_r <= stream_r + 1'b1;
+              state_r <= SCAN_STREAM;
+            end
+          end
+        end
+
+        SCAN_DRAIN: begin
+          if (pending_r == '0 && !i_dram_b_valid) begin
+            state_r <= error_r ? SCAN_FAIL : SCAN_DONE;
+          end
+        end
+
+        default: state_r <= SCAN_IDLE;
+      endcase
+    end
+  end
+
+  // summary header, record and bad-block words
+  always_ff @(posedge i_clk) begin
+    if (state_r == SCAN_SUMMARY && read_ok_r && i_dram_r_valid) begin
+      header_r <= summary_header_t'(i_dram_r.data);
+    end
+    if ((state_r == SCAN_RECORD || state_r == SCAN_RETIRE_READ) && i_dram_r_valid) begin
+      entry_r <= i_dram_r.data;
+    end
+    if (state_r == SCAN_RETIRE_READ && i_dram_r_valid) begin
+      entry_r <= i_dram_r.data | (RECORD_W'(1'b1) << retire_bit_r);
+    end
+    if (state_r == SCAN_TAIL_TABLE && i_dram_r_valid) begin
+      if (!table_high_r) begin
+        bad_r[AXI_DATA_W-1:0] <= i_dram_r.data;
+      end else begin
+        bad_r[MEMBER_MASK_W-1:AXI_DATA_W] <= i_dram_r.data;
+      end
+    end
+    if (state_r == SCAN_SB_START) begin
+      for (int die = 0; die < MAX_DIES; die++) begin
+        member_dies_r[die] <= PRESENT[die] && (members_r[die*MAX_PLANES+:MAX_PLANES] & PLANES) != '0;
+      end
+    end
+  end
+
+  assign o_done = state_r == SCAN_DONE;
+  assign o_fail = state_r == SCAN_FAIL;
+  assign o_summary_lost = lost_r;
+  assign o_seq_resume = seen_r ? i_s0 + top_index_r + 1'b1 : i_s0;
+  assign o_protect_valid = state_r == SCAN_SB_END;
+  assign o_protect_sb = sb_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_die_valid |-> die_planes[plane_r])
+  else $error("scan read of a plane outside the member mask");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_status_valid |-> state_r == SCAN_READ_WAIT)
+  else $error("die status while no scan read is outstanding");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_r_valid |-> fetch_sent_r)
+  else $error("DRAM read data while no scan read is outstanding");
+`endif
+
+endmodule
