@@ -47,6 +47,9 @@ module dcf_mount
     output root_cursor_t                        o_cursor,
     output logic                                o_committed_load,
     output checkpoint_info_t                    o_committed,
+    output logic                                o_replay_valid,
+    input  logic                                i_replay_ready,
+    output valid_op_t                           o_replay,
     output logic                                o_seq_load,
     output logic             [       SEQ_W-1:0] o_seq_start,
     output logic                                o_resume_load,
@@ -61,14 +64,15 @@ module dcf_mount
   localparam int ENTRY_BYTES_W = 4;
   localparam int INFO_W = 5;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     MOUNT_IDLE,
     MOUNT_ROOT,
     MOUNT_INFO_ASK,
     MOUNT_INFO_TAKE,
     MOUNT_LOAD,
     MOUNT_SCAN,
-    MOUNT_SCANNED,
+    MOUNT_REPLAY,
+    MOUNT_REPLAYED,
     MOUNT_FAIL
   } mount_state_e;
 
@@ -109,6 +113,20 @@ module dcf_mount
   logic             [       SB_W-1:0] scan_protect_sb;
   logic                             summary_lost;
   logic             [      SEQ_W-1:0] seq_resume;
+  logic             [      SEQ_W-1:0] replay_count;
+
+  // replay
+  logic                             replay_done;
+  logic                             replay_fail;
+  logic                             replay_ar_valid;
+  dram_cmd_t                        replay_ar;
+  logic                             replay_aw_valid;
+  dram_cmd_t                        replay_aw;
+  logic                             replay_w_valid;
+  dram_wbeat_t                      replay_w;
+  logic                             replay_op_valid;
+  dram_cmd_t                        scan_aw;
+  dram_wbeat_t                      scan_w;
   logic [STREAMS-1:0][SB_W-1:0] resume_sb;
   logic [STREAMS-1:0][WL_W:0] resume_written;
 
@@ -237,6 +255,7 @@ module dcf_mount
       .o_fail          (scan_fail),
       .o_summary_lost  (summary_lost),
       .o_seq_resume    (seq_resume),
+      .o_replay_count  (replay_count),
       .o_resume_sb     (resume_sb),
       .o_resume_written(resume_written),
       .o_protect_valid (scan_protect_valid),
@@ -256,17 +275,48 @@ module dcf_mount
       .i_dram_r        (i_dram_r),
       .o_dram_aw_valid (scan_aw_valid),
       .i_dram_aw_ready (i_dram_aw_ready),
-      .o_dram_aw       (o_dram_aw),
+      .o_dram_aw       (scan_aw),
       .o_dram_w_valid  (scan_w_valid),
       .i_dram_w_ready  (i_dram_w_ready),
-      .o_dram_w        (o_dram_w),
-      .i_dram_b_valid  (i_dram_b_valid),
+      .o_dram_w        (scan_w),
+      .i_dram_b_valid  (i_dram_b_valid && state_r == MOUNT_SCAN),
       .i_dram_b        (i_dram_b)
   );
 
+  dcf_mount_replay u_replay (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (state_r == MOUNT_SCAN && scan_done),
+      .i_s0           (committed_r.s0),
+      .i_count        (replay_count),
+      .i_sort_page    (i_config.sort_base),
+      .i_map_page     (i_config.map_base),
+      .o_done         (replay_done),
+      .o_fail         (replay_fail),
+      .o_replay_valid (replay_op_valid),
+      .i_replay_ready (i_replay_ready),
+      .o_replay       (o_replay),
+      .o_dram_ar_valid(replay_ar_valid),
+      .i_dram_ar_ready(i_dram_ar_ready),
+      .o_dram_ar      (replay_ar),
+      .i_dram_r_valid (i_dram_r_valid && state_r == MOUNT_REPLAY),
+      .i_dram_r       (i_dram_r),
+      .o_dram_aw_valid(replay_aw_valid),
+      .i_dram_aw_ready(i_dram_aw_ready),
+      .o_dram_aw      (replay_aw),
+      .o_dram_w_valid (replay_w_valid),
+      .i_dram_w_ready (i_dram_w_ready),
+      .o_dram_w       (replay_w),
+      .i_dram_b_valid (i_dram_b_valid && state_r == MOUNT_REPLAY),
+      .i_dram_b       (i_dram_b)
+  );
+
   // no transfer while in reset
-  assign o_dram_aw_valid = scan_aw_valid && i_rst_n;
-  assign o_dram_w_valid = scan_w_valid && i_rst_n;
+  assign o_dram_aw_valid = (state_r == MOUNT_REPLAY ? replay_aw_valid : scan_aw_valid) && i_rst_n;
+  assign o_dram_aw = state_r == MOUNT_REPLAY ? replay_aw : scan_aw;
+  assign o_dram_w_valid = (state_r == MOUNT_REPLAY ? replay_w_valid : scan_w_valid) && i_rst_n;
+  assign o_dram_w = state_r == MOUNT_REPLAY ? replay_w : scan_w;
+  assign o_replay_valid = replay_op_valid && i_rst_n;
   assign o_dram_b_ready = i_rst_n;
   assign o_protect_valid = scan_protect_valid && i_rst_n;
   assign o_protect = '{kind: SB_UPDATE_PROTECT, sb: scan_protect_sb, state: SB_FREE};
@@ -302,7 +352,11 @@ module dcf_mount
         o_dram_ar_valid = scan_ar_valid;
         o_dram_ar = scan_ar;
       end
-      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_SCANNED, MOUNT_FAIL: ;
+      MOUNT_REPLAY: begin
+        o_dram_ar_valid = replay_ar_valid;
+        o_dram_ar = replay_ar;
+      end
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_REPLAYED, MOUNT_FAIL: ;
       default: ;
     endcase
     o_dram_ar.tag = DRAM_TAG_W'(0);
@@ -414,9 +468,7 @@ module dcf_mount
 
         MOUNT_SCAN: begin
           if (scan_done) begin
-            state_r <= MOUNT_SCANNED;
-            seq_load_r <= 1'b1;
-            resume_load_r <= 1'b1;
+            state_r <= MOUNT_REPLAY;
           end else if (scan_fail) begin
             state_r <= MOUNT_FAIL;
             cause_r <= FATAL_CHECKPOINT_READ;
@@ -424,7 +476,19 @@ module dcf_mount
           end
         end
 
-        MOUNT_SCANNED: ;
+        MOUNT_REPLAY: begin
+          if (replay_done) begin
+            state_r <= MOUNT_REPLAYED;
+            seq_load_r <= 1'b1;
+            resume_load_r <= 1'b1;
+          end else if (replay_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= FATAL_CHECKPOINT_READ;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        MOUNT_REPLAYED: ;
         default: ;
       endcase
     end

@@ -20,6 +20,7 @@ module dcf_mount_scan
     output logic                                 o_fail,
     output logic                                 o_summary_lost,
     output logic             [        SEQ_W-1:0] o_seq_resume,
+    output logic             [        SEQ_W-1:0] o_replay_count,
     output logic             [STREAMS-1:0][SB_W-1:0] o_resume_sb,
     output logic             [STREAMS-1:0][WL_W:0] o_resume_written,
     output logic                                 o_protect_valid,
@@ -718,6 +719,8 @@ module dcf_mount_scan
   assign o_fail = state_r == SCAN_FAIL;
   assign o_summary_lost = lost_r;
   assign o_seq_resume = seen_r ? i_s0 + top_index_r + 1'b1 : i_s0;
+  assign o_replay_count = !seen_r ? '0 :
+      (top_index_r < SEQ_W'(sort_entries)) ? top_index_r + 1'b1 : SEQ_W'(sort_entries);
   assign o_protect_valid = state_r == SCAN_SB_END;
   assign o_protect_sb = sb_r;
 

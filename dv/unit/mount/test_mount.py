@@ -133,7 +133,8 @@ class Bench:
             ("scratch_page", SCRATCH_PAGE),
         ):
             getattr(dut, name).value = value
-        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "protect_ready"):
+        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "protect_ready",
+                     "replay_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start(start_high=False))
@@ -150,6 +151,7 @@ class Bench:
         self.committed = []
         self.protected = []
         self.seq_loads = []
+        self.replays = []
         self.resumes = []
         self.lost = 0
         self.ready_probability = 0.7
@@ -180,6 +182,7 @@ class Bench:
             dut.die_ready_bits.value = ready_bits
             dut.die_ready.value = 1
             dut.protect_ready.value = int(random.random() < 0.5)
+            dut.replay_ready.value = int(random.random() < 0.6)
 
             # present the oldest due status, after its slot is in DRAM
             if status_up is None:
@@ -221,6 +224,11 @@ class Bench:
                 assert int(dut.protect_kind.value) == SB_UPDATE_PROTECT, "superblock update that is not a protect"
                 self.protected.append(int(dut.protect_sb.value))
             self.lost += int(dut.summary_lost.value)
+            if int(dut.replay_valid.value) and int(dut.replay_ready.value):
+                value = int(dut.replay.value)
+                clear, set_ = field(value, 63, 63), field(value, 31, 31)
+                self.replays.append((clear, field(value, 62, 32) if clear else 0, set_,
+                                     field(value, 30, 0) if set_ else 0))
             if int(dut.seq_load.value):
                 self.seq_loads.append(int(dut.seq_start.value))
             if int(dut.resume_load.value):
@@ -328,13 +336,19 @@ def place_roots(bench, roots, excluded_dies, checkpoint, spoil_excluded):
                     bench.nand.spoil(die, 0, root_sb, 3 * wl, 0)
 
 
-def place_image(bench, checkpoint, zero_parts=()):
+def place_image(bench, checkpoint, zero_parts=(), map_entries=None):
     g = bench.g
     expected = {}
     flat = []
     for name, base, slots in image_parts(g):
         for index in range(slots):
             data = bytes(PAGE) if name in zero_parts else random.randbytes(PAGE)
+            if name == "map" and map_entries is not None:
+                page = bytearray(PAGE)
+                for lba, entry in map_entries.items():
+                    if lba // 1024 == index:
+                        page[4 * (lba % 1024):4 * (lba % 1024) + 4] = entry.to_bytes(4, "little")
+                data = bytes(page)
             expected[base + PAGE * index] = data
             flat.append(data)
     pages = list(image_pages(g, checkpoint["sbs"]))
@@ -640,6 +654,11 @@ def scan_scenario(bench, s0):
     # die 2 resumed after a dropped tail: the mount pad drops word line 0 of that die
     journal.write(0, 14, successor_members, 1, 2, [], mount_pad=True, dropped=True)
 
+    # LBA 3 is mapped to MAPPED_PPA in the image, and two records change it from another PPA
+    journal.write(1, 12, cold_members, 0, 2, [map_record(next(seq), 3, STALE_PPA, FIRST_PPA),
+                                              map_record(next(seq), 3, FIRST_PPA, 0),
+                                              map_record(next(seq), 4, 0, FIRST_PPA + 4)])
+
     # cold stream: superblock 12, with an unreadable summary and a word line of two summary slots
     journal.write(1, 12, cold_members, 0, 0, records(2), kept=False, summary_unreadable=True)
     journal.write(1, 12, cold_members, 0, 1, records(2))
@@ -650,6 +669,31 @@ def scan_scenario(bench, s0):
     # wrote nothing in 13 and continues at word line 1, each after a mount pad.
     resume = [(1, 14, 3), (1, 12, 3), (1, 13, 1)]
     return journal, {"resume": resume, "protected": [11, 14, 12, 13], "lost": 1}
+
+
+MAPPED_PPA = 0x0123_4567
+STALE_PPA = 0x0200_0010
+FIRST_PPA = 0x0300_0020
+
+
+def mapped(entry):
+    return entry != 0 and not entry >> 31
+
+
+def reference_replay(records, image):
+    """Replay in sequence order (design specification, Replay): the bitmap operations and the final map."""
+    entries = dict(image)
+    operations = []
+    for record in sorted(records, key=lambda value: value >> 96):
+        lba, previous, desired = record >> 64 & (2**31 - 1), record >> 32 & (2**32 - 1), record & (2**32 - 1)
+        current = entries.get(lba, 0)
+        if mapped(previous):
+            operations.append((1, previous & (2**31 - 1), 0, 0))
+        if mapped(current) or mapped(desired):
+            operations.append((int(mapped(current)), current & (2**31 - 1) if mapped(current) else 0,
+                               int(mapped(desired)), desired & (2**31 - 1) if mapped(desired) else 0))
+        entries[lba] = desired
+    return operations, entries
 
 
 def scan_checkpoint():
@@ -671,7 +715,8 @@ async def scan_chains_tails_and_sort_area(dut):
     checkpoint = scan_checkpoint()
     roots, excluded = standard_roots()
     place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
-    place_image(bench, checkpoint, zero_parts=("bad blocks",))
+    image_map = {3: MAPPED_PPA}
+    place_image(bench, checkpoint, zero_parts=("bad blocks",), map_entries=image_map)
     s0 = checkpoint["s0"]
     journal, outcome = scan_scenario(bench, s0)
 
@@ -685,9 +730,8 @@ async def scan_chains_tails_and_sort_area(dut):
     assert len(sorted_kept) > 300 and len(dropped_in_range) >= 6, "scenario lost its kept or dropped records"
     assert s0 + 20 not in sorted_kept and s0 + 5 in sorted_kept and not set(dropped_in_range) & set(sorted_kept)
 
-    await bench.run(lambda: len(bench.protected) == len(outcome["protected"]) or "fail" in bench.events,
-                    limit=2_000_000)
-    await ClockCycles(dut.clk, 300, rising=False)
+    await bench.run(lambda: bench.seq_loads or "fail" in bench.events, limit=2_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
     assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
     assert bench.protected == outcome["protected"], bench.protected
     assert bench.lost == outcome["lost"], f"{bench.lost} summaries reported lost"
@@ -706,6 +750,15 @@ async def scan_chains_tails_and_sort_area(dut):
     newest = max(record >> 96 for record in journal.kept + journal.dropped)
     assert bench.seq_loads == [newest + 1], (bench.seq_loads, newest)
     assert bench.resumes == [outcome["resume"]], bench.resumes
+
+    # replay in sequence order over the holes, records below S0 left out
+    operations, entries = reference_replay(sorted_kept.values(), image_map)
+    assert bench.replays == operations, "replay bitmap operations differ"
+    assert any(op[0] and op[1] == MAPPED_PPA for op in operations), "the orphan case was not exercised"
+    map_image = bench.ram.mem.read(MAP_PAGE * PAGE, 4 * 2048)
+    for lba in range(2048):
+        got = int.from_bytes(map_image[4 * lba:4 * lba + 4], "little")
+        assert got == entries.get(lba, 0), f"map entry of LBA {lba} is {got:#x}"
 
     # the retire mark reached the bad-block table
     bit = 14 * 256 + 1 * 4 + 1

@@ -1,0 +1,246 @@
+module dcf_mount_replay
+  import dcf_pkg::*;
+  import dcf_mount_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_start,
+    input  logic        [     SEQ_W-1:0] i_s0,
+    input  logic        [     SEQ_W-1:0] i_count,
+    input  logic        [DRAM_PAGE_W-1:0] i_sort_page,
+    input  logic        [DRAM_PAGE_W-1:0] i_map_page,
+    output logic                         o_done,
+    output logic                         o_fail,
+    output logic                         o_replay_valid,
+    input  logic                         i_replay_ready,
+    output valid_op_t                    o_replay,
+    output logic                         o_dram_ar_valid,
+    input  logic                         i_dram_ar_ready,
+    output dram_cmd_t                    o_dram_ar,
+    input  logic                         i_dram_r_valid,
+    input  dram_rbeat_t                  i_dram_r,
+    output logic                         o_dram_aw_valid,
+    input  logic                         i_dram_aw_ready,
+    output dram_cmd_t                    o_dram_aw,
+    output logic                         o_dram_w_valid,
+    input  logic                         i_dram_w_ready,
+    output dram_wbeat_t                  o_dram_w,
+    input  logic                         i_dram_b_valid,
+    input  dram_bresp_t                  i_dram_b
+);
+
+  localparam int PENDING_W = 8;
+  localparam int MAP_WORD_ENTRIES_W = 2;
+
+  typedef enum logic [3:0] {
+    REPLAY_IDLE,
+    REPLAY_NEXT,
+    REPLAY_ENTRY,
+    REPLAY_CHECK,
+    REPLAY_MAP,
+    REPLAY_CLEAR_OLD,
+    REPLAY_APPLY,
+    REPLAY_WRITE,
+    REPLAY_DRAIN,
+    REPLAY_DONE,
+    REPLAY_FAIL
+  } replay_state_e;
+
+  replay_state_e                   state_r;
+  logic                            error_r;
+  logic          [      SEQ_W-1:0] index_r;
+  logic          [      SEQ_W-1:0] expected_seq_r;
+  logic                            sent_r;
+  logic                            aw_sent_r;
+  logic                            w_sent_r;
+  logic          [  PENDING_W-1:0] pending_r;
+
+  map_record_t                     record_r;
+  logic          [ AXI_DATA_W-1:0] word_r;
+  entry_t                          current;
+  logic          [ AXI_ADDR_W-1:0] map_word;
+  logic          [ AXI_DATA_W-1:0] written;
+  logic                            old_mapped;
+  logic                            current_mapped;
+  logic                            new_mapped;
+  logic                            aw_take;
+  logic                            w_take;
+
+  function automatic logic mapped(input entry_t entry);
+    return entry != ENTRY_UNMAPPED && !entry.poison;
+  endfunction
+
+  assign current = word_r[{record_r.lba[MAP_WORD_ENTRIES_W-1:0], 5'd0}+:ENTRY_W];
+  assign map_word = page_address(i_map_page) +
+      AXI_ADDR_W'({record_r.lba[30:MAP_WORD_ENTRIES_W], 4'h0});
+  assign old_mapped = mapped(record_r.previous);
+  assign current_mapped = mapped(current);
+  assign new_mapped = mapped(record_r.desired);
+
+  always_comb begin
+    written = word_r;
+    written[{record_r.lba[MAP_WORD_ENTRIES_W-1:0], 5'd0}+:ENTRY_W] = record_r.desired;
+  end
+
+  // sort entry, then the map word that holds its LBA
+  always_comb begin
+    o_dram_ar = '0;
+    o_dram_ar_valid = 1'b0;
+    if (state_r == REPLAY_ENTRY) begin
+      o_dram_ar_valid = !sent_r;
+      o_dram_ar.addr = page_address(i_sort_page) + AXI_ADDR_W'({index_r, 4'h0});
+    end else if (state_r == REPLAY_MAP) begin
+      o_dram_ar_valid = !sent_r;
+      o_dram_ar.addr = map_word;
+    end
+  end
+
+  // old PPA first, then the PPA the map holds and the new one
+  always_comb begin
+    o_replay = '0;
+    o_replay_valid = 1'b0;
+    if (state_r == REPLAY_CLEAR_OLD) begin
+      o_replay_valid = old_mapped;
+      o_replay.clear = 1'b1;
+      o_replay.clear_ppa = record_r.previous.ppa;
+    end else if (state_r == REPLAY_APPLY) begin
+      o_replay_valid = current_mapped || new_mapped;
+      o_replay.clear = current_mapped;
+      o_replay.clear_ppa = current.ppa;
+      o_replay.set = new_mapped;
+      o_replay.set_ppa = record_r.desired.ppa;
+    end
+  end
+
+  assign o_dram_aw_valid = state_r == REPLAY_WRITE && !aw_sent_r;
+  assign o_dram_aw = '{tag: '0, addr: map_word, len: '0};
+  assign o_dram_w_valid = state_r == REPLAY_WRITE && !w_sent_r;
+  assign o_dram_w = '{data: written, strb: '1, last: 1'b1};
+  assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
+  assign w_take = o_dram_w_valid && i_dram_w_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= REPLAY_IDLE;
+      error_r <= 1'b0;
+      index_r <= '0;
+      expected_seq_r <= '0;
+      sent_r <= 1'b0;
+      aw_sent_r <= 1'b0;
+      w_sent_r <= 1'b0;
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_r + PENDING_W'(aw_take) - PENDING_W'(i_dram_b_valid);
+      if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
+        error_r <= 1'b1;
+      end
+      if (o_dram_ar_valid && i_dram_ar_ready) begin
+        sent_r <= 1'b1;
+      end
+      if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
+        error_r <= 1'b1;
+      end
+
+      case (state_r)
+        REPLAY_IDLE, REPLAY_DONE, REPLAY_FAIL: begin
+          if (i_start) begin
+            state_r <= REPLAY_NEXT;
+            error_r <= 1'b0;
+            index_r <= '0;
+            expected_seq_r <= i_s0;
+          end else if (state_r != REPLAY_IDLE) begin
+            state_r <= REPLAY_IDLE;
+          end
+        end
+
+        REPLAY_NEXT: begin
+          sent_r <= 1'b0;
+          state_r <= (index_r == i_count || error_r) ? REPLAY_DRAIN : REPLAY_ENTRY;
+        end
+
+        REPLAY_ENTRY: begin
+          if (sent_r && i_dram_r_valid) begin
+            sent_r  <= 1'b0;
+            state_r <= REPLAY_CHECK;
+          end
+        end
+
+        // a hole has the control bit set or the wrong sequence number
+        REPLAY_CHECK: begin
+          if (!record_r.control && record_r.seq == expected_seq_r) begin
+            state_r <= REPLAY_MAP;
+          end else begin
+            state_r <= REPLAY_NEXT;
+            index_r <= index_r + 1'b1;
+            expected_seq_r <= expected_seq_r + 1'b1;
+          end
+        end
+
+        REPLAY_MAP: begin
+          if (sent_r && i_dram_r_valid) begin
+            sent_r  <= 1'b0;
+            state_r <= REPLAY_CLEAR_OLD;
+          end
+        end
+
+        REPLAY_CLEAR_OLD: begin
+          if (!o_replay_valid || i_replay_ready) begin
+            state_r <= REPLAY_APPLY;
+          end
+        end
+
+        REPLAY_APPLY: begin
+          if (!o_replay_valid || i_replay_ready) begin
+            state_r   <= REPLAY_WRITE;
+            aw_sent_r <= 1'b0;
+            w_sent_r  <= 1'b0;
+          end
+        end
+
+        REPLAY_WRITE: begin
+          if (aw_take) begin
+            aw_sent_r <= 1'b1;
+          end
+          if (w_take) begin
+            w_sent_r <= 1'b1;
+          end
+          if ((aw_sent_r || aw_take) && (w_sent_r || w_take)) begin
+            state_r <= REPLAY_NEXT;
+            index_r <= index_r + 1'b1;
+            expected_seq_r <= expected_seq_r + 1'b1;
+          end
+        end
+
+        REPLAY_DRAIN: begin
+          if (pending_r == '0 && !i_dram_b_valid) begin
+            state_r <= error_r ? REPLAY_FAIL : REPLAY_DONE;
+          end
+        end
+
+        default: state_r <= REPLAY_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == REPLAY_ENTRY && i_dram_r_valid) begin
+      record_r <= map_record_t'(i_dram_r.data);
+    end
+    if (state_r == REPLAY_MAP && i_dram_r_valid) begin
+      word_r <= i_dram_r.data;
+    end
+  end
+
+  assign o_done = state_r == REPLAY_DONE;
+  assign o_fail = state_r == REPLAY_FAIL;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_valid && !i_replay_ready |=> o_replay_valid && $stable(o_replay))
+  else $error("replay operation withdrawn before it was taken");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_r_valid |-> sent_r)
+  else $error("DRAM read data while no replay read is outstanding");
+`endif
+
+endmodule
