@@ -54,9 +54,9 @@ module dcf_mount
     output logic             [       SEQ_W-1:0] o_seq_start,
     output logic                                o_resume_load,
     output stream_position_t [     STREAMS-1:0] o_resume,
-    output logic                                o_protect_valid,
-    input  logic                                i_protect_ready,
-    output sb_update_t                          o_protect
+    output logic                                o_rebuild_valid,
+    input  logic                                i_rebuild_ready,
+    output sb_report_t                          o_rebuild
 );
 
   localparam logic [AXI_ID_W-1:0] MOUNT_ID = {~AXI_ID_MAP_CACHE, DRAM_CLIENT_MOUNT, 2'b00};
@@ -72,7 +72,8 @@ module dcf_mount
     MOUNT_LOAD,
     MOUNT_SCAN,
     MOUNT_REPLAY,
-    MOUNT_REPLAYED,
+    MOUNT_REBUILD,
+    MOUNT_REBUILT,
     MOUNT_FAIL
   } mount_state_e;
 
@@ -125,6 +126,15 @@ module dcf_mount
   logic                             replay_w_valid;
   dram_wbeat_t                      replay_w;
   logic                             replay_op_valid;
+
+  // rebuild
+  logic             [    MAX_SBS-1:0] scanned_r;
+  logic             [    STREAMS-1:0] resume_open;
+  logic                             rebuild_done;
+  logic                             rebuild_fail;
+  logic                             rebuild_valid;
+  logic                             rebuild_ar_valid;
+  dram_cmd_t                        rebuild_ar;
   dram_cmd_t                        scan_aw;
   dram_wbeat_t                      scan_w;
   logic [STREAMS-1:0][SB_W-1:0] resume_sb;
@@ -259,7 +269,7 @@ module dcf_mount
       .o_resume_sb     (resume_sb),
       .o_resume_written(resume_written),
       .o_protect_valid (scan_protect_valid),
-      .i_protect_ready (i_protect_ready),
+      .i_protect_ready (1'b1),
       .o_protect_sb    (scan_protect_sb),
       .o_die_valid     (scan_die_valid),
       .i_die_ready     (i_die_ready),
@@ -318,8 +328,52 @@ module dcf_mount
   assign o_dram_w = state_r == MOUNT_REPLAY ? replay_w : scan_w;
   assign o_replay_valid = replay_op_valid && i_rst_n;
   assign o_dram_b_ready = i_rst_n;
-  assign o_protect_valid = scan_protect_valid && i_rst_n;
-  assign o_protect = '{kind: SB_UPDATE_PROTECT, sb: scan_protect_sb, state: SB_FREE};
+
+  // scanned superblocks, protected by the rebuild
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scanned_r <= '0;
+    end else if (root_start) begin
+      scanned_r <= '0;
+    end else if (scan_protect_valid) begin
+      scanned_r[scan_protect_sb] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      resume_open[stream] = o_resume[stream].open;
+    end
+  end
+
+  dcf_mount_rebuild #(
+      .NUM_DIES(NUM_DIES),
+      .NUM_SBS (NUM_SBS),
+      .NUM_WLS (NUM_WLS)
+  ) u_rebuild (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (state_r == MOUNT_REPLAY && replay_done),
+      .i_bitmap_page   (i_config.bitmap_base),
+      .i_table_page    (i_config.scratch_base),
+      .i_sbs_used      (committed_r.sbs_used),
+      .i_checkpoint_sbs(committed_r.sbs),
+      .i_scanned       (scanned_r),
+      .i_resume_open   (resume_open),
+      .i_resume_sb     (resume_sb),
+      .o_done          (rebuild_done),
+      .o_fail          (rebuild_fail),
+      .o_rebuild_valid (rebuild_valid),
+      .i_rebuild_ready (i_rebuild_ready),
+      .o_rebuild       (o_rebuild),
+      .o_dram_ar_valid (rebuild_ar_valid),
+      .i_dram_ar_ready (i_dram_ar_ready),
+      .o_dram_ar       (rebuild_ar),
+      .i_dram_r_valid  (i_dram_r_valid && state_r == MOUNT_REBUILD),
+      .i_dram_r        (i_dram_r)
+  );
+
+  assign o_rebuild_valid = rebuild_valid && i_rst_n;
 
   // die and DRAM clients of the running step
   always_comb begin
@@ -356,7 +410,11 @@ module dcf_mount
         o_dram_ar_valid = replay_ar_valid;
         o_dram_ar = replay_ar;
       end
-      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_REPLAYED, MOUNT_FAIL: ;
+      MOUNT_REBUILD: begin
+        o_dram_ar_valid = rebuild_ar_valid;
+        o_dram_ar = rebuild_ar;
+      end
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_REBUILT, MOUNT_FAIL: ;
       default: ;
     endcase
     o_dram_ar.tag = DRAM_TAG_W'(0);
@@ -478,9 +536,7 @@ module dcf_mount
 
         MOUNT_REPLAY: begin
           if (replay_done) begin
-            state_r <= MOUNT_REPLAYED;
-            seq_load_r <= 1'b1;
-            resume_load_r <= 1'b1;
+            state_r <= MOUNT_REBUILD;
           end else if (replay_fail) begin
             state_r <= MOUNT_FAIL;
             cause_r <= FATAL_CHECKPOINT_READ;
@@ -488,7 +544,19 @@ module dcf_mount
           end
         end
 
-        MOUNT_REPLAYED: ;
+        MOUNT_REBUILD: begin
+          if (rebuild_done) begin
+            state_r <= MOUNT_REBUILT;
+            seq_load_r <= 1'b1;
+            resume_load_r <= 1'b1;
+          end else if (rebuild_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= FATAL_CHECKPOINT_READ;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        MOUNT_REBUILT: ;
         default: ;
       endcase
     end

@@ -45,10 +45,9 @@ module tb_mount
     output logic [              SEQ_W-1:0] seq_start,
     output logic                           resume_load,
     output logic [$bits(stream_position_t)*STREAMS-1:0] resume,
-    output logic                           protect_valid,
-    input  logic                           protect_ready,
-    output logic [               SB_W-1:0] protect_sb,
-    output logic [                    1:0] protect_kind,
+    output logic                           rebuild_valid,
+    input  logic                           rebuild_ready,
+    output logic [  $bits(sb_report_t)-1:0] rebuild,
     output logic [   AXI_ID_W-1:0] axi_awid,
     output logic [ AXI_ADDR_W-1:0] axi_awaddr,
     output logic [  AXI_LEN_W-1:0] axi_awlen,
@@ -108,7 +107,7 @@ module tb_mount
   logic                          mount_w_valid;
   dram_wbeat_t                   mount_w;
   logic                          mount_b_ready;
-  sb_update_t                    protect;
+
   regs_config_t                  config_bits;
   die_beat_t                     beat;
   fatal_cause_e                  cause;
@@ -207,13 +206,10 @@ module tb_mount
       .o_seq_start       (seq_start),
       .o_resume_load     (resume_load),
       .o_resume          (resume),
-      .o_protect_valid   (protect_valid),
-      .i_protect_ready   (protect_ready),
-      .o_protect         (protect)
+      .o_rebuild_valid   (rebuild_valid),
+      .i_rebuild_ready   (rebuild_ready),
+      .o_rebuild         (rebuild)
   );
-
-  assign protect_sb = protect.sb;
-  assign protect_kind = protect.kind;
 
   assign fail_cause = cause;
   assign die_id = beat.die;

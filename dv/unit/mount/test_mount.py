@@ -38,7 +38,7 @@ OK, UNCORRECTABLE, ERASED = 0, 3, 4
 FATAL_NO_ROOT = 3
 FATAL_ROOT_PARAMETERS = 4
 FATAL_CHECKPOINT_READ = 5
-SB_UPDATE_PROTECT = 1
+SB_FREE, SB_OPEN, SB_CLOSED, SB_CHECKPOINT, SB_ROOT, SB_QUARANTINE = 0, 1, 2, 5, 6, 7
 SUMMARY_MAGIC = 0xD5F1
 CONTROL_OPEN, CONTROL_RETIRE = 1, 2
 
@@ -133,7 +133,7 @@ class Bench:
             ("scratch_page", SCRATCH_PAGE),
         ):
             getattr(dut, name).value = value
-        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "protect_ready",
+        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "rebuild_ready",
                      "replay_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
@@ -149,7 +149,7 @@ class Bench:
         self.events = []
         self.cursors = []
         self.committed = []
-        self.protected = []
+        self.rebuilt = []
         self.seq_loads = []
         self.replays = []
         self.resumes = []
@@ -181,7 +181,7 @@ class Bench:
                     ready_bits |= 1 << die
             dut.die_ready_bits.value = ready_bits
             dut.die_ready.value = 1
-            dut.protect_ready.value = int(random.random() < 0.5)
+            dut.rebuild_ready.value = int(random.random() < 0.5)
             dut.replay_ready.value = int(random.random() < 0.6)
 
             # present the oldest due status, after its slot is in DRAM
@@ -220,9 +220,10 @@ class Bench:
                 self.committed.append(int(dut.committed.value))
             if int(dut.fail.value):
                 self.fail_cause = int(dut.fail_cause.value)
-            if int(dut.protect_valid.value) and int(dut.protect_ready.value):
-                assert int(dut.protect_kind.value) == SB_UPDATE_PROTECT, "superblock update that is not a protect"
-                self.protected.append(int(dut.protect_sb.value))
+            if int(dut.rebuild_valid.value) and int(dut.rebuild_ready.value):
+                value = int(dut.rebuild.value)
+                self.rebuilt.append((field(value, 51, 42), field(value, 41, 20), field(value, 19, 17),
+                                     field(value, 16, 16), field(value, 15, 0)))
             self.lost += int(dut.summary_lost.value)
             if int(dut.replay_valid.value) and int(dut.replay_ready.value):
                 value = int(dut.replay.value)
@@ -336,13 +337,19 @@ def place_roots(bench, roots, excluded_dies, checkpoint, spoil_excluded):
                     bench.nand.spoil(die, 0, root_sb, 3 * wl, 0)
 
 
-def place_image(bench, checkpoint, zero_parts=(), map_entries=None):
+def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states=None):
     g = bench.g
     expected = {}
     flat = []
     for name, base, slots in image_parts(g):
         for index in range(slots):
             data = bytes(PAGE) if name in zero_parts else random.randbytes(PAGE)
+            if name == "superblock table" and table_states is not None:
+                page = bytearray(PAGE)
+                for sb, state in table_states.items():
+                    if sb // 512 == index:
+                        page[8 * (sb % 512):8 * (sb % 512) + 8] = (state << 17).to_bytes(8, "little")
+                data = bytes(page)
             if name == "map" and map_entries is not None:
                 page = bytearray(PAGE)
                 for lba, entry in map_entries.items():
@@ -668,7 +675,7 @@ def scan_scenario(bench, s0):
     # The hot and cold streams last wrote word line 1 of 14 and 12 and continue at word line 3, and GC
     # wrote nothing in 13 and continues at word line 1, each after a mount pad.
     resume = [(1, 14, 3), (1, 12, 3), (1, 13, 1)]
-    return journal, {"resume": resume, "protected": [11, 14, 12, 13], "lost": 1}
+    return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1}
 
 
 MAPPED_PPA = 0x0123_4567
@@ -716,7 +723,8 @@ async def scan_chains_tails_and_sort_area(dut):
     roots, excluded = standard_roots()
     place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
     image_map = {3: MAPPED_PPA}
-    place_image(bench, checkpoint, zero_parts=("bad blocks",), map_entries=image_map)
+    expected_image, _ = place_image(bench, checkpoint, zero_parts=("bad blocks", "bitmap3", "bitmap10"),
+                                    map_entries=image_map, table_states={7: SB_QUARANTINE, 10: SB_QUARANTINE})
     s0 = checkpoint["s0"]
     journal, outcome = scan_scenario(bench, s0)
 
@@ -733,7 +741,6 @@ async def scan_chains_tails_and_sort_area(dut):
     await bench.run(lambda: bench.seq_loads or "fail" in bench.events, limit=2_000_000)
     await ClockCycles(dut.clk, 20, rising=False)
     assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
-    assert bench.protected == outcome["protected"], bench.protected
     assert bench.lost == outcome["lost"], f"{bench.lost} summaries reported lost"
 
     image = bench.ram.mem.read(sort_base, entries * ENTRY)
@@ -759,6 +766,35 @@ async def scan_chains_tails_and_sort_area(dut):
     for lba in range(2048):
         got = int.from_bytes(map_image[4 * lba:4 * lba + 4], "little")
         assert got == entries.get(lba, 0), f"map entry of LBA {lba} is {got:#x}"
+
+    # rebuild (design specification, Rebuild): the testbench has no valid tracker, so the counts are the
+    # popcounts of the loaded bitmap
+    states = []
+    groups = -(-g["NUM_DIES"] // 8)
+    for sb in range(g["NUM_SBS"]):
+        base = BITMAP_PAGE * PAGE + sb * 256 * 1024
+        count = 0
+        for page in range(3 * g["NUM_WLS"]):
+            for group in range(groups):
+                address = base + 128 * page + 16 * group
+                slot_base = address - (address - base) % PAGE
+                data = expected_image.get(slot_base, bytes(PAGE))
+                word = data[(address - slot_base):(address - slot_base) + 16]
+                count += sum(bin(byte).count("1") for byte in word)
+        resume_open = {sb_ for open_, sb_, _ in outcome["resume"] if open_}
+        if sb < 2:
+            state, protected = SB_ROOT, 0
+        elif sb in {5, 9}:
+            state, protected = SB_CHECKPOINT, 0
+        elif sb in outcome["scanned"]:
+            state, protected = (SB_OPEN if sb in resume_open else SB_CLOSED), 1
+        elif sb in (7, 10):
+            state, protected = SB_QUARANTINE, 0
+        else:
+            state, protected = (SB_CLOSED if count else SB_FREE), 0
+        states.append((sb, count, state, protected, 0))
+    assert bench.rebuilt == states, bench.rebuilt
+    assert any(state == SB_FREE for _, _, state, _, _ in states), "no free superblock in the rebuild"
 
     # the retire mark reached the bad-block table
     bit = 14 * 256 + 1 * 4 + 1

@@ -1,0 +1,229 @@
+module dcf_mount_rebuild
+  import dcf_pkg::*;
+  import dcf_mount_pkg::*;
+#(
+    parameter int NUM_DIES = MAX_DIES,
+    parameter int NUM_SBS  = MAX_SBS,
+    parameter int NUM_WLS  = MAX_WLS
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_start,
+    input  logic             [       DRAM_PAGE_W-1:0] i_bitmap_page,
+    input  logic             [       DRAM_PAGE_W-1:0] i_table_page,
+    input  logic             [                   2:0] i_sbs_used,
+    input  logic             [CHECKPOINT_SBS-1:0][SB_W-1:0] i_checkpoint_sbs,
+    input  logic             [           MAX_SBS-1:0] i_scanned,
+    input  logic             [STREAMS-1:0]            i_resume_open,
+    input  logic             [STREAMS-1:0][SB_W-1:0]  i_resume_sb,
+    output logic                                      o_done,
+    output logic                                      o_fail,
+    output logic                                      o_rebuild_valid,
+    input  logic                                      i_rebuild_ready,
+    output sb_report_t                                o_rebuild,
+    output logic                                      o_dram_ar_valid,
+    input  logic                                      i_dram_ar_ready,
+    output dram_cmd_t                                 o_dram_ar,
+    input  logic                                      i_dram_r_valid,
+    input  dram_rbeat_t                               i_dram_r
+);
+
+  // A bitmap word holds one page of eight dies, so a page of a superblock is one burst of a word per
+  // group of eight dies.
+  localparam int DIE_GROUPS = (NUM_DIES + 7) / 8;
+  localparam logic [PAGE_W-1:0] LAST_PAGE = PAGE_W'(3 * NUM_WLS - 1);
+  localparam logic [SB_W-1:0] LAST_SB = SB_W'(NUM_SBS - 1);
+  localparam int HALF_W = AXI_DATA_W / 2;
+  localparam int HALF_COUNT_W = $clog2(HALF_W + 1);
+  localparam int PAGE_BYTES_W = 7;
+  localparam int SB_BYTES_W = PAGE_W + PAGE_BYTES_W;
+  localparam int TABLE_STATE_LSB = 17;
+
+  typedef enum logic [2:0] {
+    REBUILD_IDLE,
+    REBUILD_TABLE,
+    REBUILD_PAGE,
+    REBUILD_SETTLE,
+    REBUILD_EMIT,
+    REBUILD_DONE,
+    REBUILD_FAIL
+  } rebuild_state_e;
+
+  rebuild_state_e                  state_r;
+  logic                            error_r;
+  logic          [      SB_W-1:0]  sb_r;
+  logic          [    PAGE_W-1:0]  page_r;
+  logic                            sent_r;
+  logic          [   COUNT_W-1:0]  count_r;
+  logic                            quarantine_r;
+  logic          [           1:0]  settle_r;
+
+  // popcount pipeline
+  logic                            half_valid_r;
+  logic          [HALF_COUNT_W-1:0] low_count_r;
+  logic          [HALF_COUNT_W-1:0] high_count_r;
+
+  logic                            checkpoint_sb;
+  logic                            resume_sb;
+  sb_info_t                        info;
+  logic          [AXI_DATA_W-1:0]  table_word;
+
+  function automatic logic [HALF_COUNT_W-1:0] ones(input logic [HALF_W-1:0] bits);
+    logic [HALF_COUNT_W-1:0] total;
+    total = '0;
+    for (int bit_index = 0; bit_index < HALF_W; bit_index++) begin
+      total = total + HALF_COUNT_W'(bits[bit_index]);
+    end
+    return total;
+  endfunction
+
+  always_comb begin
+    checkpoint_sb = 1'b0;
+    for (int index = 0; index < CHECKPOINT_SBS; index++) begin
+      if (index < int'(i_sbs_used) && i_checkpoint_sbs[index] == sb_r) begin
+        checkpoint_sb = 1'b1;
+      end
+    end
+    resume_sb = 1'b0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (i_resume_open[stream] && i_resume_sb[stream] == sb_r) begin
+        resume_sb = 1'b1;
+      end
+    end
+  end
+
+  // state of one superblock
+  always_comb begin
+    info = '0;
+    info.count = count_r;
+    if (sb_r < SB_W'(unsigned'(ROOT_SBS))) begin
+      info.state = SB_ROOT;
+    end else if (checkpoint_sb) begin
+      info.state = SB_CHECKPOINT;
+    end else if (i_scanned[sb_r]) begin
+      info.state = resume_sb ? SB_OPEN : SB_CLOSED;
+      info.is_protected = 1'b1;
+    end else if (quarantine_r) begin
+      info.state = SB_QUARANTINE;
+    end else begin
+      info.state = (count_r != '0) ? SB_CLOSED : SB_FREE;
+    end
+  end
+
+  assign o_rebuild_valid = state_r == REBUILD_EMIT;
+  assign o_rebuild = '{sb: sb_r, info: info};
+
+  // superblock table word, then the bitmap page by page
+  always_comb begin
+    o_dram_ar = '0;
+    o_dram_ar_valid = 1'b0;
+    if (state_r == REBUILD_TABLE) begin
+      o_dram_ar_valid = !sent_r;
+      o_dram_ar.addr = page_address(i_table_page) + AXI_ADDR_W'({sb_r[SB_W-1:1], 4'h0});
+    end else if (state_r == REBUILD_PAGE) begin
+      o_dram_ar_valid = !sent_r;
+      o_dram_ar.addr = page_address(i_bitmap_page) + (AXI_ADDR_W'(sb_r) << SB_BYTES_W) +
+          (AXI_ADDR_W'(page_r) << PAGE_BYTES_W);
+      o_dram_ar.len = AXI_LEN_W'(DIE_GROUPS - 1);
+    end
+  end
+
+  assign table_word = i_dram_r.data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= REBUILD_IDLE;
+      error_r <= 1'b0;
+      sb_r <= '0;
+      page_r <= '0;
+      sent_r <= 1'b0;
+      count_r <= '0;
+      quarantine_r <= 1'b0;
+      settle_r <= '0;
+      half_valid_r <= 1'b0;
+      low_count_r <= '0;
+      high_count_r <= '0;
+    end else begin
+      half_valid_r <= state_r == REBUILD_PAGE && i_dram_r_valid;
+      if (state_r == REBUILD_PAGE && i_dram_r_valid) begin
+        low_count_r  <= ones(i_dram_r.data[HALF_W-1:0]);
+        high_count_r <= ones(i_dram_r.data[AXI_DATA_W-1:HALF_W]);
+      end
+      if (half_valid_r) begin
+        count_r <= count_r + COUNT_W'(low_count_r) + COUNT_W'(high_count_r);
+      end
+      if (o_dram_ar_valid && i_dram_ar_ready) begin
+        sent_r <= 1'b1;
+      end
+      if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
+        error_r <= 1'b1;
+      end
+
+      case (state_r)
+        REBUILD_IDLE, REBUILD_DONE, REBUILD_FAIL: begin
+          if (i_start) begin
+            state_r <= REBUILD_TABLE;
+            error_r <= 1'b0;
+            sb_r <= '0;
+            sent_r <= 1'b0;
+          end else if (state_r != REBUILD_IDLE) begin
+            state_r <= REBUILD_IDLE;
+          end
+        end
+
+        REBUILD_TABLE: begin
+          count_r <= '0;
+          page_r  <= '0;
+          if (sent_r && i_dram_r_valid) begin
+            sent_r <= 1'b0;
+            quarantine_r <= sb_state_e'(table_word[{sb_r[0], 6'd0}+7'(unsigned'(TABLE_STATE_LSB))+:3]) ==
+                SB_QUARANTINE;
+            state_r <= REBUILD_PAGE;
+          end
+        end
+
+        REBUILD_PAGE: begin
+          if (sent_r && i_dram_r_valid && i_dram_r.last) begin
+            sent_r <= 1'b0;
+            page_r <= page_r + 1'b1;
+            if (page_r == LAST_PAGE) begin
+              state_r  <= REBUILD_SETTLE;
+              settle_r <= '0;
+            end
+          end
+        end
+
+        // let the last beat pass the popcount stages
+        REBUILD_SETTLE: begin
+          settle_r <= settle_r + 1'b1;
+          if (settle_r == 2'd2) begin
+            state_r <= REBUILD_EMIT;
+          end
+        end
+
+        REBUILD_EMIT: begin
+          if (i_rebuild_ready) begin
+            sb_r <= sb_r + 1'b1;
+            if (sb_r == LAST_SB) begin
+              state_r <= error_r ? REBUILD_FAIL : REBUILD_DONE;
+            end else begin
+              state_r <= REBUILD_TABLE;
+            end
+          end
+        end
+
+        default: state_r <= REBUILD_IDLE;
+      endcase
+    end
+  end
+
+  assign o_done = state_r == REBUILD_DONE;
+  assign o_fail = state_r == REBUILD_FAIL;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rebuild_valid && !i_rebuild_ready |=> o_rebuild_valid && $stable(o_rebuild))
+  else $error("rebuilt superblock withdrawn before it was taken");
+`endif
+
+endmodule
