@@ -54,6 +54,10 @@ module dcf_mount
     output logic             [       SEQ_W-1:0] o_seq_start,
     output logic                                o_resume_load,
     output stream_position_t [     STREAMS-1:0] o_resume,
+    output logic                                o_mount_root_valid,
+    input  logic                                i_mount_root_ready,
+    input  logic                                i_root_done,
+    input  logic                                i_root_fail,
     output logic                                o_rebuild_valid,
     input  logic                                i_rebuild_ready,
     output sb_report_t                          o_rebuild
@@ -73,7 +77,8 @@ module dcf_mount
     MOUNT_SCAN,
     MOUNT_REPLAY,
     MOUNT_REBUILD,
-    MOUNT_REBUILT,
+    MOUNT_RESUME,
+    MOUNT_MOUNTED,
     MOUNT_FAIL
   } mount_state_e;
 
@@ -129,6 +134,25 @@ module dcf_mount
 
   // rebuild
   logic             [    MAX_SBS-1:0] scanned_r;
+  logic [STREAMS-1:0][MEMBER_MASK_W-1:0] resume_members;
+  logic [STREAMS-1:0][MAX_DIES-1:0] resume_dropped;
+  logic [STREAMS-1:0][MAX_DIES-1:0] resume_skipped;
+
+  // resume
+  logic             [DRAM_PAGE_W-1:0] staging_page_r;
+  logic                             resume_done;
+  logic                             resume_fail;
+  fatal_cause_e                     resume_cause;
+  logic                             resume_die_valid;
+  die_beat_t                        resume_die;
+  logic                             resume_ar_valid;
+  dram_cmd_t                        resume_ar;
+  logic                             resume_aw_valid;
+  dram_cmd_t                        resume_aw;
+  logic                             resume_w_valid;
+  dram_wbeat_t                      resume_w;
+  logic                             mount_root_valid;
+  logic                             done_r;
   logic             [    STREAMS-1:0] resume_open;
   logic                             rebuild_done;
   logic                             rebuild_fail;
@@ -175,10 +199,12 @@ module dcf_mount
       root_page_r <= '0;
       summary_page_r <= '0;
       tail_page_r <= '0;
+      staging_page_r <= '0;
     end else if (root_start) begin
       root_page_r <= i_config.scratch_base + SCRATCH_MOUNT_ROOT;
       summary_page_r <= i_config.scratch_base + SCRATCH_MOUNT_SUMMARY;
       tail_page_r <= i_config.scratch_base + SCRATCH_MOUNT_TAIL;
+      staging_page_r <= i_config.scratch_base + SCRATCH_ROOT_STAGING;
     end
   end
 
@@ -268,6 +294,9 @@ module dcf_mount
       .o_replay_count  (replay_count),
       .o_resume_sb     (resume_sb),
       .o_resume_written(resume_written),
+      .o_resume_members(resume_members),
+      .o_resume_dropped(resume_dropped),
+      .o_resume_skipped(resume_skipped),
       .o_protect_valid (scan_protect_valid),
       .i_protect_ready (1'b1),
       .o_protect_sb    (scan_protect_sb),
@@ -321,11 +350,26 @@ module dcf_mount
       .i_dram_b       (i_dram_b)
   );
 
-  // no transfer while in reset
-  assign o_dram_aw_valid = (state_r == MOUNT_REPLAY ? replay_aw_valid : scan_aw_valid) && i_rst_n;
-  assign o_dram_aw = state_r == MOUNT_REPLAY ? replay_aw : scan_aw;
-  assign o_dram_w_valid = (state_r == MOUNT_REPLAY ? replay_w_valid : scan_w_valid) && i_rst_n;
-  assign o_dram_w = state_r == MOUNT_REPLAY ? replay_w : scan_w;
+  // DRAM writes of the running step, none while in reset
+  always_comb begin
+    o_dram_aw_valid = scan_aw_valid;
+    o_dram_aw = scan_aw;
+    o_dram_w_valid = scan_w_valid;
+    o_dram_w = scan_w;
+    if (state_r == MOUNT_REPLAY) begin
+      o_dram_aw_valid = replay_aw_valid;
+      o_dram_aw = replay_aw;
+      o_dram_w_valid = replay_w_valid;
+      o_dram_w = replay_w;
+    end else if (state_r == MOUNT_RESUME) begin
+      o_dram_aw_valid = resume_aw_valid;
+      o_dram_aw = resume_aw;
+      o_dram_w_valid = resume_w_valid;
+      o_dram_w = resume_w;
+    end
+    o_dram_aw_valid = o_dram_aw_valid && i_rst_n;
+    o_dram_w_valid = o_dram_w_valid && i_rst_n;
+  end
   assign o_replay_valid = replay_op_valid && i_rst_n;
   assign o_dram_b_ready = i_rst_n;
 
@@ -375,6 +419,51 @@ module dcf_mount
 
   assign o_rebuild_valid = rebuild_valid && i_rst_n;
 
+  dcf_mount_resume #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES)
+  ) u_resume (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (state_r == MOUNT_REBUILD && rebuild_done),
+      .i_resume          (o_resume),
+      .i_members         (resume_members),
+      .i_dropped         (resume_dropped),
+      .i_skipped         (resume_skipped),
+      .i_pad_page        (summary_page_r),
+      .i_root_page       (root_page_r),
+      .i_staging_page    (staging_page_r),
+      .o_done            (resume_done),
+      .o_fail            (resume_fail),
+      .o_fail_cause      (resume_cause),
+      .o_mount_root_valid(mount_root_valid),
+      .i_mount_root_ready(i_mount_root_ready),
+      .i_root_done       (i_root_done),
+      .i_root_fail       (i_root_fail),
+      .o_die_valid       (resume_die_valid),
+      .i_die_ready       (i_die_ready),
+      .o_die             (resume_die),
+      .i_die_ready_bits  (i_die_ready_bits),
+      .i_die_open        (i_die_open),
+      .i_status_valid    (i_status_valid && state_r == MOUNT_RESUME),
+      .i_status          (i_status),
+      .o_dram_ar_valid   (resume_ar_valid),
+      .i_dram_ar_ready   (i_dram_ar_ready),
+      .o_dram_ar         (resume_ar),
+      .i_dram_r_valid    (i_dram_r_valid && state_r == MOUNT_RESUME),
+      .i_dram_r          (i_dram_r),
+      .o_dram_aw_valid   (resume_aw_valid),
+      .i_dram_aw_ready   (i_dram_aw_ready),
+      .o_dram_aw         (resume_aw),
+      .o_dram_w_valid    (resume_w_valid),
+      .i_dram_w_ready    (i_dram_w_ready),
+      .o_dram_w          (resume_w),
+      .i_dram_b_valid    (i_dram_b_valid && state_r == MOUNT_RESUME),
+      .i_dram_b          (i_dram_b)
+  );
+
+  assign o_mount_root_valid = mount_root_valid && i_rst_n;
+
   // die and DRAM clients of the running step
   always_comb begin
     o_die_valid = 1'b0;
@@ -414,7 +503,13 @@ module dcf_mount
         o_dram_ar_valid = rebuild_ar_valid;
         o_dram_ar = rebuild_ar;
       end
-      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_REBUILT, MOUNT_FAIL: ;
+      MOUNT_RESUME: begin
+        o_die_valid = resume_die_valid;
+        o_die = resume_die;
+        o_dram_ar_valid = resume_ar_valid;
+        o_dram_ar = resume_ar;
+      end
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_MOUNTED, MOUNT_FAIL: ;
       default: ;
     endcase
     o_dram_ar.tag = DRAM_TAG_W'(0);
@@ -432,6 +527,7 @@ module dcf_mount
       state_r <= MOUNT_IDLE;
       cause_r <= FATAL_NONE;
       fail_r <= 1'b0;
+      done_r <= 1'b0;
       seq_load_r <= 1'b0;
       resume_load_r <= 1'b0;
       root_busy_r <= 1'b0;
@@ -446,6 +542,7 @@ module dcf_mount
       cursor_r <= '0;
     end else begin
       fail_r <= 1'b0;
+      done_r <= 1'b0;
       seq_load_r <= 1'b0;
       resume_load_r <= 1'b0;
       load_start_r <= load_start;
@@ -546,9 +643,8 @@ module dcf_mount
 
         MOUNT_REBUILD: begin
           if (rebuild_done) begin
-            state_r <= MOUNT_REBUILT;
+            state_r <= MOUNT_RESUME;
             seq_load_r <= 1'b1;
-            resume_load_r <= 1'b1;
           end else if (rebuild_fail) begin
             state_r <= MOUNT_FAIL;
             cause_r <= FATAL_CHECKPOINT_READ;
@@ -556,7 +652,19 @@ module dcf_mount
           end
         end
 
-        MOUNT_REBUILT: ;
+        MOUNT_RESUME: begin
+          if (resume_done) begin
+            state_r <= MOUNT_MOUNTED;
+            resume_load_r <= 1'b1;
+            done_r <= 1'b1;
+          end else if (resume_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= resume_cause;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        MOUNT_MOUNTED: ;
         default: ;
       endcase
     end
@@ -609,9 +717,9 @@ module dcf_mount
   assign o_seq_start = seq_resume;
   assign o_resume_load = resume_load_r;
 
-  assign o_busy = state_r != MOUNT_IDLE && state_r != MOUNT_FAIL;
-  assign o_mounted = 1'b0;
-  assign o_done = 1'b0;
+  assign o_busy = state_r != MOUNT_IDLE && state_r != MOUNT_FAIL && state_r != MOUNT_MOUNTED;
+  assign o_mounted = state_r == MOUNT_MOUNTED;
+  assign o_done = done_r;
   assign o_fail = fail_r;
   assign o_fail_cause = cause_r;
   assign o_summary_lost = summary_lost;

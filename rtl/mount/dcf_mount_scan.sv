@@ -23,6 +23,9 @@ module dcf_mount_scan
     output logic             [        SEQ_W-1:0] o_replay_count,
     output logic             [STREAMS-1:0][SB_W-1:0] o_resume_sb,
     output logic             [STREAMS-1:0][WL_W:0] o_resume_written,
+    output logic [STREAMS-1:0][MEMBER_MASK_W-1:0] o_resume_members,
+    output logic [STREAMS-1:0][MAX_DIES-1:0] o_resume_dropped,
+    output logic [STREAMS-1:0][MAX_DIES-1:0] o_resume_skipped,
     output logic                                 o_protect_valid,
     input  logic                                 i_protect_ready,
     output logic             [         SB_W-1:0] o_protect_sb,
@@ -127,6 +130,10 @@ module dcf_mount_scan
   logic         [          SB_W-1:0] successor_sb_r;
   logic         [ MEMBER_MASK_W-1:0] successor_members_r;
   logic         [               3:0] successor_chunks_r;
+
+  // tail outcome of each die
+  logic         [      MAX_DIES-1:0] dropped_r;
+  logic         [      MAX_DIES-1:0] skipped_r;
 
   // held word line of each die
   logic         [      MAX_DIES-1:0] held_valid_r;
@@ -291,6 +298,10 @@ module dcf_mount_scan
       successor_sb_r <= '0;
       successor_chunks_r <= '0;
       held_valid_r <= '0;
+      dropped_r <= '0;
+      skipped_r <= '0;
+      o_resume_dropped <= '0;
+      o_resume_skipped <= '0;
       read_wl_r <= '0;
       plane_r <= '0;
       level_r <= '0;
@@ -386,6 +397,8 @@ module dcf_mount_scan
           state_r <= SCAN_WL_START;
           wl_r <= start_wl_r;
           held_valid_r <= '0;
+          dropped_r <= '0;
+          skipped_r <= '0;
           successor_chunks_r <= '0;
           written_r <= '1;
         end
@@ -613,7 +626,11 @@ module dcf_mount_scan
         end
 
         SCAN_TAIL_DIE: begin
-          if (!held_valid_r[die_r] || (bad_r[{die_r, 2'b00}+:MAX_PLANES] & die_planes) != '0) begin
+          if ((bad_r[{die_r, 2'b00}+:MAX_PLANES] & die_planes) != '0) begin
+            skipped_r[die_r] <= 1'b1;
+            dropped_r[die_r] <= held_valid_r[die_r];
+            state_r <= SCAN_TAIL_NEXT;
+          end else if (!held_valid_r[die_r]) begin
             state_r <= SCAN_TAIL_NEXT;
           end else begin
             pass_r <= PASS_TAIL;
@@ -630,6 +647,7 @@ module dcf_mount_scan
         // full read, page by page, then the records are released
         SCAN_TAIL_PAGE: begin
           if (!read_ok_r) begin
+            dropped_r[die_r] <= 1'b1;
             state_r <= SCAN_TAIL_NEXT;
           end else if (level_r != UPPER) begin
             level_r <= level_r + 1'b1;
@@ -673,6 +691,9 @@ module dcf_mount_scan
             end else begin
               o_resume_sb[stream_r] <= sb_r;
               o_resume_written[stream_r] <= written_r;
+              o_resume_members[stream_r] <= members_r;
+              o_resume_dropped[stream_r] <= dropped_r;
+              o_resume_skipped[stream_r] <= skipped_r;
               stream_r <= stream_r + 1'b1;
               state_r <= SCAN_STREAM;
             end

@@ -38,6 +38,9 @@ OK, UNCORRECTABLE, ERASED = 0, 3, 4
 FATAL_NO_ROOT = 3
 FATAL_ROOT_PARAMETERS = 4
 FATAL_CHECKPOINT_READ = 5
+DIE_PROGRAM = 1
+SOURCE_DRAM, SOURCE_PAD = 1, 2
+STAGING_PAGE = SCRATCH_PAGE + 0x1FE
 SB_FREE, SB_OPEN, SB_CLOSED, SB_CHECKPOINT, SB_ROOT, SB_QUARANTINE = 0, 1, 2, 5, 6, 7
 SUMMARY_MAGIC = 0xD5F1
 CONTROL_OPEN, CONTROL_RETIRE = 1, 2
@@ -133,7 +136,8 @@ class Bench:
             ("scratch_page", SCRATCH_PAGE),
         ):
             getattr(dut, name).value = value
-        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "rebuild_ready",
+        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "rebuild_ready", "mount_root_ready",
+                     "root_done", "root_fail",
                      "replay_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
@@ -150,6 +154,10 @@ class Bench:
         self.cursors = []
         self.committed = []
         self.rebuilt = []
+        self.programs = []
+        self.open_programs = {}
+        self.root_requests = []
+        self.root_answer = "done"
         self.seq_loads = []
         self.replays = []
         self.resumes = []
@@ -182,6 +190,11 @@ class Bench:
             dut.die_ready_bits.value = ready_bits
             dut.die_ready.value = 1
             dut.rebuild_ready.value = int(random.random() < 0.5)
+            dut.mount_root_ready.value = int(random.random() < 0.3)
+            dut.root_done.value = 0
+            dut.root_fail.value = 0
+            if self.root_requests and self.root_requests[-1][0] == self.cycle - 30:
+                getattr(dut, "root_" + self.root_answer).value = 1
             dut.replay_ready.value = int(random.random() < 0.6)
 
             # present the oldest due status, after its slot is in DRAM
@@ -211,7 +224,13 @@ class Bench:
                 assert addr % ENTRY == 0 and addr // PAGE == (addr + ENTRY * length - 1) // PAGE, (
                     f"read at {addr:#x} of {length} beats"
                 )
-            for name in ("done", "fail", "cursor_load", "committed_load"):
+            if int(dut.mount_root_valid.value) and int(dut.mount_root_ready.value):
+                page = self.ram.mem.read(STAGING_PAGE * PAGE, PAGE)
+                self.root_requests.append((self.cycle, page))
+                self.events.append("mount_root")
+            if int(dut.mounted.value):
+                assert self.root_requests and self.root_answer == "done", "mounted before the root programmed"
+            for name in ("done", "fail", "cursor_load", "committed_load", "seq_load", "resume_load"):
                 if int(getattr(dut, name).value):
                     self.events.append(name)
             if int(dut.cursor_load.value):
@@ -240,11 +259,17 @@ class Bench:
     def take_command(self, ready_bits):
         dut = self.dut
         die = int(dut.die_id.value)
-        assert ready_bits >> die & 1, f"command to die {die} while its ready bit was low"
-        assert die < self.g["NUM_DIES"], f"command to absent die {die}"
-        assert int(dut.die_first.value) and int(dut.die_last.value), "mount read is not one beat"
         beat = int(dut.die_data.value)
-        assert field(beat, 127, 126) == DIE_READ, "mount sent something other than a read"
+        first, last = int(dut.die_first.value), int(dut.die_last.value)
+        assert die < self.g["NUM_DIES"], f"command to absent die {die}"
+        if first:
+            assert ready_bits >> die & 1, f"command to die {die} while its ready bit was low"
+            assert die not in self.open_programs, f"new command on die {die} inside a program"
+        if not first or field(beat, 127, 126) == DIE_PROGRAM:
+            self.take_program_beat(die, first, last, beat)
+            return
+        assert first and last, "mount read is not one beat"
+        assert field(beat, 127, 126) == DIE_READ, "mount sent something other than a read or program"
         assert field(beat, 125, 120) == die, "header die differs from the beat's die"
         assert field(beat, 119, 117) == MOUNT_UNIT, "wrong context unit"
         assert field(beat, 102, 102) == 1, "mount read without to_dram"
@@ -266,6 +291,27 @@ class Bench:
             write = (addr + PAGE * order, kind[1]) if kind[0] == "ok" else None
             self.pending.append((when + order, value, write))
         self.pending.sort(key=lambda item: item[0])
+
+    def take_program_beat(self, die, first, last, beat):
+        if first:
+            assert field(beat, 119, 117) == MOUNT_UNIT, "wrong context unit on a program"
+            self.open_programs[die] = {"header": beat, "slots": []}
+            assert not last, "program without slot beats"
+            return
+        assert die in self.open_programs, f"slot beat on die {die} with no program open"
+        program = self.open_programs[die]
+        program["slots"].append(beat)
+        if last:
+            del self.open_programs[die]
+            summaries = [slot for slot in program["slots"] if field(slot, 127, 126) == SOURCE_DRAM]
+            assert len(summaries) == 1, "a mount pad has exactly one summary slot"
+            address = field(summaries[0], 125, 92)
+            program["summary"] = int.from_bytes(self.ram.mem.read(address, ENTRY), "little")
+            program["summary_position"] = program["slots"].index(summaries[0])
+            self.programs.append(program)
+            value = (MOUNT_UNIT << 117) | (die << 98) | (OK << 95) | (1 << 92)
+            self.pending.append((self.cycle + random.randint(20, 60), value, None))
+            self.pending.sort(key=lambda item: item[0])
 
     async def run(self, until, limit=400_000):
         dut = self.dut
@@ -671,11 +717,21 @@ def scan_scenario(bench, s0):
     journal.write(1, 12, cold_members, 0, 1, records(2))
     journal.write(1, 12, cold_members, 0, 3, records(2))
     journal.write(1, 12, cold_members, 1, 3, records(300))
+    # die 1's tail is torn, so its mount pad carries PREV_DROPPED
+    journal.write(1, 12, cold_members, 1, 1, records(2), kept=False, spoil=(0, 1))
     # the newest word line of die 3 is its tail and reads good, so it is kept
     # The hot and cold streams last wrote word line 1 of 14 and 12 and continue at word line 3, and GC
     # wrote nothing in 13 and continues at word line 1, each after a mount pad.
     resume = [(1, 14, 3), (1, 12, 3), (1, 13, 1)]
-    return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1}
+    # Mount pads (design specification, Resume) as (stream, sb, wl, die, planes, previous dropped): die 1 of
+    # superblock 14 has a retired block and gets none.
+    gc_members = members_of([(1, 1), (2, 0)])
+    pads = [(0, 14, 2, 0, 0b11, 0), (0, 14, 2, 2, 0b11, 0), (0, 14, 2, 3, 0b01, 0),
+            (1, 12, 2, 0, 0b01, 0), (1, 12, 2, 1, 0b01, 1), (1, 12, 2, 2, 0b10, 0), (1, 12, 2, 3, 0b10, 0),
+            (2, 13, 0, 1, 0b10, 0), (2, 13, 0, 2, 0b01, 0)]
+    members = [successor_members, cold_members, gc_members]
+    return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1, "pads": pads,
+                     "members": members}
 
 
 MAPPED_PPA = 0x0123_4567
@@ -738,7 +794,9 @@ async def scan_chains_tails_and_sort_area(dut):
     assert len(sorted_kept) > 300 and len(dropped_in_range) >= 6, "scenario lost its kept or dropped records"
     assert s0 + 20 not in sorted_kept and s0 + 5 in sorted_kept and not set(dropped_in_range) & set(sorted_kept)
 
-    await bench.run(lambda: bench.seq_loads or "fail" in bench.events, limit=2_000_000)
+    staging_fill = random.randbytes(PAGE)
+    bench.ram.mem.write(STAGING_PAGE * PAGE, staging_fill)
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
     await ClockCycles(dut.clk, 20, rising=False)
     assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
     assert bench.lost == outcome["lost"], f"{bench.lost} summaries reported lost"
@@ -795,6 +853,43 @@ async def scan_chains_tails_and_sort_area(dut):
         states.append((sb, count, state, protected, 0))
     assert bench.rebuilt == states, bench.rebuilt
     assert any(state == SB_FREE for _, _, state, _, _ in states), "no free superblock in the rebuild"
+
+    # mount pads, one die word line at a time
+    seen = []
+    for program in bench.programs:
+        header = program["header"]
+        die, planes, block, page = field(header, 125, 120), field(header, 101, 98), field(header, 97, 88), \
+            field(header, 87, 77)
+        assert page % 3 == 0, "a program names the lower page of its word line"
+        summary = program["summary"]
+        assert field(summary, 127, 112) == SUMMARY_MAGIC and field(summary, 109, 109) == 1
+        assert (field(summary, 107, 98), field(summary, 97, 88), field(summary, 87, 82)) == (block, page // 3, die)
+        assert field(summary, 81, 74) == 0 and field(summary, 73, 68) == 0 and field(summary, 67, 62) == 1
+        seen.append((field(summary, 111, 110), block, page // 3, die, planes, field(summary, 108, 108)))
+        assert len(program["slots"]) == 12 * bin(planes).count("1"), "slot beats do not cover the member planes"
+        assert program["summary_position"] == len(program["slots"]) - 1, "summary not at the highest position"
+        for slot in program["slots"][:-1]:
+            assert field(slot, 127, 126) == SOURCE_PAD and field(slot, 75, 44) == 0xFFFF_FFFF
+            assert field(slot, 43, 12) == 0
+    assert seen == outcome["pads"], seen
+
+    # the mount root: a copy of the mounted root with one resume position per stream and root_seq left 0
+    assert len(bench.root_requests) == 1, "one mount root request"
+    staged = bench.root_requests[0][1]
+    mounted_root = bytearray(root_slot(33, g, checkpoint, 0b0010))
+    mounted_root[10:14] = bytes(4)
+    for stream, ((_, sb, wl), members) in enumerate(zip(outcome["resume"], outcome["members"])):
+        entries = position_entries(sb, wl, 0, True, members)
+        first = 22 + 3 * 8 * stream
+        for offset, value in enumerate(entries):
+            mounted_root[(first + offset) * ENTRY:(first + offset + 1) * ENTRY] = value.to_bytes(ENTRY, "little")
+    mounted_root[94 * ENTRY:95 * ENTRY] = staging_fill[94 * ENTRY:95 * ENTRY]
+    for entry in range(256):
+        got = staged[entry * ENTRY:(entry + 1) * ENTRY]
+        assert got == bytes(mounted_root[entry * ENTRY:(entry + 1) * ENTRY]), f"staged root entry {entry} differs"
+    order = [name for name in bench.events if name in ("seq_load", "mount_root", "done", "resume_load")]
+    assert order[:2] == ["seq_load", "mount_root"] and set(order[2:]) == {"resume_load", "done"}, order
+    assert int(dut.mounted.value) and not int(dut.busy.value)
 
     # the retire mark reached the bad-block table
     bit = 14 * 256 + 1 * 4 + 1
