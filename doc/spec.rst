@@ -697,6 +697,109 @@ the allocator with its relocation and the GC engine sends nothing for it afterwa
 before release rule of the interface specification (Where requests meet) is kept by the allocator
 alone.
 
+Mount sequencer
+---------------
+
+``dcf_mount`` runs the steps of `Mount`_ in turn through the submodules ``dcf_mount_root``,
+``dcf_mount_load``, ``dcf_mount_scan``, ``dcf_mount_replay``, ``dcf_mount_rebuild`` and
+``dcf_mount_resume``, and only the running step drives the die and DRAM clients. Every valid and
+ready output is low during reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - port
+     - dir
+     - type
+     - reaches and content
+   * - ``i_start``
+     - in
+     - 1
+     - registers, ``MOUNT`` command (one-cycle pulse), taken while idle or after a failure
+   * - ``i_config``
+     - in
+     - ``regs_config_t``
+     - registers, the layout bases and ``SORT_SIZE``
+   * - ``o_busy``
+     - out
+     - 1
+     - registers, ``MOUNTING``
+   * - ``o_mounted``
+     - out
+     - 1
+     - registers and every unit enabled by ``MOUNTED``, high from the cycle of ``o_done`` until reset
+   * - ``o_done``, ``o_fail``, ``o_fail_cause``
+     - out
+     - 1, 1, ``fatal_cause_e``
+     - registers, one-cycle pulses of ``MOUNT_DONE`` and ``MOUNT_FAIL``, the cause valid with
+       ``o_fail``
+   * - ``o_summary_lost``
+     - out
+     - 1
+     - registers, ``summary_lost`` of ``error_events_t``, one pulse per skipped summary
+   * - ``o_die_valid``, ``i_die_ready``, ``o_die``
+     - out, in, out
+     - 1, 1, ``die_beat_t``
+     - die port client 6, reads with ``to_dram`` and mount pad programs
+   * - ``i_die_ready_bits``, ``i_die_open``
+     - in
+     - 64, 64
+     - ``i_die_ready`` of the block and ``die_open`` of the die port
+   * - ``i_status_valid``, ``o_status_ready``, ``i_status``
+     - in, out, in
+     - 1, 1, ``die_status_t``
+     - die port, statuses of context unit 6, always taken
+   * - ``o_dram_ar_*``, ``i_dram_r_*``, ``o_dram_r_ready``
+     - out, in
+     - ``dram_cmd_t``, ``dram_rbeat_t``
+     - DRAM client mount (ID ``1_100_00``), read data taken in every cycle
+   * - ``o_dram_aw_*``, ``o_dram_w_*``, ``i_dram_b_*``, ``o_dram_b_ready``
+     - out, in
+     - ``dram_cmd_t``, ``dram_wbeat_t``, ``dram_bresp_t``
+     - DRAM client mount, the sort area, the map during replay, bad-block marks and the staged
+       summary and root
+   * - ``o_dram_error_valid``, ``o_dram_error``
+     - out
+     - 1, ``dram_error_t``
+     - registers, a read with an error response
+   * - ``o_cursor_load``, ``o_cursor``
+     - out
+     - 1, ``root_cursor_t``
+     - checkpoint unit, one pulse when the root search ends, with where the next root goes
+   * - ``o_committed_load``, ``o_committed``
+     - out
+     - 1, ``checkpoint_info_t``
+     - checkpoint unit, one pulse when the mounted root's body has been read
+   * - ``o_replay_valid``, ``i_replay_ready``, ``o_replay``
+     - out, in, out
+     - 1, 1, ``valid_op_t``
+     - valid tracker, the replay clears and set (see `Replay`_)
+   * - ``o_rebuild_valid``, ``i_rebuild_ready``, ``o_rebuild``
+     - out, in, out
+     - 1, 1, ``sb_report_t``
+     - valid tracker, one record per superblock in increasing number (see `Rebuild`_)
+   * - ``o_seq_load``, ``o_seq_start``
+     - out
+     - 1, 32
+     - map cache and journal (``i_seq_load``, ``i_seq_start``), one pulse when the rebuild ends
+   * - ``o_resume_load``, ``o_resume``
+     - out
+     - 1, ``stream_position_t`` x 3
+     - write allocator, where each stream continues, one pulse with ``o_done``
+   * - ``o_mount_root_valid``, ``i_mount_root_ready``
+     - out, in
+     - 1, 1
+     - checkpoint unit, the mount root's body is in ``SCRATCH_ROOT_STAGING``
+   * - ``i_root_done``, ``i_root_fail``
+     - in
+     - 1, 1
+     - checkpoint unit, one pulse when the mount root has programmed or has failed
+
+Mount writes the map in DRAM itself during replay, so its map arbiter client (4) stays idle. The
+map cache holds no line during mount, because no map operation is accepted before ``MOUNTED``.
+Mount and format both use DRAM client 4 and never run at the same time.
+
 Die port
 --------
 
@@ -2139,13 +2242,28 @@ Mount searches each root superblock in turn.
    no root.
 #. It binary-searches the word lines for the last non-empty one. At each probe it reads the root
    slot of every die that is not excluded, and the word line counts as empty only if every such
-   die reads erased.
+   die reads erased. The probe between a known non-empty word line lo and a bound hi is word line
+   (lo + hi + 1) / 2.
 #. It reads the roots of the last non-empty word line and of the word line before it, in case the
    last one holds only torn roots.
 
 The newest root is the readable root with the highest root sequence found over both superblocks.
 A root is readable when the die reports ``OK`` and its magic matches. If no root is readable,
-mount fails and raises its interrupt.
+mount fails with ``FATAL_NO_ROOT``. A newest root whose ``dies``, ``planes``, ``sbs`` or ``wls``
+differ from the parameters fails mount with ``FATAL_ROOT_PARAMETERS``.
+
+Probes run one at a time. Each reads slot 0 into the working page ``SCRATCH_MOUNT_ROOT`` and, when
+the die reports ``OK``, mount reads the header (entry 0) and the exclusion mask (entry 94) from
+DRAM. When the search ends the newest root is read once more, so that the working page holds it
+until the mount root has been built from it.
+
+The search also gives the checkpoint unit its root cursor (``root_cursor_t``), which says where
+the next root goes. The cursor stays in the superblock of the newest root and uses the exclusion
+mask of that root. Its die is the first die that is not excluded above the highest die that did
+not read erased in the last non-empty word line, on that word line. If there is none, the cursor
+is the lowest die that is not excluded on the next word line, and ``full`` is set when that word
+line is W. ``root_seq`` is the sequence of the newest root. Word lines that hold only torn roots
+are therefore never programmed again.
 
 
 Mount
@@ -2154,15 +2272,27 @@ Mount
 Mount is started by firmware after reset, once the DRAM layout registers are set. The block sends
 no die command until every die reports idle. Mount reads nothing else from NAND than the roots,
 the chosen checkpoint, the summaries of the scanned superblocks and the tail-check word lines.
+The steps below run in order, and a failure in any of them ends mount with ``MOUNT_FAIL`` and the
+cause in the table at the end of this section. The block reports mounted only after the last
+step.
 
 Checkpoint load
 ---------------
 
-After the root search, mount reads the checkpoint image named by the root into DRAM and
-invalidates the map cache.
+After the root search, mount reads entries 1 to 21 of the newest root (checkpoint superblocks and
+stream positions) and passes them with S0 to the checkpoint unit as the committed checkpoint. It
+then reads the checkpoint image named by the root into DRAM, page by page in image order, each
+read selecting the slots of one part. The member mask of each checkpoint superblock is read from
+the root as that superblock is reached. Reads are issued one per cycle while the die is ready and
+may all be outstanding. Any result other than ``OK``, or an image longer than the listed
+superblocks, fails mount with ``FATAL_CHECKPOINT_READ``. The map cache holds no line at this
+point, so it needs no invalidation.
 
 Scan
 ----
+
+Before the scan, every entry of the sort area is written as a hole (only bit 95 set), because the
+area may hold records of an earlier mount that would match their index.
 
 For each stream, mount scans the chain of superblocks that starts at the root's stream position
 and, after it, the chain that starts at each of the stream's resume positions that the earlier
@@ -2171,17 +2301,25 @@ word line by word line, from the position's word line in the first superblock of
 word line 0 in the others. It finishes the superblock after the first word line in which every
 scanned die reads erased, or after word line W-1. A die whose summary reads erased has nothing at
 that word line, and later word lines of that die may still hold data. An uncorrectable summary is
-counted, reported and skipped. The primary summary slot is the highest member position, and its
-header gives the number of further summary slots below it.
+counted, reported and skipped, and so is a summary whose magic, superblock, word line, die or
+summary index differs from where it was read. The primary summary slot is the highest member
+position, and its header gives the number of further summary slots below it.
+
+Summaries are read one slot at a time into the working page ``SCRATCH_MOUNT_SUMMARY``, and their
+records are read from there one by one.
 
 Control records are acted on as they are read:
 
-- RETIRE marks the block bad in the bad-block table.
+- RETIRE marks the block bad in the bad-block table in DRAM (read-modify-write of its word).
 - OPEN records give a successor and its member mask. When all four chunks of a successor of this
   stream have been read, the chain continues with that successor after the current superblock.
 - A MOUNT_PAD summary with PREV_DROPPED drops the records of that die's highest programmed word
   line below it. A die's records are therefore held back until the die's next programmed word
   line, or the end of its scan, has been read.
+
+A held word line is released by reading its summaries a second time and writing its map records to
+the sort area, so only records of released word lines reach it. The highest sequence number is
+taken on the first reading, dropped records included.
 
 The last superblock of the last chain scanned for a stream is where the stream resumes. Every
 scanned superblock is protected.
@@ -2201,6 +2339,11 @@ die's tail word line are dropped whatever the full read finds, because a failed 
 its summary and pages readable and its records are journaled again elsewhere with the same
 sequence numbers.
 
+The check runs when the scan of a superblock ends. It reads the superblock's two bad-block words,
+which by then include the RETIRE records read so far, and checks the word line each die still
+holds back. The full reads land in the four scratch pages below the working pages (offset
+0x1F_8000 of the scratch region).
+
 Replay
 ------
 
@@ -2213,6 +2356,14 @@ area in sequence order, skipping holes (an entry whose sequence does not match i
 each record it clears the bit of the record's old PPA if mapped, clears the bit of the PPA the
 map holds at that moment if mapped, sets the bit of the new PPA if mapped, and writes the new
 entry. This removes the orphans that records lost in the cut would leave.
+
+The walk ends at the highest index written. Mount reads and writes the map in DRAM itself, one
+record at a time, as a read-modify-write of the 16-byte word that holds the entry. The DRAM port
+makes a read wait for an earlier write of the same client to the same address, so a record sees
+the map as the record before it left it. The bitmap changes go to the valid tracker as replay
+operations (``valid_op_t``) in record order: first a clear of the old PPA, then a clear of the PPA
+the map holds together with the set of the new PPA. An operation with nothing to clear or set is
+not sent.
 
 Rebuild
 -------
@@ -2229,6 +2380,11 @@ Epoch and generations restart at zero. Eligible superblocks are enrolled in incr
 number. The sequence counter resumes one past the highest sequence number read in any summary,
 dropped records included, or at S0 if there was none, and the durable sequence starts there.
 
+Mount sends the valid tracker one ``sb_report_t`` per superblock, in increasing superblock number,
+with the count, the state, the protected flag and zero generation and close epoch. The popcount
+covers the words of pages 0 to 3W-1 of the configured dies. The quarantine state is read from the
+superblock table that the image loaded into scratch. Mount then loads the sequence counter.
+
 Resume
 ------
 
@@ -2239,6 +2395,12 @@ records and PREV_DROPPED set when that die's tail word line was dropped, and the
 at word line L + 2. Otherwise the stream opens a fresh superblock, and mount may take it from the
 reserve.
 
+A die counts as skipped when the bad-block table names one of its member blocks in that
+superblock. Mount pads are programmed one at a time, stream by stream and die by die. Each one's
+summary is first written to ``SCRATCH_MOUNT_SUMMARY``, and the program takes it from there as the
+slot beat of the highest member position. Every other position is padding with out-of-band LBA
+0xFFFF_FFFF. A program failure fails mount with ``FATAL_NO_OPEN_PLACE``.
+
 Mount then commits a root and waits for its program before it reports mounted. The root copies
 the checkpoint superblocks, S0 and stream positions of the root it mounted from, keeps that
 root's resume positions, and adds one resume position per stream: the superblock and word line
@@ -2246,6 +2408,30 @@ where the stream continues, whether in place or in a fresh superblock. A stream 
 eight resume positions, and a mount that would need a ninth takes a checkpoint instead, which
 starts with none. Each mount therefore costs one word line per stream, and a stream opens a fresh
 superblock only when its current one is nearly full.
+
+Mount builds the root's body in ``SCRATCH_ROOT_STAGING``. It copies every entry of the mounted
+root except entry 94 and writes the header with ``root_seq`` 0. The new position of a stream
+takes its first resume position that is not valid, with die 0 and the member mask of the
+superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fills in
+``root_seq`` and entry 94, programs the root at the cursor and answers with ``i_root_done`` or
+``i_root_fail``. Done sets ``MOUNTED`` and gives the allocator the resume positions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cause
+     - mount failed because
+   * - ``FATAL_NO_ROOT``
+     - no root is readable
+   * - ``FATAL_ROOT_PARAMETERS``
+     - the newest root was written with other parameters
+   * - ``FATAL_CHECKPOINT_READ``
+     - a checkpoint page did not read ``OK``, or a DRAM access returned an error
+   * - ``FATAL_NO_OPEN_PLACE``
+     - a mount pad failed to program, or a stream has no room left for one
+   * - ``FATAL_ROOT_WRITE``
+     - the mount root failed, or a stream has no free resume position
 
 
 Format

@@ -8,59 +8,62 @@ module dcf_mount
     parameter int NUM_WLS    = MAX_WLS,
     parameter int NUM_LBAS   = MAX_LBAS
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_start,
-    input  regs_config_t                        i_config,
-    output logic                                o_busy,
-    output logic                                o_mounted,
-    output logic                                o_done,
-    output logic                                o_fail,
-    output fatal_cause_e                        o_fail_cause,
-    output logic                                o_summary_lost,
-    output logic                                o_die_valid,
-    input  logic                                i_die_ready,
-    output die_beat_t                           o_die,
-    input  logic             [    MAX_DIES-1:0] i_die_ready_bits,
-    input  logic             [    MAX_DIES-1:0] i_die_open,
-    input  logic                                i_status_valid,
-    output logic                                o_status_ready,
-    input  die_status_t                         i_status,
-    output logic                                o_dram_ar_valid,
-    input  logic                                i_dram_ar_ready,
-    output dram_cmd_t                           o_dram_ar,
-    input  logic                                i_dram_r_valid,
-    output logic                                o_dram_r_ready,
-    input  dram_rbeat_t                         i_dram_r,
-    output logic                                o_dram_aw_valid,
-    input  logic                                i_dram_aw_ready,
-    output dram_cmd_t                           o_dram_aw,
-    output logic                                o_dram_w_valid,
-    input  logic                                i_dram_w_ready,
-    output dram_wbeat_t                         o_dram_w,
-    input  logic                                i_dram_b_valid,
-    output logic                                o_dram_b_ready,
-    input  dram_bresp_t                         i_dram_b,
-    output logic                                o_dram_error_valid,
-    output dram_error_t                         o_dram_error,
-    output logic                                o_cursor_load,
-    output root_cursor_t                        o_cursor,
-    output logic                                o_committed_load,
-    output checkpoint_info_t                    o_committed,
-    output logic                                o_replay_valid,
-    input  logic                                i_replay_ready,
-    output valid_op_t                           o_replay,
-    output logic                                o_seq_load,
-    output logic             [       SEQ_W-1:0] o_seq_start,
-    output logic                                o_resume_load,
-    output stream_position_t [     STREAMS-1:0] o_resume,
-    output logic                                o_mount_root_valid,
-    input  logic                                i_mount_root_ready,
-    input  logic                                i_root_done,
-    input  logic                                i_root_fail,
-    output logic                                o_rebuild_valid,
-    input  logic                                i_rebuild_ready,
-    output sb_report_t                          o_rebuild
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // mount needs only the layout bases
+    input  regs_config_t                    i_config,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            o_busy,
+    output logic                            o_mounted,
+    output logic                            o_done,
+    output logic                            o_fail,
+    output fatal_cause_e                    o_fail_cause,
+    output logic                            o_summary_lost,
+    output logic                            o_die_valid,
+    input  logic                            i_die_ready,
+    output die_beat_t                       o_die,
+    input  logic             [MAX_DIES-1:0] i_die_ready_bits,
+    input  logic             [MAX_DIES-1:0] i_die_open,
+    input  logic                            i_status_valid,
+    output logic                            o_status_ready,
+    input  die_status_t                     i_status,
+    output logic                            o_dram_ar_valid,
+    input  logic                            i_dram_ar_ready,
+    output dram_cmd_t                       o_dram_ar,
+    input  logic                            i_dram_r_valid,
+    output logic                            o_dram_r_ready,
+    input  dram_rbeat_t                     i_dram_r,
+    output logic                            o_dram_aw_valid,
+    input  logic                            i_dram_aw_ready,
+    output dram_cmd_t                       o_dram_aw,
+    output logic                            o_dram_w_valid,
+    input  logic                            i_dram_w_ready,
+    output dram_wbeat_t                     o_dram_w,
+    input  logic                            i_dram_b_valid,
+    output logic                            o_dram_b_ready,
+    input  dram_bresp_t                     i_dram_b,
+    output logic                            o_dram_error_valid,
+    output dram_error_t                     o_dram_error,
+    output logic                            o_cursor_load,
+    output root_cursor_t                    o_cursor,
+    output logic                            o_committed_load,
+    output checkpoint_info_t                o_committed,
+    output logic                            o_replay_valid,
+    input  logic                            i_replay_ready,
+    output valid_op_t                       o_replay,
+    output logic                            o_seq_load,
+    output logic             [   SEQ_W-1:0] o_seq_start,
+    output logic                            o_resume_load,
+    output stream_position_t [ STREAMS-1:0] o_resume,
+    output logic                            o_mount_root_valid,
+    input  logic                            i_mount_root_ready,
+    input  logic                            i_root_done,
+    input  logic                            i_root_fail,
+    output logic                            o_rebuild_valid,
+    input  logic                            i_rebuild_ready,
+    output sb_report_t                      o_rebuild
 );
 
   localparam logic [AXI_ID_W-1:0] MOUNT_ID = {~AXI_ID_MAP_CACHE, DRAM_CLIENT_MOUNT, 2'b00};
@@ -82,113 +85,120 @@ module dcf_mount
     MOUNT_FAIL
   } mount_state_e;
 
-  mount_state_e                     state_r;
-  fatal_cause_e                     cause_r;
-  logic                             fail_r;
-  logic                             info_error_r;
+  mount_state_e                                          state_r;
+  fatal_cause_e                                          cause_r;
+  logic                                                  fail_r;
+  logic                                                  info_error_r;
 
   // working pages
-  logic             [DRAM_PAGE_W-1:0] root_page_r;
+  logic             [DRAM_PAGE_W-1:0]                    root_page_r;
 
   // root search
-  logic                             root_start;
-  logic                             root_done;
-  logic                             root_fail;
-  fatal_cause_e                     root_cause;
-  root_cursor_t                     cursor;
-  root_header_t                     header;
-  logic                             root_die_valid;
-  die_beat_t                        root_die;
-  logic                             root_ar_valid;
-  dram_cmd_t                        root_ar;
+  logic                                                  root_start;
+  logic                                                  root_done;
+  logic                                                  root_fail;
+  fatal_cause_e                                          root_cause;
+  root_cursor_t                                          cursor;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the body is read again from DRAM, so only S0, the size and fresh are taken here
+  root_header_t                                          header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                  root_die_valid;
+  die_beat_t                                             root_die;
+  logic                                                  root_ar_valid;
+  dram_cmd_t                                             root_ar;
 
   // root body
-  logic             [DRAM_PAGE_W-1:0] summary_page_r;
-  logic             [DRAM_PAGE_W-1:0] tail_page_r;
+  logic             [DRAM_PAGE_W-1:0]                    summary_page_r;
+  logic             [DRAM_PAGE_W-1:0]                    tail_page_r;
 
   // scan
-  logic                             scan_done;
-  logic                             scan_fail;
-  logic                             scan_die_valid;
-  die_beat_t                        scan_die;
-  logic                             scan_ar_valid;
-  logic                             scan_aw_valid;
-  logic                             scan_w_valid;
-  dram_cmd_t                        scan_ar;
-  logic                             scan_protect_valid;
-  logic             [       SB_W-1:0] scan_protect_sb;
-  logic                             summary_lost;
-  logic             [      SEQ_W-1:0] seq_resume;
-  logic             [      SEQ_W-1:0] replay_count;
+  logic                                                  scan_done;
+  logic                                                  scan_fail;
+  logic                                                  scan_die_valid;
+  die_beat_t                                             scan_die;
+  logic                                                  scan_ar_valid;
+  logic                                                  scan_aw_valid;
+  logic                                                  scan_w_valid;
+  dram_cmd_t                                             scan_ar;
+  logic                                                  scan_protect_valid;
+  logic             [       SB_W-1:0]                    scan_protect_sb;
+  logic                                                  summary_lost;
+  logic             [      SEQ_W-1:0]                    seq_resume;
+  logic             [      SEQ_W-1:0]                    replay_count;
 
   // replay
-  logic                             replay_done;
-  logic                             replay_fail;
-  logic                             replay_ar_valid;
-  dram_cmd_t                        replay_ar;
-  logic                             replay_aw_valid;
-  dram_cmd_t                        replay_aw;
-  logic                             replay_w_valid;
-  dram_wbeat_t                      replay_w;
-  logic                             replay_op_valid;
+  logic                                                  replay_done;
+  logic                                                  replay_fail;
+  logic                                                  replay_ar_valid;
+  dram_cmd_t                                             replay_ar;
+  logic                                                  replay_aw_valid;
+  dram_cmd_t                                             replay_aw;
+  logic                                                  replay_w_valid;
+  dram_wbeat_t                                           replay_w;
+  logic                                                  replay_op_valid;
 
   // rebuild
-  logic             [    MAX_SBS-1:0] scanned_r;
-  logic [STREAMS-1:0][MEMBER_MASK_W-1:0] resume_members;
-  logic [STREAMS-1:0][MAX_DIES-1:0] resume_dropped;
-  logic [STREAMS-1:0][MAX_DIES-1:0] resume_skipped;
+  logic             [    MAX_SBS-1:0]                    scanned_r;
+  logic             [    STREAMS-1:0][MEMBER_MASK_W-1:0] resume_members;
+  logic             [    STREAMS-1:0][     MAX_DIES-1:0] resume_dropped;
+  logic             [    STREAMS-1:0][     MAX_DIES-1:0] resume_skipped;
 
   // resume
-  logic             [DRAM_PAGE_W-1:0] staging_page_r;
-  logic                             resume_done;
-  logic                             resume_fail;
-  fatal_cause_e                     resume_cause;
-  logic                             resume_die_valid;
-  die_beat_t                        resume_die;
-  logic                             resume_ar_valid;
-  dram_cmd_t                        resume_ar;
-  logic                             resume_aw_valid;
-  dram_cmd_t                        resume_aw;
-  logic                             resume_w_valid;
-  dram_wbeat_t                      resume_w;
-  logic                             mount_root_valid;
-  logic                             done_r;
-  logic             [    STREAMS-1:0] resume_open;
-  logic                             rebuild_done;
-  logic                             rebuild_fail;
-  logic                             rebuild_valid;
-  logic                             rebuild_ar_valid;
-  dram_cmd_t                        rebuild_ar;
-  dram_cmd_t                        scan_aw;
-  dram_wbeat_t                      scan_w;
-  logic [STREAMS-1:0][SB_W-1:0] resume_sb;
-  logic [STREAMS-1:0][WL_W:0] resume_written;
+  logic             [DRAM_PAGE_W-1:0]                    staging_page_r;
+  logic                                                  resume_done;
+  logic                                                  resume_fail;
+  fatal_cause_e                                          resume_cause;
+  logic                                                  resume_die_valid;
+  die_beat_t                                             resume_die;
+  logic                                                  resume_ar_valid;
+  dram_cmd_t                                             resume_ar;
+  logic                                                  resume_aw_valid;
+  dram_cmd_t                                             resume_aw;
+  logic                                                  resume_w_valid;
+  dram_wbeat_t                                           resume_w;
+  logic                                                  mount_root_valid;
+  logic                                                  done_r;
+  logic             [    STREAMS-1:0]                    resume_open;
+  logic                                                  rebuild_done;
+  logic                                                  rebuild_fail;
+  logic                                                  rebuild_valid;
+  logic                                                  rebuild_ar_valid;
+  dram_cmd_t                                             rebuild_ar;
+  dram_cmd_t                                             scan_aw;
+  dram_wbeat_t                                           scan_w;
+  logic             [    STREAMS-1:0][         SB_W-1:0] resume_sb;
+  logic             [    STREAMS-1:0][           WL_W:0] resume_written;
 
-  logic             [     INFO_W-1:0] info_beat_r;
-  logic             [            1:0] info_field_r;
-  logic             [            2:0] info_position_r;
-  position_entry_t                  info_entry;
-  checkpoint_info_t                 committed_r;
-  logic                             fresh_r;
+  logic             [     INFO_W-1:0]                    info_beat_r;
+  logic             [            1:0]                    info_field_r;
+  logic             [            2:0]                    info_position_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved bits of a position entry
+  position_entry_t                                       info_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  checkpoint_info_t                                      committed_r;
+  logic                                                  fresh_r;
 
   // checkpoint load
-  logic                             load_start;
-  logic                             load_done;
-  logic                             load_fail;
-  logic                             load_die_valid;
-  die_beat_t                        load_die;
-  logic                             load_ar_valid;
-  dram_cmd_t                        load_ar;
+  logic                                                  load_start;
+  logic                                                  load_done;
+  logic                                                  load_fail;
+  logic                                                  load_die_valid;
+  die_beat_t                                             load_die;
+  logic                                                  load_ar_valid;
+  dram_cmd_t                                             load_ar;
 
-  logic                             dram_error;
-  logic                             root_busy_r;
-  logic                             seq_load_r;
-  logic                             resume_load_r;
-  logic             [        WL_W:0] continue_wl          [STREAMS];
-  logic                             load_start_r;
-  logic                             cursor_load_r;
-  logic                             committed_load_r;
-  root_cursor_t                     cursor_r;
+  logic                                                  dram_error;
+  logic                                                  write_error;
+  logic                                                  root_busy_r;
+  logic                                                  seq_load_r;
+  logic                                                  resume_load_r;
+  logic             [         WL_W:0]                    continue_wl        [STREAMS];
+  logic                                                  load_start_r;
+  logic                                                  cursor_load_r;
+  logic                                                  committed_load_r;
+  root_cursor_t                                          cursor_r;
 
   assign root_start = state_r == MOUNT_IDLE && i_start;
   assign load_start = state_r == MOUNT_INFO_TAKE && i_dram_r_valid && i_dram_r.last &&
@@ -368,7 +378,7 @@ module dcf_mount
       o_dram_w = resume_w;
     end
     o_dram_aw_valid = o_dram_aw_valid && i_rst_n;
-    o_dram_w_valid = o_dram_w_valid && i_rst_n;
+    o_dram_w_valid  = o_dram_w_valid && i_rst_n;
   end
   assign o_replay_valid = replay_op_valid && i_rst_n;
   assign o_dram_b_ready = i_rst_n;
@@ -583,7 +593,7 @@ module dcf_mount
         // checkpoint superblocks and stream positions, three entries each
         MOUNT_INFO_TAKE: begin
           if (i_dram_r_valid) begin
-            info_beat_r <= info_beat_r + 1'b1;
+            info_beat_r  <= info_beat_r + 1'b1;
             info_field_r <= (info_field_r == 2'd2) ? 2'd0 : info_field_r + 1'b1;
             if (info_field_r == 2'd2) begin
               info_position_r <= info_position_r + 1'b1;
@@ -706,10 +716,10 @@ module dcf_mount
   // while that leaves room, and otherwise in a fresh superblock.
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      continue_wl[stream] = resume_written[stream] + (WL_W + 1)'(2'd2);
+      continue_wl[stream]   = resume_written[stream] + (WL_W + 1)'(2'd2);
       o_resume[stream].open = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2));
-      o_resume[stream].sb = resume_sb[stream];
-      o_resume[stream].wl = continue_wl[stream][WL_W-1:0];
+      o_resume[stream].sb   = resume_sb[stream];
+      o_resume[stream].wl   = continue_wl[stream][WL_W-1:0];
     end
   end
 
@@ -723,8 +733,10 @@ module dcf_mount
   assign o_fail = fail_r;
   assign o_fail_cause = cause_r;
   assign o_summary_lost = summary_lost;
-  assign o_dram_error_valid = dram_error;
-  assign o_dram_error = '{write: 1'b0, id: MOUNT_ID, addr: '0};
+  // the steps keep no addresses, so errors are reported without one
+  assign write_error = i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY;
+  assign o_dram_error_valid = dram_error || write_error;
+  assign o_dram_error = '{write: !dram_error, id: MOUNT_ID, addr: '0};
   assign o_cursor_load = cursor_load_r;
   assign o_cursor = cursor_r;
   assign o_committed_load = committed_load_r;

@@ -8,35 +8,38 @@ module dcf_mount_load
     parameter int NUM_WLS    = MAX_WLS,
     parameter int NUM_LBAS   = MAX_LBAS
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_start,
-    input  logic                                         i_fresh,
-    input  logic             [                      2:0] i_sbs_used,
-    input  logic             [CHECKPOINT_SBS-1:0][SB_W-1:0] i_sbs,
-    input  logic             [          DRAM_PAGE_W-1:0] i_root_page,
-    input  logic             [          DRAM_PAGE_W-1:0] i_map_page,
-    input  logic             [          DRAM_PAGE_W-1:0] i_bitmap_page,
-    input  logic             [          DRAM_PAGE_W-1:0] i_bad_block_page,
-    input  logic             [          DRAM_PAGE_W-1:0] i_read_count_page,
-    input  logic             [          DRAM_PAGE_W-1:0] i_table_page,
-    output logic                                         o_done,
-    output logic                                         o_fail,
-    output logic                                         o_die_valid,
-    input  logic                                         i_die_ready,
-    output die_beat_t                                    o_die,
-    input  logic             [             MAX_DIES-1:0] i_die_ready_bits,
-    input  logic             [             MAX_DIES-1:0] i_die_open,
-    input  logic                                         i_status_valid,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_start,
+    input  logic                                       i_fresh,
+    input  logic        [               2:0]           i_sbs_used,
+    input  logic        [CHECKPOINT_SBS-1:0][SB_W-1:0] i_sbs,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_root_page,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_map_page,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_bitmap_page,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_bad_block_page,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_read_count_page,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_table_page,
+    output logic                                       o_done,
+    output logic                                       o_fail,
+    output logic                                       o_die_valid,
+    input  logic                                       i_die_ready,
+    output die_beat_t                                  o_die,
+    input  logic        [      MAX_DIES-1:0]           i_die_ready_bits,
+    input  logic        [      MAX_DIES-1:0]           i_die_open,
+    input  logic                                       i_status_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // every slot lands at the address its read named, so only the result is needed
-    input  die_status_t                                  i_status,
+    input  die_status_t                                i_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                         o_dram_ar_valid,
-    input  logic                                         i_dram_ar_ready,
-    output dram_cmd_t                                    o_dram_ar,
-    input  logic                                         i_dram_r_valid,
-    input  dram_rbeat_t                                  i_dram_r
+    output logic                                       o_dram_ar_valid,
+    input  logic                                       i_dram_ar_ready,
+    output dram_cmd_t                                  o_dram_ar,
+    input  logic                                       i_dram_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // one read outstanding on one id, so the tag carries nothing
+    input  dram_rbeat_t                                i_dram_r
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // part sizes in slots
@@ -76,43 +79,46 @@ module dcf_mount_load
     PART_END
   } part_e;
 
-  load_state_e                         state_r;
-  logic                                error_r;
+  load_state_e                      state_r;
+  logic                             error_r;
 
   // image part being read
-  part_e                               part_r;
-  logic          [       PART_W-1:0]   part_left_r;
-  logic          [  DRAM_PAGE_W-1:0]   part_page_r;
-  logic          [         SB_W-1:0]   bitmap_sb_r;
-  logic          [  DRAM_PAGE_W-1:0]   bitmap_page_r;
-  part_e                               part_next;
-  logic          [       PART_W-1:0]   left_next;
-  logic          [  DRAM_PAGE_W-1:0]   page_next;
+  part_e                            part_r;
+  logic        [        PART_W-1:0] part_left_r;
+  logic        [   DRAM_PAGE_W-1:0] part_page_r;
+  logic        [          SB_W-1:0] bitmap_sb_r;
+  logic        [   DRAM_PAGE_W-1:0] bitmap_page_r;
+  part_e                            part_next;
+  logic        [        PART_W-1:0] left_next;
+  logic        [   DRAM_PAGE_W-1:0] page_next;
 
   // page being read
-  logic          [              1:0]   checkpoint_r;
-  logic          [MEMBER_MASK_W-1:0]   members_r;
-  logic          [     MAX_DIES-1:0]   member_dies_r;
-  logic                                members_high_r;
-  logic          [         WL_W-1:0]   wl_r;
-  logic          [        DIE_W-1:0]   die_r;
-  logic          [      PLANE_W-1:0]   plane_r;
-  logic          [      LEVEL_W-1:0]   level_r;
-  logic          [       SLOT_W-1:0]   first_r;
-  logic          [   MAX_PLANES-1:0]   die_planes;
-  logic          [   MAX_PLANES-1:0]   next_planes;
-  logic          [        DIE_W:0]     next_die;
-  logic          [        DIE_W:0]     first_die;
-  logic          [   MAX_PLANES-1:0]   first_planes;
-  logic          [ SLOT_COUNT_W-1:0]   room;
-  logic          [ SLOT_COUNT_W-1:0]   count;
-  logic          [SLOTS_PER_PAGE-1:0]  slots;
-  logic                                page_end;
-  logic                                part_end;
+  logic        [               1:0] checkpoint_r;
+  logic        [ MEMBER_MASK_W-1:0] members_r;
+  logic        [      MAX_DIES-1:0] member_dies_r;
+  logic                             members_high_r;
+  logic        [          WL_W-1:0] wl_r;
+  logic        [         DIE_W-1:0] die_r;
+  logic        [       PLANE_W-1:0] plane_r;
+  logic        [       LEVEL_W-1:0] level_r;
+  logic        [        SLOT_W-1:0] first_r;
+  logic        [    MAX_PLANES-1:0] die_planes;
+  logic        [    MAX_PLANES-1:0] next_planes;
+  logic        [           DIE_W:0] next_die;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a checkpoint superblock always has a member die
+  logic        [           DIE_W:0] first_die;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [    MAX_PLANES-1:0] first_planes;
+  logic        [  SLOT_COUNT_W-1:0] room;
+  logic        [  SLOT_COUNT_W-1:0] count;
+  logic        [SLOTS_PER_PAGE-1:0] slots;
+  logic                             page_end;
+  logic                             part_end;
 
-  logic          [OUTSTANDING_W-1:0]   outstanding_r;
-  logic                                issue;
-  logic                                ar_take;
+  logic        [ OUTSTANDING_W-1:0] outstanding_r;
+  logic                             issue;
+  logic                             ar_take;
 
   assign die_planes = members_r[{die_r, 2'b00}+:MAX_PLANES] & PLANES;
   assign next_die = die_from(member_dies_r, (DIE_W + 1)'(die_r) + 1'b1);
@@ -136,10 +142,17 @@ module dcf_mount_load
     o_die.first = 1'b1;
     o_die.last = 1'b1;
     o_die.data = read_header(
-        die_r, '0, MAX_PLANES'(1'b1) << plane_r, i_sbs[checkpoint_r], wl_page(wl_r, level_r), slots,
-        page_address(
-        part_page_r
-    ));
+      die_r,
+      '0,
+      MAX_PLANES'(1'b1) << plane_r,
+      i_sbs[checkpoint_r],
+      wl_page(
+        wl_r, level_r
+      ),
+      slots,
+      page_address(
+        part_page_r)
+    );
   end
 
   assign o_die_valid = state_r == LOAD_ISSUE && i_die_ready_bits[die_r] && !i_die_open[die_r];
@@ -357,8 +370,7 @@ module dcf_mount_load
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_die_valid |-> die_planes[plane_r])
   else $error("checkpoint read of a plane outside the member mask");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_status_valid |-> outstanding_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_status_valid |-> outstanding_r != '0)
   else $error("checkpoint read status with nothing outstanding");
 `endif
 

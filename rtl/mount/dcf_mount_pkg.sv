@@ -64,13 +64,11 @@ package dcf_mount_pkg;
     return {page, 12'h000};
   endfunction
 
-  function automatic die_header_t read_header(input logic [DIE_W-1:0] die,
-                                               input logic [DIE_CTX_W-DIE_UNIT_W-1:0] index,
-                                               input logic [MAX_PLANES-1:0] planes,
-                                               input logic [BLOCK_W-1:0] block,
-                                               input logic [PAGE_W-1:0] page,
-                                               input logic [SLOTS_PER_PAGE-1:0] slots,
-                                               input logic [AXI_ADDR_W-1:0] dram_addr);
+  function automatic die_header_t read_header(
+      input logic [DIE_W-1:0] die, input logic [DIE_CTX_W-DIE_UNIT_W-1:0] index,
+      input logic [MAX_PLANES-1:0] planes, input logic [BLOCK_W-1:0] block,
+      input logic [PAGE_W-1:0] page, input logic [SLOTS_PER_PAGE-1:0] slots,
+      input logic [AXI_ADDR_W-1:0] dram_addr);
     die_header_t header;
     header           = '0;
     header.kind      = DIE_READ;

@@ -6,26 +6,29 @@ module dcf_mount_rebuild
     parameter int NUM_SBS  = MAX_SBS,
     parameter int NUM_WLS  = MAX_WLS
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_start,
-    input  logic             [       DRAM_PAGE_W-1:0] i_bitmap_page,
-    input  logic             [       DRAM_PAGE_W-1:0] i_table_page,
-    input  logic             [                   2:0] i_sbs_used,
-    input  logic             [CHECKPOINT_SBS-1:0][SB_W-1:0] i_checkpoint_sbs,
-    input  logic             [           MAX_SBS-1:0] i_scanned,
-    input  logic             [STREAMS-1:0]            i_resume_open,
-    input  logic             [STREAMS-1:0][SB_W-1:0]  i_resume_sb,
-    output logic                                      o_done,
-    output logic                                      o_fail,
-    output logic                                      o_rebuild_valid,
-    input  logic                                      i_rebuild_ready,
-    output sb_report_t                                o_rebuild,
-    output logic                                      o_dram_ar_valid,
-    input  logic                                      i_dram_ar_ready,
-    output dram_cmd_t                                 o_dram_ar,
-    input  logic                                      i_dram_r_valid,
-    input  dram_rbeat_t                               i_dram_r
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_start,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_bitmap_page,
+    input  logic        [   DRAM_PAGE_W-1:0]           i_table_page,
+    input  logic        [               2:0]           i_sbs_used,
+    input  logic        [CHECKPOINT_SBS-1:0][SB_W-1:0] i_checkpoint_sbs,
+    input  logic        [       MAX_SBS-1:0]           i_scanned,
+    input  logic        [       STREAMS-1:0]           i_resume_open,
+    input  logic        [       STREAMS-1:0][SB_W-1:0] i_resume_sb,
+    output logic                                       o_done,
+    output logic                                       o_fail,
+    output logic                                       o_rebuild_valid,
+    input  logic                                       i_rebuild_ready,
+    output sb_report_t                                 o_rebuild,
+    output logic                                       o_dram_ar_valid,
+    input  logic                                       i_dram_ar_ready,
+    output dram_cmd_t                                  o_dram_ar,
+    input  logic                                       i_dram_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // one read outstanding on one id, so the tag carries nothing
+    input  dram_rbeat_t                                i_dram_r
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A bitmap word holds one page of eight dies, so a page of a superblock is one burst of a word per
@@ -49,24 +52,24 @@ module dcf_mount_rebuild
     REBUILD_FAIL
   } rebuild_state_e;
 
-  rebuild_state_e                  state_r;
-  logic                            error_r;
-  logic          [      SB_W-1:0]  sb_r;
-  logic          [    PAGE_W-1:0]  page_r;
-  logic                            sent_r;
-  logic          [   COUNT_W-1:0]  count_r;
-  logic                            quarantine_r;
-  logic          [           1:0]  settle_r;
+  rebuild_state_e                    state_r;
+  logic                              error_r;
+  logic           [        SB_W-1:0] sb_r;
+  logic           [      PAGE_W-1:0] page_r;
+  logic                              sent_r;
+  logic           [     COUNT_W-1:0] count_r;
+  logic                              quarantine_r;
+  logic           [             1:0] settle_r;
 
   // popcount pipeline
-  logic                            half_valid_r;
-  logic          [HALF_COUNT_W-1:0] low_count_r;
-  logic          [HALF_COUNT_W-1:0] high_count_r;
+  logic                              half_valid_r;
+  logic           [HALF_COUNT_W-1:0] low_count_r;
+  logic           [HALF_COUNT_W-1:0] high_count_r;
 
-  logic                            checkpoint_sb;
-  logic                            resume_sb;
-  sb_info_t                        info;
-  logic          [AXI_DATA_W-1:0]  table_word;
+  logic                              checkpoint_sb;
+  logic                              resume_sb;
+  sb_info_t                          info;
+  logic           [  AXI_DATA_W-1:0] table_word;
 
   function automatic logic [HALF_COUNT_W-1:0] ones(input logic [HALF_W-1:0] bits);
     logic [HALF_COUNT_W-1:0] total;
@@ -119,7 +122,7 @@ module dcf_mount_rebuild
     o_dram_ar_valid = 1'b0;
     if (state_r == REBUILD_TABLE) begin
       o_dram_ar_valid = !sent_r;
-      o_dram_ar.addr = page_address(i_table_page) + AXI_ADDR_W'({sb_r[SB_W-1:1], 4'h0});
+      o_dram_ar.addr  = page_address(i_table_page) + AXI_ADDR_W'({sb_r[SB_W-1:1], 4'h0});
     end else if (state_r == REBUILD_PAGE) begin
       o_dram_ar_valid = !sent_r;
       o_dram_ar.addr = page_address(i_bitmap_page) + (AXI_ADDR_W'(sb_r) << SB_BYTES_W) +
@@ -222,7 +225,9 @@ module dcf_mount_rebuild
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rebuild_valid && !i_rebuild_ready |=> o_rebuild_valid && $stable(o_rebuild))
+      o_rebuild_valid && !i_rebuild_ready |=> o_rebuild_valid && $stable(
+      o_rebuild
+  ))
   else $error("rebuilt superblock withdrawn before it was taken");
 `endif
 

@@ -2,31 +2,37 @@ module dcf_mount_replay
   import dcf_pkg::*;
   import dcf_mount_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_start,
-    input  logic        [     SEQ_W-1:0] i_s0,
-    input  logic        [     SEQ_W-1:0] i_count,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_start,
+    input  logic        [      SEQ_W-1:0] i_s0,
+    input  logic        [      SEQ_W-1:0] i_count,
     input  logic        [DRAM_PAGE_W-1:0] i_sort_page,
     input  logic        [DRAM_PAGE_W-1:0] i_map_page,
-    output logic                         o_done,
-    output logic                         o_fail,
-    output logic                         o_replay_valid,
-    input  logic                         i_replay_ready,
-    output valid_op_t                    o_replay,
-    output logic                         o_dram_ar_valid,
-    input  logic                         i_dram_ar_ready,
-    output dram_cmd_t                    o_dram_ar,
-    input  logic                         i_dram_r_valid,
-    input  dram_rbeat_t                  i_dram_r,
-    output logic                         o_dram_aw_valid,
-    input  logic                         i_dram_aw_ready,
-    output dram_cmd_t                    o_dram_aw,
-    output logic                         o_dram_w_valid,
-    input  logic                         i_dram_w_ready,
-    output dram_wbeat_t                  o_dram_w,
-    input  logic                         i_dram_b_valid,
-    input  dram_bresp_t                  i_dram_b
+    output logic                          o_done,
+    output logic                          o_fail,
+    output logic                          o_replay_valid,
+    input  logic                          i_replay_ready,
+    output valid_op_t                     o_replay,
+    output logic                          o_dram_ar_valid,
+    input  logic                          i_dram_ar_ready,
+    output dram_cmd_t                     o_dram_ar,
+    input  logic                          i_dram_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // single-beat reads on one id, so neither tag nor last is needed
+    input  dram_rbeat_t                   i_dram_r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          o_dram_aw_valid,
+    input  logic                          i_dram_aw_ready,
+    output dram_cmd_t                     o_dram_aw,
+    output logic                          o_dram_w_valid,
+    input  logic                          i_dram_w_ready,
+    output dram_wbeat_t                   o_dram_w,
+    input  logic                          i_dram_b_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every write uses one id, so only the response matters
+    input  dram_bresp_t                   i_dram_b
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int PENDING_W = 8;
@@ -46,33 +52,34 @@ module dcf_mount_replay
     REPLAY_FAIL
   } replay_state_e;
 
-  replay_state_e                   state_r;
-  logic                            error_r;
-  logic          [      SEQ_W-1:0] index_r;
-  logic          [      SEQ_W-1:0] expected_seq_r;
-  logic                            sent_r;
-  logic                            aw_sent_r;
-  logic                            w_sent_r;
-  logic          [  PENDING_W-1:0] pending_r;
+  replay_state_e                  state_r;
+  logic                           error_r;
+  logic          [     SEQ_W-1:0] index_r;
+  logic          [     SEQ_W-1:0] expected_seq_r;
+  logic                           sent_r;
+  logic                           aw_sent_r;
+  logic                           w_sent_r;
+  logic          [ PENDING_W-1:0] pending_r;
 
-  map_record_t                     record_r;
-  logic          [ AXI_DATA_W-1:0] word_r;
-  entry_t                          current;
-  logic          [ AXI_ADDR_W-1:0] map_word;
-  logic          [ AXI_DATA_W-1:0] written;
-  logic                            old_mapped;
-  logic                            current_mapped;
-  logic                            new_mapped;
-  logic                            aw_take;
-  logic                            w_take;
+  map_record_t                    record_r;
+  logic          [AXI_DATA_W-1:0] word_r;
+  entry_t                         current;
+  logic          [AXI_ADDR_W-1:0] map_word;
+  logic          [AXI_DATA_W-1:0] written;
+  logic                           old_mapped;
+  logic                           current_mapped;
+  logic                           new_mapped;
+  logic                           aw_take;
+  logic                           w_take;
 
   function automatic logic mapped(input entry_t entry);
     return entry != ENTRY_UNMAPPED && !entry.poison;
   endfunction
 
   assign current = word_r[{record_r.lba[MAP_WORD_ENTRIES_W-1:0], 5'd0}+:ENTRY_W];
-  assign map_word = page_address(i_map_page) +
-      AXI_ADDR_W'({record_r.lba[30:MAP_WORD_ENTRIES_W], 4'h0});
+  assign map_word = page_address(
+      i_map_page
+  ) + AXI_ADDR_W'({record_r.lba[30:MAP_WORD_ENTRIES_W], 4'h0});
   assign old_mapped = mapped(record_r.previous);
   assign current_mapped = mapped(current);
   assign new_mapped = mapped(record_r.desired);
@@ -88,10 +95,10 @@ module dcf_mount_replay
     o_dram_ar_valid = 1'b0;
     if (state_r == REPLAY_ENTRY) begin
       o_dram_ar_valid = !sent_r;
-      o_dram_ar.addr = page_address(i_sort_page) + AXI_ADDR_W'({index_r, 4'h0});
+      o_dram_ar.addr  = page_address(i_sort_page) + AXI_ADDR_W'({index_r, 4'h0});
     end else if (state_r == REPLAY_MAP) begin
       o_dram_ar_valid = !sent_r;
-      o_dram_ar.addr = map_word;
+      o_dram_ar.addr  = map_word;
     end
   end
 
@@ -154,7 +161,7 @@ module dcf_mount_replay
         end
 
         REPLAY_NEXT: begin
-          sent_r <= 1'b0;
+          sent_r  <= 1'b0;
           state_r <= (index_r == i_count || error_r) ? REPLAY_DRAIN : REPLAY_ENTRY;
         end
 
@@ -236,7 +243,9 @@ module dcf_mount_replay
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_replay_valid && !i_replay_ready |=> o_replay_valid && $stable(o_replay))
+      o_replay_valid && !i_replay_ready |=> o_replay_valid && $stable(
+      o_replay
+  ))
   else $error("replay operation withdrawn before it was taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_r_valid |-> sent_r)

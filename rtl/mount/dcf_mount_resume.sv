@@ -5,43 +5,52 @@ module dcf_mount_resume
     parameter int NUM_DIES   = MAX_DIES,
     parameter int NUM_PLANES = MAX_PLANES
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_start,
-    input  stream_position_t [STREAMS-1:0]               i_resume,
-    input  logic             [STREAMS-1:0][MEMBER_MASK_W-1:0] i_members,
-    input  logic             [STREAMS-1:0][MAX_DIES-1:0]      i_dropped,
-    input  logic             [STREAMS-1:0][MAX_DIES-1:0]      i_skipped,
-    input  logic             [           DRAM_PAGE_W-1:0] i_pad_page,
-    input  logic             [           DRAM_PAGE_W-1:0] i_root_page,
-    input  logic             [           DRAM_PAGE_W-1:0] i_staging_page,
-    output logic                                         o_done,
-    output logic                                         o_fail,
-    output fatal_cause_e                                 o_fail_cause,
-    output logic                                         o_mount_root_valid,
-    input  logic                                         i_mount_root_ready,
-    input  logic                                         i_root_done,
-    input  logic                                         i_root_fail,
-    output logic                                         o_die_valid,
-    input  logic                                         i_die_ready,
-    output die_beat_t                                    o_die,
-    input  logic             [              MAX_DIES-1:0] i_die_ready_bits,
-    input  logic             [              MAX_DIES-1:0] i_die_open,
-    input  logic                                         i_status_valid,
-    input  die_status_t                                  i_status,
-    output logic                                         o_dram_ar_valid,
-    input  logic                                         i_dram_ar_ready,
-    output dram_cmd_t                                    o_dram_ar,
-    input  logic                                         i_dram_r_valid,
-    input  dram_rbeat_t                                  i_dram_r,
-    output logic                                         o_dram_aw_valid,
-    input  logic                                         i_dram_aw_ready,
-    output dram_cmd_t                                    o_dram_aw,
-    output logic                                         o_dram_w_valid,
-    input  logic                                         i_dram_w_ready,
-    output dram_wbeat_t                                  o_dram_w,
-    input  logic                                         i_dram_b_valid,
-    input  dram_bresp_t                                  i_dram_b
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic                                                  i_start,
+    input  stream_position_t [    STREAMS-1:0]                    i_resume,
+    input  logic             [    STREAMS-1:0][MEMBER_MASK_W-1:0] i_members,
+    input  logic             [    STREAMS-1:0][     MAX_DIES-1:0] i_dropped,
+    input  logic             [    STREAMS-1:0][     MAX_DIES-1:0] i_skipped,
+    input  logic             [DRAM_PAGE_W-1:0]                    i_pad_page,
+    input  logic             [DRAM_PAGE_W-1:0]                    i_root_page,
+    input  logic             [DRAM_PAGE_W-1:0]                    i_staging_page,
+    output logic                                                  o_done,
+    output logic                                                  o_fail,
+    output fatal_cause_e                                          o_fail_cause,
+    output logic                                                  o_mount_root_valid,
+    input  logic                                                  i_mount_root_ready,
+    input  logic                                                  i_root_done,
+    input  logic                                                  i_root_fail,
+    output logic                                                  o_die_valid,
+    input  logic                                                  i_die_ready,
+    output die_beat_t                                             o_die,
+    input  logic             [   MAX_DIES-1:0]                    i_die_ready_bits,
+    input  logic             [   MAX_DIES-1:0]                    i_die_open,
+    input  logic                                                  i_status_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // programs run one at a time, so the result is enough
+    input  die_status_t                                           i_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                  o_dram_ar_valid,
+    input  logic                                                  i_dram_ar_ready,
+    output dram_cmd_t                                             o_dram_ar,
+    input  logic                                                  i_dram_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // one read outstanding on one id, so the tag carries nothing
+    input  dram_rbeat_t                                           i_dram_r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                  o_dram_aw_valid,
+    input  logic                                                  i_dram_aw_ready,
+    output dram_cmd_t                                             o_dram_aw,
+    output logic                                                  o_dram_w_valid,
+    input  logic                                                  i_dram_w_ready,
+    output dram_wbeat_t                                           o_dram_w,
+    input  logic                                                  i_dram_b_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every write uses one id, so only the response matters
+    input  dram_bresp_t                                           i_dram_b
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [MAX_DIES-1:0] PRESENT = MAX_DIES'((65'd1 << NUM_DIES) - 1);
@@ -76,41 +85,44 @@ module dcf_mount_resume
   fatal_cause_e                        cause_r;
 
   // mount pads
-  logic          [      STREAM_W-1:0]  stream_r;
-  logic          [         DIE_W-1:0]  die_r;
-  logic          [      MAX_DIES-1:0]  pad_dies;
-  logic          [         DIE_W:0]    first_die;
-  logic          [         DIE_W:0]    next_die;
-  logic          [    MAX_PLANES-1:0]  die_planes;
-  logic          [       PLANE_W-1:0]  plane_r;
-  logic          [               3:0]  within_r;
+  logic            [     STREAM_W-1:0] stream_r;
+  logic            [        DIE_W-1:0] die_r;
+  logic            [     MAX_DIES-1:0] pad_dies;
+  logic            [          DIE_W:0] first_die;
+  logic            [          DIE_W:0] next_die;
+  logic            [   MAX_PLANES-1:0] die_planes;
+  logic            [      PLANE_W-1:0] plane_r;
+  logic            [              3:0] within_r;
   logic                                last_beat;
   logic                                header_sent_r;
-  logic          [          WL_W-1:0]  pad_wl;
+  logic            [         WL_W-1:0] pad_wl;
   summary_header_t                     pad_header;
   die_header_t                         program_header;
   die_slot_t                           slot_beat;
 
   // root body copy
-  logic          [ ENTRY_INDEX_W-1:0]  entry_r;
-  logic          [      STREAM_W-1:0]  copy_stream_r;
-  logic          [               1:0]  copy_field_r;
-  logic          [               2:0]  copy_position_r;
-  logic          [       STREAMS-1:0]  placed_r;
-  logic          [       STREAMS-1:0]  placing_r;
-  logic          [    RECORD_W-1:0]    word_r;
-  logic          [    RECORD_W-1:0]    written;
+  logic            [ENTRY_INDEX_W-1:0] entry_r;
+  logic            [     STREAM_W-1:0] copy_stream_r;
+  logic            [              1:0] copy_field_r;
+  logic            [              2:0] copy_position_r;
+  logic            [      STREAMS-1:0] placed_r;
+  logic            [      STREAMS-1:0] placing_r;
+  logic            [     RECORD_W-1:0] word_r;
+  logic            [     RECORD_W-1:0] written;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the valid flag of a read position is needed
   position_entry_t                     entry_position;
+  /* verilator lint_on UNUSEDSIGNAL */
   position_entry_t                     new_position;
 
   logic                                sent_r;
   logic                                aw_sent_r;
   logic                                w_sent_r;
-  logic          [     PENDING_W-1:0]  pending_r;
+  logic            [    PENDING_W-1:0] pending_r;
   logic                                error_r;
   logic                                store_valid;
-  logic          [    AXI_ADDR_W-1:0]  store_addr;
-  logic          [    RECORD_W-1:0]    store_data;
+  logic            [   AXI_ADDR_W-1:0] store_addr;
+  logic            [     RECORD_W-1:0] store_data;
   logic                                aw_take;
   logic                                w_take;
   logic                                die_take;
@@ -184,8 +196,7 @@ module dcf_mount_resume
     written = word_r;
     if (entry_r == '0) begin
       written[111:80] = '0;
-    end else if (placing_r[copy_stream_r] && entry_r >= RESUME_FIRST &&
-                 entry_r < EXCLUDED) begin
+    end else if (placing_r[copy_stream_r] && entry_r >= RESUME_FIRST && entry_r < EXCLUDED) begin
       case (copy_field_r)
         2'd0: written = RECORD_W'(new_position);
         2'd1: written = i_members[copy_stream_r][AXI_DATA_W-1:0];
@@ -204,17 +215,17 @@ module dcf_mount_resume
 
   always_comb begin
     store_valid = 1'b0;
-    store_addr = '0;
-    store_data = '0;
+    store_addr  = '0;
+    store_data  = '0;
     if (state_r == RESUME_STAGE) begin
       store_valid = 1'b1;
       store_addr  = page_address(i_pad_page);
       store_data  = RECORD_W'(pad_header);
     end else if (state_r == RESUME_COPY_WRITE) begin
       store_valid = 1'b1;
-      store_addr  = page_address(i_staging_page);
+      store_addr = page_address(i_staging_page);
       store_addr[ENTRY_BYTES_W+:ENTRY_INDEX_W] = entry_r;
-      store_data  = written;
+      store_data = written;
     end
   end
 
@@ -259,13 +270,16 @@ module dcf_mount_resume
       if (o_dram_ar_valid && i_dram_ar_ready) begin
         sent_r <= 1'b1;
       end
+      if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
+        error_r <= 1'b1;
+      end
 
       case (state_r)
         RESUME_IDLE, RESUME_DONE, RESUME_FAIL: begin
           if (i_start) begin
-            state_r <= RESUME_STREAM;
+            state_r  <= RESUME_STREAM;
             stream_r <= '0;
-            error_r <= 1'b0;
+            error_r  <= 1'b0;
           end else if (state_r != RESUME_IDLE) begin
             state_r <= RESUME_IDLE;
           end
@@ -295,8 +309,8 @@ module dcf_mount_resume
 
         RESUME_DIE: begin
           aw_sent_r <= 1'b0;
-          w_sent_r <= 1'b0;
-          state_r <= RESUME_STAGE;
+          w_sent_r  <= 1'b0;
+          state_r   <= RESUME_STAGE;
         end
 
         // the summary must be in DRAM before the program is sent
@@ -371,8 +385,7 @@ module dcf_mount_resume
             if (entry_r == LAST_ENTRY) begin
               state_r <= RESUME_CHECK;
             end
-            if (entry_r >= RESUME_FIRST &&
-                entry_r < EXCLUDED) begin
+            if (entry_r >= RESUME_FIRST && entry_r < EXCLUDED) begin
               copy_field_r <= (copy_field_r == 2'd2) ? 2'd0 : copy_field_r + 1'b1;
               if (copy_field_r == 2'd2) begin
                 if (placing_r[copy_stream_r]) begin
@@ -431,7 +444,9 @@ module dcf_mount_resume
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_die_valid && !o_die.first && !i_die_ready |=> o_die_valid && $stable(o_die))
+      o_die_valid && !o_die.first && !i_die_ready |=> o_die_valid && $stable(
+      o_die
+  ))
   else $error("program beat changed before it was taken");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

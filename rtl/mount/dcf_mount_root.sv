@@ -30,7 +30,10 @@ module dcf_mount_root
     input  logic                           i_dram_ar_ready,
     output dram_cmd_t                      o_dram_ar,
     input  logic                           i_dram_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // single-beat reads on one id, so neither tag nor last is needed
     input  dram_rbeat_t                    i_dram_r
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [MAX_DIES-1:0] PRESENT = MAX_DIES'((65'd1 << NUM_DIES) - 1);
@@ -61,62 +64,74 @@ module dcf_mount_root
     PROBE_BEFORE
   } probe_e;
 
-  root_state_e                  state_r;
-  fatal_cause_e                 cause_r;
+  root_state_e                 state_r;
+  fatal_cause_e                cause_r;
 
   // probe position
-  probe_e                       probe_r;
-  logic                         sb_r;
-  logic         [     WL_W-1:0] wl_r;
-  logic         [    DIE_W-1:0] die_r;
-  logic                         final_r;
-  logic         [ MAX_DIES-1:0] probe_dies;
-  logic         [      DIE_W:0] next_die;
-  logic         [      DIE_W:0] first_die;
+  probe_e                      probe_r;
+  logic                        sb_r;
+  logic         [    WL_W-1:0] wl_r;
+  logic         [   DIE_W-1:0] die_r;
+  logic                        final_r;
+  logic         [MAX_DIES-1:0] probe_dies;
+  logic         [     DIE_W:0] next_die;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a probe always has a die, so the none flag is not needed
+  logic         [     DIE_W:0] first_die;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // binary search bounds
-  logic         [     WL_W-1:0] low_r;
-  logic         [     WL_W-1:0] high_r;
-  logic         [       WL_W:0] middle;
+  logic         [    WL_W-1:0] low_r;
+  logic         [    WL_W-1:0] high_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the carry of the midpoint sum
+  logic         [      WL_W:0] middle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // one probe
-  logic                         readable_r;
-  logic                         erased_r;
-  logic                         nonempty_r;
-  logic         [    DIE_W-1:0] top_die_r;
-  root_header_t                 header_r;
-  root_header_t                 entry_header;
-  logic         [ MAX_DIES-1:0] mask_r;
+  logic                        readable_r;
+  logic                        erased_r;
+  logic                        nonempty_r;
+  logic         [   DIE_W-1:0] top_die_r;
+  root_header_t                header_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the magic is checked before the entry is taken
+  root_header_t                entry_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [MAX_DIES-1:0] mask_r;
 
   // word line 0 of the superblock being searched
-  logic                         first_found_r;
-  logic         [    SEQ_W-1:0] first_seq_r;
-  logic         [ MAX_DIES-1:0] excluded_r;
+  logic                        first_found_r;
+  logic         [   SEQ_W-1:0] first_seq_r;
+  logic         [MAX_DIES-1:0] excluded_r;
 
   // last non-empty word line of each root superblock
-  logic         [     WL_W-1:0] last_wl_r     [ROOT_SBS];
-  logic         [    DIE_W-1:0] last_die_r    [ROOT_SBS];
+  logic         [    WL_W-1:0] last_wl_r     [ROOT_SBS];
+  logic         [   DIE_W-1:0] last_die_r    [ROOT_SBS];
 
   // newest root so far
-  logic                         best_found_r;
-  root_header_t                 best_header_r;
-  logic                         best_sb_r;
-  logic         [     WL_W-1:0] best_wl_r;
-  logic         [    DIE_W-1:0] best_die_r;
-  logic         [ MAX_DIES-1:0] best_mask_r;
-  logic                         newer;
-  logic                         parameters_ok;
+  logic                        best_found_r;
+  root_header_t                best_header_r;
+  logic                        best_sb_r;
+  logic         [    WL_W-1:0] best_wl_r;
+  logic         [   DIE_W-1:0] best_die_r;
+  logic         [MAX_DIES-1:0] best_mask_r;
+  logic                        newer;
+  logic                        parameters_ok;
 
   // cursor
-  logic         [ MAX_DIES-1:0] usable_dies;
-  logic         [      DIE_W:0] cursor_same;
-  logic         [      DIE_W:0] cursor_first;
-  root_cursor_t                 cursor_r;
+  logic         [MAX_DIES-1:0] usable_dies;
+  logic         [     DIE_W:0] cursor_same;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a root superblock always has a usable die
+  logic         [     DIE_W:0] cursor_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  root_cursor_t                cursor_r;
 
-  logic                         die_take;
-  logic                         ar_take;
-  logic                         r_take;
-  logic                         r_error;
+  logic                        die_take;
+  logic                        ar_take;
+  logic                        r_take;
+  logic                        r_error;
 
   assign probe_dies = (probe_r == PROBE_FIRST) ? PRESENT : PRESENT & ~excluded_r;
   assign next_die = die_from(probe_dies, (DIE_W + 1)'(die_r) + 1'b1);
@@ -145,10 +160,17 @@ module dcf_mount_root
     o_die.first = 1'b1;
     o_die.last = 1'b1;
     o_die.data = read_header(
-        die_r, '0, MAX_PLANES'(1), BLOCK_W'(sb_r), wl_page(wl_r, '0), SLOTS_PER_PAGE'(1),
-        page_address(
-        i_root_page
-    ));
+      die_r,
+      '0,
+      MAX_PLANES'(1),
+      BLOCK_W'(sb_r),
+      wl_page(
+        wl_r, '0
+      ),
+      SLOTS_PER_PAGE'(1),
+      page_address(
+        i_root_page)
+    );
   end
 
   assign o_die_valid = state_r == ROOT_ISSUE && i_die_ready_bits[die_r] && !i_die_open[die_r];
@@ -222,7 +244,7 @@ module dcf_mount_root
         ROOT_STATUS: begin
           if (i_status_valid) begin
             readable_r <= 1'b0;
-            erased_r <= i_status.result == DIE_ERASED;
+            erased_r   <= i_status.result == DIE_ERASED;
             if (i_status.result == DIE_OK) begin
               state_r <= ROOT_HEADER_ASK;
             end else if (final_r) begin
@@ -374,7 +396,7 @@ module dcf_mount_root
 
         // the next root goes after the last programmed die of the current superblock
         ROOT_CURSOR: begin
-          cursor_r.root_sb <= best_sb_r;
+          cursor_r.root_sb  <= best_sb_r;
           cursor_r.excluded <= best_mask_r;
           cursor_r.root_seq <= best_header_r.root_seq;
           if (!cursor_same[DIE_W]) begin

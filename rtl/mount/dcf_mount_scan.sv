@@ -6,49 +6,58 @@ module dcf_mount_scan
     parameter int NUM_PLANES = MAX_PLANES,
     parameter int NUM_WLS    = MAX_WLS
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_start,
-    input  logic             [        SEQ_W-1:0] i_s0,
-    input  root_position_t   [      STREAMS-1:0] i_streams,
-    input  logic             [  DRAM_PAGE_W-1:0] i_summary_page,
-    input  logic             [  DRAM_PAGE_W-1:0] i_tail_page,
-    input  logic             [  DRAM_PAGE_W-1:0] i_sort_page,
-    input  logic             [  DRAM_PAGE_W-1:0] i_sort_size,
-    input  logic             [  DRAM_PAGE_W-1:0] i_bad_block_page,
-    output logic                                 o_done,
-    output logic                                 o_fail,
-    output logic                                 o_summary_lost,
-    output logic             [        SEQ_W-1:0] o_seq_resume,
-    output logic             [        SEQ_W-1:0] o_replay_count,
-    output logic             [STREAMS-1:0][SB_W-1:0] o_resume_sb,
-    output logic             [STREAMS-1:0][WL_W:0] o_resume_written,
-    output logic [STREAMS-1:0][MEMBER_MASK_W-1:0] o_resume_members,
-    output logic [STREAMS-1:0][MAX_DIES-1:0] o_resume_dropped,
-    output logic [STREAMS-1:0][MAX_DIES-1:0] o_resume_skipped,
-    output logic                                 o_protect_valid,
-    input  logic                                 i_protect_ready,
-    output logic             [         SB_W-1:0] o_protect_sb,
-    output logic                                 o_die_valid,
-    input  logic                                 i_die_ready,
-    output die_beat_t                            o_die,
-    input  logic             [     MAX_DIES-1:0] i_die_ready_bits,
-    input  logic             [     MAX_DIES-1:0] i_die_open,
-    input  logic                                 i_status_valid,
-    input  die_status_t                          i_status,
-    output logic                                 o_dram_ar_valid,
-    input  logic                                 i_dram_ar_ready,
-    output dram_cmd_t                            o_dram_ar,
-    input  logic                                 i_dram_r_valid,
-    input  dram_rbeat_t                          i_dram_r,
-    output logic                                 o_dram_aw_valid,
-    input  logic                                 i_dram_aw_ready,
-    output dram_cmd_t                            o_dram_aw,
-    output logic                                 o_dram_w_valid,
-    input  logic                                 i_dram_w_ready,
-    output dram_wbeat_t                          o_dram_w,
-    input  logic                                 i_dram_b_valid,
-    input  dram_bresp_t                          i_dram_b
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_start,
+    input  logic           [      SEQ_W-1:0]                    i_s0,
+    input  root_position_t [    STREAMS-1:0]                    i_streams,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_summary_page,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_tail_page,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_sort_page,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_sort_size,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_bad_block_page,
+    output logic                                                o_done,
+    output logic                                                o_fail,
+    output logic                                                o_summary_lost,
+    output logic           [      SEQ_W-1:0]                    o_seq_resume,
+    output logic           [      SEQ_W-1:0]                    o_replay_count,
+    output logic           [    STREAMS-1:0][         SB_W-1:0] o_resume_sb,
+    output logic           [    STREAMS-1:0][           WL_W:0] o_resume_written,
+    output logic           [    STREAMS-1:0][MEMBER_MASK_W-1:0] o_resume_members,
+    output logic           [    STREAMS-1:0][     MAX_DIES-1:0] o_resume_dropped,
+    output logic           [    STREAMS-1:0][     MAX_DIES-1:0] o_resume_skipped,
+    output logic                                                o_protect_valid,
+    input  logic                                                i_protect_ready,
+    output logic           [       SB_W-1:0]                    o_protect_sb,
+    output logic                                                o_die_valid,
+    input  logic                                                i_die_ready,
+    output die_beat_t                                           o_die,
+    input  logic           [   MAX_DIES-1:0]                    i_die_ready_bits,
+    input  logic           [   MAX_DIES-1:0]                    i_die_open,
+    input  logic                                                i_status_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // reads run one at a time, so the result and last flag are enough
+    input  die_status_t                                         i_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                o_dram_ar_valid,
+    input  logic                                                i_dram_ar_ready,
+    output dram_cmd_t                                           o_dram_ar,
+    input  logic                                                i_dram_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // one read outstanding on one id, so the tag carries nothing
+    input  dram_rbeat_t                                         i_dram_r,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                o_dram_aw_valid,
+    input  logic                                                i_dram_aw_ready,
+    output dram_cmd_t                                           o_dram_aw,
+    output logic                                                o_dram_w_valid,
+    input  logic                                                i_dram_w_ready,
+    output dram_wbeat_t                                         o_dram_w,
+    input  logic                                                i_dram_b_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every write uses one id, so only the response matters
+    input  dram_bresp_t                                         i_dram_b
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [MAX_DIES-1:0] PRESENT = MAX_DIES'((65'd1 << NUM_DIES) - 1);
@@ -102,96 +111,105 @@ module dcf_mount_scan
     PASS_TAIL
   } pass_e;
 
-  scan_state_e                        state_r;
-  scan_state_e                        after_read_r;
-  pass_e                              pass_r;
-  logic                               error_r;
+  scan_state_e                          state_r;
+  scan_state_e                          after_read_r;
+  pass_e                                pass_r;
+  logic                                 error_r;
 
   // sort area clear
-  logic         [   SORT_INDEX_W-1:0] clear_left_r;
-  logic         [     AXI_ADDR_W-1:0] clear_addr_r;
-  logic         [                4:0] clear_beat_r;
+  logic            [  SORT_INDEX_W-1:0] clear_left_r;
+  logic            [    AXI_ADDR_W-1:0] clear_addr_r;
+  logic            [               4:0] clear_beat_r;
 
   // chain position
-  logic         [      STREAM_W-1:0] stream_r;
-  logic         [          SB_W-1:0] sb_r;
-  logic         [ MEMBER_MASK_W-1:0] members_r;
-  logic         [      MAX_DIES-1:0] member_dies_r;
-  logic         [          WL_W-1:0] start_wl_r;
-  logic         [          WL_W-1:0] wl_r;
-  logic         [         DIE_W-1:0] die_r;
-  logic                              nonerased_r;
-  logic         [            WL_W:0] written_r;
-  logic         [    MAX_PLANES-1:0] die_planes;
-  logic         [           DIE_W:0] first_die;
-  logic         [           DIE_W:0] next_die;
+  logic            [      STREAM_W-1:0] stream_r;
+  logic            [          SB_W-1:0] sb_r;
+  logic            [ MEMBER_MASK_W-1:0] members_r;
+  logic            [      MAX_DIES-1:0] member_dies_r;
+  logic            [          WL_W-1:0] start_wl_r;
+  logic            [          WL_W-1:0] wl_r;
+  logic            [         DIE_W-1:0] die_r;
+  logic                                 nonerased_r;
+  logic            [            WL_W:0] written_r;
+  logic            [    MAX_PLANES-1:0] die_planes;
+  logic            [           DIE_W:0] first_die;
+  logic            [           DIE_W:0] next_die;
 
   // successor from OPEN records
-  logic         [          SB_W-1:0] successor_sb_r;
-  logic         [ MEMBER_MASK_W-1:0] successor_members_r;
-  logic         [               3:0] successor_chunks_r;
+  logic            [          SB_W-1:0] successor_sb_r;
+  logic            [ MEMBER_MASK_W-1:0] successor_members_r;
+  logic            [               3:0] successor_chunks_r;
 
   // tail outcome of each die
-  logic         [      MAX_DIES-1:0] dropped_r;
-  logic         [      MAX_DIES-1:0] skipped_r;
+  logic            [      MAX_DIES-1:0] dropped_r;
+  logic            [      MAX_DIES-1:0] skipped_r;
 
   // held word line of each die
-  logic         [      MAX_DIES-1:0] held_valid_r;
-  logic         [          WL_W-1:0] held_wl_r        [MAX_DIES];
+  logic            [      MAX_DIES-1:0] held_valid_r;
+  logic            [          WL_W-1:0] held_wl_r            [MAX_DIES];
 
   // die read in progress
-  logic         [          WL_W-1:0] read_wl_r;
-  logic         [       PLANE_W-1:0] plane_r;
-  logic         [       LEVEL_W-1:0] level_r;
-  logic         [        SLOT_W-1:0] slot_r;
-  logic         [SLOTS_PER_PAGE-1:0] read_slots_r;
-  logic         [     AXI_ADDR_W-1:0] read_addr_r;
-  logic                              read_ok_r;
-  logic                              read_erased_r;
-  logic                              die_issue;
+  logic            [          WL_W-1:0] read_wl_r;
+  logic            [       PLANE_W-1:0] plane_r;
+  logic            [       LEVEL_W-1:0] level_r;
+  logic            [        SLOT_W-1:0] slot_r;
+  logic            [SLOTS_PER_PAGE-1:0] read_slots_r;
+  logic            [    AXI_ADDR_W-1:0] read_addr_r;
+  logic                                 read_ok_r;
+  logic                                 read_erased_r;
+  logic                                 die_issue;
 
   // summary being read
-  summary_header_t                   header_r;
-  logic         [               5:0] summary_index_r;
-  logic         [               5:0] summaries_r;
-  logic                              pad_drop_r;
-  logic         [               7:0] record_r;
-  logic         [      RECORD_W-1:0] entry_r;
-  map_record_t                       map_entry;
-  control_record_t                   control_entry;
-  logic                              lost_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // stream and first sequence are not needed to scan
+  summary_header_t                      header_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [               5:0] summary_index_r;
+  logic            [               5:0] summaries_r;
+  logic                                 pad_drop_r;
+  logic            [               7:0] record_r;
+  logic            [      RECORD_W-1:0] entry_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the sequence and control flag decide, the record is copied whole
+  map_record_t                          map_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the sequence of a control record is ignored
+  control_record_t                      control_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 lost_r;
 
   // sequence bounds
-  logic         [         SEQ_W-1:0] index;
-  logic                              seen_r;
-  logic         [         SEQ_W-1:0] top_index_r;
-  logic         [    SORT_INDEX_W-1:0] sort_entries;
+  logic            [         SEQ_W-1:0] index;
+  logic                                 seen_r;
+  logic            [         SEQ_W-1:0] top_index_r;
+  logic            [  SORT_INDEX_W-1:0] sort_entries;
 
   // retire marks
-  logic         [   BAD_INDEX_W-1:0] retire_index;
-  logic         [     AXI_ADDR_W-1:0] retire_word_r;
-  logic         [                6:0] retire_bit_r;
-  logic                              after_release_tail_r;
+  logic            [   BAD_INDEX_W-1:0] retire_index;
+  logic            [    AXI_ADDR_W-1:0] retire_word_r;
+  logic            [               6:0] retire_bit_r;
+  logic                                 after_release_tail_r;
 
   // tail check
-  logic         [ MEMBER_MASK_W-1:0] bad_r;
-  logic                              table_high_r;
+  logic            [ MEMBER_MASK_W-1:0] bad_r;
+  logic                                 table_high_r;
 
   // DRAM accesses
-  logic                              fetch_valid;
-  logic         [     AXI_ADDR_W-1:0] fetch_addr;
-  logic         [     AXI_LEN_W-1:0] fetch_len;
-  logic                              fetch_sent_r;
-  logic                              ar_take;
-  logic                              store_valid;
-  logic         [     AXI_ADDR_W-1:0] store_addr;
-  logic         [      RECORD_W-1:0] store_data;
-  logic                              aw_sent_r;
-  logic                              w_sent_r;
-  logic         [        PENDING_W-1:0] pending_r;
-  logic                              aw_take;
-  logic                              w_take;
-  logic         [        PENDING_W-1:0] issued;
+  logic                                 fetch_valid;
+  logic            [    AXI_ADDR_W-1:0] fetch_addr;
+  logic            [     AXI_LEN_W-1:0] fetch_len;
+  logic                                 fetch_sent_r;
+  logic                                 ar_take;
+  logic                                 store_valid;
+  logic            [    AXI_ADDR_W-1:0] store_addr;
+  logic            [      RECORD_W-1:0] store_data;
+  logic                                 aw_sent_r;
+  logic                                 w_sent_r;
+  logic            [     PENDING_W-1:0] pending_r;
+  logic                                 aw_take;
+  logic                                 w_take;
+  logic            [     PENDING_W-1:0] issued;
 
   assign map_entry = map_record_t'(entry_r);
   assign control_entry = control_record_t'(entry_r);
@@ -210,19 +228,26 @@ module dcf_mount_scan
     o_die.first = 1'b1;
     o_die.last = 1'b1;
     o_die.data = read_header(
-        die_r, '0, MAX_PLANES'(1'b1) << plane_r, sb_r, wl_page(read_wl_r, level_r), read_slots_r,
-        read_addr_r
+      die_r,
+      '0,
+      MAX_PLANES'(1'b1) << plane_r,
+      sb_r,
+      wl_page(
+        read_wl_r, level_r
+      ),
+      read_slots_r,
+      read_addr_r
     );
   end
 
   assign o_die_valid = state_r == SCAN_READ && i_die_ready_bits[die_r] && !i_die_open[die_r];
-  assign die_issue = o_die_valid && i_die_ready;
+  assign die_issue   = o_die_valid && i_die_ready;
 
   // DRAM reads of headers, records and the bad-block table
   always_comb begin
     fetch_valid = 1'b0;
-    fetch_addr = page_address(i_summary_page);
-    fetch_len = '0;
+    fetch_addr  = page_address(i_summary_page);
+    fetch_len   = '0;
     if (state_r == SCAN_SUMMARY) begin
       fetch_valid = read_ok_r;
     end else if (state_r == SCAN_RECORD) begin
@@ -245,8 +270,8 @@ module dcf_mount_scan
   // DRAM writes of sort entries, retire marks and the clear
   always_comb begin
     store_valid = 1'b0;
-    store_addr = '0;
-    store_data = '0;
+    store_addr  = '0;
+    store_data  = '0;
     if (state_r == SCAN_RETIRE_WRITE) begin
       store_valid = 1'b1;
       store_addr  = page_address(i_bad_block_page) + retire_word_r;
@@ -264,7 +289,7 @@ module dcf_mount_scan
     o_dram_aw = '{tag: '0, addr: store_addr, len: '0};
     if (state_r == SCAN_CLEAR_ADDRESS) begin
       o_dram_aw.addr = clear_addr_r;
-      o_dram_aw.len = AXI_LEN_W'(CLEAR_BEATS - 1);
+      o_dram_aw.len  = AXI_LEN_W'(CLEAR_BEATS - 1);
     end
   end
   assign o_dram_w_valid = (store_valid && !w_sent_r) || state_r == SCAN_CLEAR_DATA;
@@ -276,8 +301,8 @@ module dcf_mount_scan
     end
   end
   assign aw_take = o_dram_aw_valid && i_dram_aw_ready;
-  assign w_take = o_dram_w_valid && i_dram_w_ready;
-  assign issued = PENDING_W'(aw_take);
+  assign w_take  = o_dram_w_valid && i_dram_w_ready;
+  assign issued  = PENDING_W'(aw_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -426,7 +451,7 @@ module dcf_mount_scan
         end
 
         SCAN_READ: begin
-              read_ok_r <= 1'b1;
+          read_ok_r <= 1'b1;
           read_erased_r <= 1'b1;
           if (die_issue) begin
             state_r <= SCAN_READ_WAIT;
@@ -480,7 +505,7 @@ module dcf_mount_scan
             state_r <= SCAN_RECORD;
             if (summary_index_r == '0) begin
               summaries_r <= header_r.summaries;
-              pad_drop_r <= header_r.mount_pad && header_r.previous_dropped;
+              pad_drop_r  <= header_r.mount_pad && header_r.previous_dropped;
               if (pass_r == PASS_FIRST) begin
                 nonerased_r <= 1'b1;
                 written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ?
@@ -542,8 +567,8 @@ module dcf_mount_scan
         SCAN_RETIRE_WRITE, SCAN_SCATTER: begin
           if ((aw_sent_r || aw_take) && (w_sent_r || w_take)) begin
             aw_sent_r <= 1'b0;
-            w_sent_r <= 1'b0;
-            state_r <= SCAN_RECORD;
+            w_sent_r  <= 1'b0;
+            state_r   <= SCAN_RECORD;
           end
         end
 

@@ -38,6 +38,7 @@ OK, UNCORRECTABLE, ERASED = 0, 3, 4
 FATAL_NO_ROOT = 3
 FATAL_ROOT_PARAMETERS = 4
 FATAL_CHECKPOINT_READ = 5
+FATAL_ROOT_WRITE = 6
 DIE_PROGRAM = 1
 SOURCE_DRAM, SOURCE_PAD = 1, 2
 STAGING_PAGE = SCRATCH_PAGE + 0x1FE
@@ -898,6 +899,23 @@ async def scan_chains_tails_and_sort_area(dut):
     assert sum(bin(byte).count("1") for byte in table) == 1, "other bad-block bits changed"
 
 
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def mount_root_program_fails(dut):
+    bench = await start(dut)
+    checkpoint = scan_checkpoint()
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks",))
+    scan_scenario(bench, checkpoint["s0"])
+    bench.root_answer = "fail"
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    assert bench.events.count("mount_root") == 1, "no mount root request"
+    assert "fail" in bench.events and bench.fail_cause == FATAL_ROOT_WRITE, "root failure not reported"
+    assert "done" not in bench.events and not int(dut.mounted.value), "mounted without a root"
+    assert not int(dut.busy.value), "busy after the failure"
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
@@ -933,5 +951,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 7, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 8, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
