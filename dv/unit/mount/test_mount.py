@@ -916,6 +916,49 @@ async def mount_root_program_fails(dut):
     assert not int(dut.busy.value), "busy after the failure"
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def newest_root_after_wrap(dut):
+    bench = await start(dut)
+    g = bench.g
+    checkpoint = standard_checkpoint(g)
+    # superblock 1 filled up, so superblock 0 was erased and holds the newest roots from word line 0
+    roots = {}
+    seq = 100
+    for wl in range(g["NUM_WLS"]):
+        for die in range(g["NUM_DIES"]):
+            roots[(1, wl, die)] = seq
+            seq += 1
+    for die in (1, 2, 3):
+        roots[(0, 0, die)] = seq
+        seq += 1
+    roots[(0, 1, 1)] = seq
+    excluded = {0: {0}, 1: set()}
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={0})
+    place_image(bench, checkpoint)
+    _, newest_seq, cursor = reference_root(g, roots, excluded)
+    assert cursor["root_sb"] == 0 and cursor["wl"] == 1 and cursor["die"] == 2
+
+    await bench.run(lambda: "cursor_load" in bench.events or "fail" in bench.events)
+    assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
+    assert decode_cursor(bench.cursors[0]) == cursor, (decode_cursor(bench.cursors[0]), cursor)
+    check_root_reads(bench, excluded)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def unreadable_checkpoint_page(dut):
+    bench = await start(dut)
+    g = bench.g
+    checkpoint = standard_checkpoint(g)
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    _, pages = place_image(bench, checkpoint)
+    die, plane, block, page = pages[len(pages) // 2]
+    bench.nand.spoil(die, plane, block, page, 1)
+    await bench.run(lambda: "fail" in bench.events or "done" in bench.events)
+    assert "fail" in bench.events and bench.fail_cause == FATAL_CHECKPOINT_READ, "bad checkpoint page accepted"
+    assert not any(read[2] in (11, 12, 13) for read in bench.reads), "scan went on after a failed load"
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
@@ -951,5 +994,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 10, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
