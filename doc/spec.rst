@@ -701,7 +701,7 @@ Mount sequencer
 ---------------
 
 ``dcf_mount`` runs the steps of `Mount`_ in turn through the submodules ``dcf_mount_root``,
-``dcf_mount_load``, ``dcf_mount_scan``, ``dcf_mount_replay``, ``dcf_mount_rebuild`` and
+``dcf_mount_clear``, ``dcf_mount_load``, ``dcf_mount_scan``, ``dcf_mount_replay``, ``dcf_mount_rebuild`` and
 ``dcf_mount_resume``, and only the running step drives the die and DRAM clients. Every valid and
 ready output is low during reset.
 
@@ -2287,6 +2287,10 @@ the root as that superblock is reached. Reads are issued one per cycle while the
 may all be outstanding. Any result other than ``OK``, or an image longer than the listed
 superblocks, fails mount with ``FATAL_CHECKPOINT_READ``. The map cache holds no line at this
 point, so it needs no invalidation.
+
+An image with ``fresh`` set has no map or bitmap part. Mount then writes zero to the map entries
+of LBAs 0 to N-1 and to the bitmap words of pages 0 to 3W-1 of the configured dies in every
+superblock before it reads the other parts, because it relies on no DRAM content.
 
 Scan
 ----

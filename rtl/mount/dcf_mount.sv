@@ -69,13 +69,13 @@ module dcf_mount
   localparam logic [AXI_ID_W-1:0] MOUNT_ID = {~AXI_ID_MAP_CACHE, DRAM_CLIENT_MOUNT, 2'b00};
   localparam int INFO_BEATS = ROOT_RESUME_ENTRY - ROOT_CHECKPOINT_ENTRY;
   localparam int ENTRY_BYTES_W = 4;
-  localparam int INFO_W = 5;
 
   typedef enum logic [3:0] {
     MOUNT_IDLE,
     MOUNT_ROOT,
     MOUNT_INFO_ASK,
     MOUNT_INFO_TAKE,
+    MOUNT_CLEAR,
     MOUNT_LOAD,
     MOUNT_SCAN,
     MOUNT_REPLAY,
@@ -170,7 +170,6 @@ module dcf_mount
   logic             [    STREAMS-1:0][         SB_W-1:0] resume_sb;
   logic             [    STREAMS-1:0][           WL_W:0] resume_written;
 
-  logic             [     INFO_W-1:0]                    info_beat_r;
   logic             [            1:0]                    info_field_r;
   logic             [            2:0]                    info_position_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,6 +178,15 @@ module dcf_mount
   /* verilator lint_on UNUSEDSIGNAL */
   checkpoint_info_t                                      committed_r;
   logic                                                  fresh_r;
+
+  // clear of a fresh image's map and bitmap
+  logic                                                  clear_start;
+  logic                                                  clear_done;
+  logic                                                  clear_fail;
+  logic                                                  clear_aw_valid;
+  dram_cmd_t                                             clear_aw;
+  logic                                                  clear_w_valid;
+  dram_wbeat_t                                           clear_w;
 
   // checkpoint load
   logic                                                  load_start;
@@ -201,8 +209,9 @@ module dcf_mount
   root_cursor_t                                          cursor_r;
 
   assign root_start = state_r == MOUNT_IDLE && i_start;
-  assign load_start = state_r == MOUNT_INFO_TAKE && i_dram_r_valid && i_dram_r.last &&
-      i_dram_r.resp == AXI_RESP_OKAY && !info_error_r;
+  assign load_start = (state_r == MOUNT_INFO_TAKE && i_dram_r_valid && i_dram_r.last &&
+      i_dram_r.resp == AXI_RESP_OKAY && !info_error_r && !fresh_r) ||
+      (state_r == MOUNT_CLEAR && clear_done);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -246,6 +255,33 @@ module dcf_mount
       .i_dram_r_valid  (i_dram_r_valid && state_r == MOUNT_ROOT),
       .i_dram_r        (i_dram_r)
   );
+
+  // A fresh image has no map or bitmap part, and both read as zero.
+  dcf_mount_clear #(
+      .NUM_DIES(NUM_DIES),
+      .NUM_SBS (NUM_SBS),
+      .NUM_WLS (NUM_WLS),
+      .NUM_LBAS(NUM_LBAS)
+  ) u_clear (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (clear_start),
+      .i_map_page     (i_config.map_base),
+      .i_bitmap_page  (i_config.bitmap_base),
+      .o_done         (clear_done),
+      .o_fail         (clear_fail),
+      .o_dram_aw_valid(clear_aw_valid),
+      .i_dram_aw_ready(i_dram_aw_ready),
+      .o_dram_aw      (clear_aw),
+      .o_dram_w_valid (clear_w_valid),
+      .i_dram_w_ready (i_dram_w_ready),
+      .o_dram_w       (clear_w),
+      .i_dram_b_valid (i_dram_b_valid && state_r == MOUNT_CLEAR),
+      .i_dram_b       (i_dram_b)
+  );
+
+  assign clear_start = state_r == MOUNT_INFO_TAKE && i_dram_r_valid && i_dram_r.last &&
+      i_dram_r.resp == AXI_RESP_OKAY && !info_error_r && fresh_r;
 
   dcf_mount_load #(
       .NUM_DIES  (NUM_DIES),
@@ -366,7 +402,12 @@ module dcf_mount
     o_dram_aw = scan_aw;
     o_dram_w_valid = scan_w_valid;
     o_dram_w = scan_w;
-    if (state_r == MOUNT_REPLAY) begin
+    if (state_r == MOUNT_CLEAR) begin
+      o_dram_aw_valid = clear_aw_valid;
+      o_dram_aw = clear_aw;
+      o_dram_w_valid = clear_w_valid;
+      o_dram_w = clear_w;
+    end else if (state_r == MOUNT_REPLAY) begin
       o_dram_aw_valid = replay_aw_valid;
       o_dram_aw = replay_aw;
       o_dram_w_valid = replay_w_valid;
@@ -519,7 +560,7 @@ module dcf_mount
         o_dram_ar_valid = resume_ar_valid;
         o_dram_ar = resume_ar;
       end
-      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_MOUNTED, MOUNT_FAIL: ;
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_CLEAR, MOUNT_MOUNTED, MOUNT_FAIL: ;
       default: ;
     endcase
     o_dram_ar.tag = DRAM_TAG_W'(0);
@@ -541,7 +582,6 @@ module dcf_mount
       seq_load_r <= 1'b0;
       resume_load_r <= 1'b0;
       root_busy_r <= 1'b0;
-      info_beat_r <= '0;
       info_field_r <= '0;
       info_position_r <= '0;
       info_error_r <= 1'b0;
@@ -581,7 +621,6 @@ module dcf_mount
         end
 
         MOUNT_INFO_ASK: begin
-          info_beat_r <= '0;
           info_field_r <= '0;
           info_position_r <= '0;
           info_error_r <= 1'b0;
@@ -593,7 +632,6 @@ module dcf_mount
         // checkpoint superblocks and stream positions, three entries each
         MOUNT_INFO_TAKE: begin
           if (i_dram_r_valid) begin
-            info_beat_r  <= info_beat_r + 1'b1;
             info_field_r <= (info_field_r == 2'd2) ? 2'd0 : info_field_r + 1'b1;
             if (info_field_r == 2'd2) begin
               info_position_r <= info_position_r + 1'b1;
@@ -607,10 +645,20 @@ module dcf_mount
                 cause_r <= FATAL_CHECKPOINT_READ;
                 fail_r  <= 1'b1;
               end else begin
-                state_r <= MOUNT_LOAD;
+                state_r <= fresh_r ? MOUNT_CLEAR : MOUNT_LOAD;
                 committed_load_r <= 1'b1;
               end
             end
+          end
+        end
+
+        MOUNT_CLEAR: begin
+          if (clear_done) begin
+            state_r <= MOUNT_LOAD;
+          end else if (clear_fail) begin
+            state_r <= MOUNT_FAIL;
+            cause_r <= FATAL_CHECKPOINT_READ;
+            fail_r  <= 1'b1;
           end
         end
 

@@ -77,7 +77,7 @@ def members_of(pairs):
 
 def root_slot(root_seq, g, checkpoint, excluded):
     entries = [0] * 256
-    entries[0] = root_header(root_seq, checkpoint["s0"], g, len(checkpoint["sbs"]))
+    entries[0] = root_header(root_seq, checkpoint["s0"], g, len(checkpoint["sbs"]), checkpoint.get("fresh", False))
     for index, (sb, members) in enumerate(checkpoint["sbs"]):
         entries[1 + 3 * index:4 + 3 * index] = position_entries(sb, 0, 0, True, members)
     for stream, position in enumerate(checkpoint["streams"]):
@@ -388,7 +388,7 @@ def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states
     g = bench.g
     expected = {}
     flat = []
-    for name, base, slots in image_parts(g):
+    for name, base, slots in image_parts(g, checkpoint.get("fresh", False)):
         for index in range(slots):
             data = bytes(PAGE) if name in zero_parts else random.randbytes(PAGE)
             if name == "superblock table" and table_states is not None:
@@ -959,6 +959,77 @@ async def unreadable_checkpoint_page(dut):
     assert not any(read[2] in (11, 12, 13) for read in bench.reads), "scan went on after a failed load"
 
 
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def mount_from_fresh_checkpoint(dut):
+    bench = await start(dut)
+    g = bench.g
+    every = members_of([(d, p) for d in range(4) for p in range(2)])
+    checkpoint = {"s0": 1, "fresh": True, "sbs": [(5, every)],
+                  "streams": [(11, 0, 0, True, every), (12, 0, 0, True, every), (13, 0, 0, True, every)]}
+    roots = {(0, 0, die): 1 for die in range(g["NUM_DIES"])}
+    place_roots(bench, roots, {0: set(), 1: set()}, checkpoint, spoil_excluded=set())
+    place_image(bench, checkpoint, zero_parts=("bad blocks", "superblock table"))
+
+    # the map and bitmap regions hold whatever DRAM held before
+    map_size = 4 * g["NUM_LBAS"]
+    bench.ram.mem.write(MAP_PAGE * PAGE, random.randbytes(map_size))
+    bench.ram.mem.write(BITMAP_PAGE * PAGE, random.randbytes(g["NUM_SBS"] * 256 * 1024))
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    assert "done" in bench.events, f"mount failed with cause {getattr(bench, 'fail_cause', None)}"
+
+    assert bench.ram.mem.read(MAP_PAGE * PAGE, map_size) == bytes(map_size), "map not cleared"
+    for sb in range(g["NUM_SBS"]):
+        for page in range(3 * g["NUM_WLS"]):
+            address = BITMAP_PAGE * PAGE + sb * 256 * 1024 + 128 * page
+            assert bench.ram.mem.read(address, 16) == bytes(16), f"bitmap of sb {sb} page {page} not cleared"
+    assert all(count == 0 for _, count, _, _, _ in bench.rebuilt), "nonzero count after a fresh mount"
+    assert bench.seq_loads == [1], bench.seq_loads
+    assert bench.resumes == [[(1, 11, 1), (1, 12, 1), (1, 13, 1)]], bench.resumes
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def reset_during_replay(dut):
+    bench = await start(dut)
+    g = bench.g
+    checkpoint = scan_checkpoint()
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    image_map = {3: MAPPED_PPA}
+    place_image(bench, checkpoint, zero_parts=("bad blocks",), map_entries=image_map)
+    s0 = checkpoint["s0"]
+    journal, _ = scan_scenario(bench, s0)
+    entries = SORT_SIZE * 256
+    sorted_kept = {record >> 96: record for record in journal.kept if 0 <= (record >> 96) - s0 < entries}
+
+    # reset once replay has changed part of the map, then start in the first cycle after it
+    await bench.run(lambda: len(bench.replays) >= 40 or "fail" in bench.events, limit=3_000_000)
+    assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3, rising=False)
+    for name in ("busy", "mounted", "replay_valid", "rebuild_valid", "mount_root_valid"):
+        assert not int(getattr(dut, name).value), f"{name} high in reset"
+    bench.events, bench.replays, bench.rebuilt, bench.seq_loads, bench.pending = [], [], [], [], []
+    bench.root_requests, bench.open_programs = [], {}
+    dut.rst_n.value = 1
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    for _ in range(3_000_000):
+        await FallingEdge(dut.clk)
+        if "done" in bench.events or "fail" in bench.events:
+            break
+    assert "done" in bench.events, f"mount after the reset did not finish, events {bench.events}"
+
+    # the checkpoint load restores the map, so the second replay gives the same result
+    operations, mapped_entries = reference_replay(sorted_kept.values(), image_map)
+    assert bench.replays == operations, "replay after the reset differs"
+    map_image = bench.ram.mem.read(MAP_PAGE * PAGE, 4 * 2048)
+    for lba in range(2048):
+        got = int.from_bytes(map_image[4 * lba:4 * lba + 4], "little")
+        assert got == mapped_entries.get(lba, 0), f"map entry of LBA {lba} is {got:#x} after the reset"
+    assert len(bench.rebuilt) == g["NUM_SBS"] and len(bench.root_requests) == 1
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
@@ -994,5 +1065,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 10, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 12, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
