@@ -1030,6 +1030,92 @@ async def reset_during_replay(dut):
     assert len(bench.rebuilt) == g["NUM_SBS"] and len(bench.root_requests) == 1
 
 
+def random_scenario(bench, rng, s0):
+    """Random chains for the three streams, written from the formats, with torn tails.
+
+    Returns the journal, the superblocks scanned and each stream's resume superblock and highest
+    written word line, all from the Scan, Tail check and Resume rules."""
+    g = bench.g
+    journal = Journal(bench)
+    free = [sb for sb in range(2, g["NUM_SBS"]) if sb not in (5, 9)]
+    rng.shuffle(free)
+    seq = iter(range(s0 - 4, s0 + 10_000))
+    positions, resume = [], []
+    for stream in range(3):
+        chain = [free.pop() for _ in range(rng.randint(1, 2))]
+        masks = []
+        for _ in chain:
+            pairs = [(d, p) for d in range(g["NUM_DIES"]) for p in range(g["NUM_PLANES"]) if rng.random() < 0.7]
+            masks.append(members_of(pairs or [(0, 0)]))
+        start_wl = rng.randint(0, 2)
+        positions.append((chain[0], start_wl, 0, True, masks[0]))
+        for index, (sb, members) in enumerate(zip(chain, masks)):
+            first = start_wl if index == 0 else 0
+            dies = [d for d in range(g["NUM_DIES"]) if members >> (4 * d) & 0xF]
+            written = {die: rng.randint(0 if index + 1 == len(chain) else 1, 3) for die in dies}
+            if index + 1 < len(chain):
+                written[dies[0]] = max(written[dies[0]], 1)
+            top = -1
+            for wl in range(first, first + max(written.values(), default=0)):
+                for die in dies:
+                    if wl - first >= written[die]:
+                        continue
+                    made = [map_record(next(seq), rng.randrange(1, 4000), 0, rng.randrange(1, 1 << 31))
+                            for _ in range(rng.randint(0, 4))]
+                    if index + 1 < len(chain) and die == dies[0] and wl == first:
+                        made += open_records(stream, chain[index + 1], masks[index + 1])
+                    last = wl - first == written[die] - 1
+                    torn = last and rng.random() < 0.3
+                    planes = [p for p in range(4) if members >> (4 * die + p) & 1]
+                    journal.write(stream, sb, members, wl, die, made, kept=not torn,
+                                  spoil=(planes[0], 0) if torn else None)
+                    top = max(top, wl)
+        resume.append((1, chain[-1], top + 2))
+    return journal, positions, resume
+
+
+@cocotb.test(timeout_time=200000, timeout_unit="us")
+async def random_chains(dut):
+    bench = await start(dut)
+    g = bench.g
+    rng = random.Random(SEED * 1000 + 11)
+    totals = {"kept": 0, "dropped": 0}
+    for run in range(3):
+        bench.nand = Nand()
+        s0 = rng.randint(100, 5000)
+        journal, positions, resume = random_scenario(bench, rng, s0)
+        checkpoint = {"s0": s0, "sbs": [(5, members_of([(2, 1)])), (9, members_of([(0, 0), (0, 1), (1, 1), (3, 0)]))],
+                      "streams": positions}
+        roots, excluded = standard_roots()
+        place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+        place_image(bench, checkpoint, zero_parts=("bad blocks", "map"))
+        bench.events, bench.replays, bench.rebuilt, bench.seq_loads, bench.resumes = [], [], [], [], []
+        bench.root_requests, bench.reads = [], []
+        await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+        assert "done" in bench.events, f"run {run}: mount failed with cause {getattr(bench, 'fail_cause', None)}"
+
+        entries = SORT_SIZE * 256
+        kept = {record >> 96: record for record in journal.kept if 0 <= (record >> 96) - s0 < entries}
+        image = bench.ram.mem.read(SORT_PAGE * PAGE, entries * ENTRY)
+        for index in range(entries):
+            value = int.from_bytes(image[index * ENTRY:(index + 1) * ENTRY], "little")
+            if s0 + index in kept:
+                assert value == kept[s0 + index], f"run {run}: sort entry {index} is {value:#x}"
+            else:
+                assert value >> 95 & 1 or value >> 96 != s0 + index, f"run {run}: sort entry {index} not a hole"
+        operations, _ = reference_replay(kept.values(), {})
+        assert bench.replays == operations, f"run {run}: replay operations differ"
+        everything = journal.kept + journal.dropped
+        newest = max((record >> 96 for record in everything), default=None)
+        expected_seq = newest + 1 if newest is not None and newest >= s0 else s0
+        assert bench.seq_loads == [expected_seq], (run, bench.seq_loads, expected_seq)
+        assert bench.resumes == [resume], (run, bench.resumes, resume)
+        totals["kept"] += len(kept)
+        totals["dropped"] += len(journal.dropped)
+        await bench.reset()
+    assert totals["kept"] > 50 and totals["dropped"] > 3, f"random runs too thin: {totals}"
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
@@ -1065,5 +1151,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 12, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 13, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
