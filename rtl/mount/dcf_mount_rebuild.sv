@@ -71,13 +71,26 @@ module dcf_mount_rebuild
   sb_info_t                          info;
   logic           [  AXI_DATA_W-1:0] table_word;
 
+  // adder tree over nibbles, four levels deep
   function automatic logic [HALF_COUNT_W-1:0] ones(input logic [HALF_W-1:0] bits);
-    logic [HALF_COUNT_W-1:0] total;
-    total = '0;
-    for (int bit_index = 0; bit_index < HALF_W; bit_index++) begin
-      total = total + HALF_COUNT_W'(bits[bit_index]);
+    logic [2:0] nibbles[16];
+    logic [3:0] pairs  [ 8];
+    logic [4:0] quads  [ 4];
+    logic [5:0] octets [ 2];
+    for (int index = 0; index < 16; index++) begin
+      nibbles[index] = 3'(bits[4*index]) + 3'(bits[4*index+1]) + 3'(bits[4*index+2]) +
+          3'(bits[4*index+3]);
     end
-    return total;
+    for (int index = 0; index < 8; index++) begin
+      pairs[index] = 4'(nibbles[2*index]) + 4'(nibbles[2*index+1]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      quads[index] = 5'(pairs[2*index]) + 5'(pairs[2*index+1]);
+    end
+    for (int index = 0; index < 2; index++) begin
+      octets[index] = 6'(quads[2*index]) + 6'(quads[2*index+1]);
+    end
+    return HALF_COUNT_W'(octets[0]) + HALF_COUNT_W'(octets[1]);
   endfunction
 
   always_comb begin
