@@ -2435,7 +2435,8 @@ superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fi
    * - ``FATAL_NO_OPEN_PLACE``
      - a mount pad failed to program, or a stream has no room left for one
    * - ``FATAL_ROOT_WRITE``
-     - the mount root failed, or a stream has no free resume position
+     - the mount root failed, a stream has no free resume position, or a DRAM access of the
+       resume step returned an error
 
 
 Format
