@@ -22,6 +22,7 @@ BUILDS += valid.dcf_valid_tracker
 BUILDS += port.dcf_die_port port.dcf_dram_port
 BUILDS += regs.dcf_apb_regs
 BUILDS += mount.dcf_format
+BUILDS += mount.dcf_mount
 BUILDS += top.dcf_top
 BUILDS += map.dcf_map_cache map.dcf_map_arbiter
 BUILDS += frontend.dcf_cmd_frontend

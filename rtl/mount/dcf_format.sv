@@ -71,11 +71,11 @@ module dcf_format
 
   // run lengths in beats
   localparam int RUN_W = 30;
-  localparam logic [RUN_W-1:0] MAP_RUN = RUN_W'((NUM_LBAS + 3) / 4);
-  localparam logic [RUN_W-1:0] BITMAP_RUN = WHOLE_PAGES ? RUN_W'(PAGES * 8) : RUN_W'(DIE_GROUPS);
-  localparam logic [RUN_W-1:0] READ_COUNT_RUN = RUN_W'(NUM_SBS * 32);
-  localparam logic [PAGE_W-1:0] LAST_PAGE = PAGE_W'(PAGES - 1);
-  localparam logic [SB_W-1:0] LAST_SB = SB_W'(NUM_SBS - 1);
+  localparam logic [RUN_W-1:0] MAP_RUN = RUN_W'(unsigned'((NUM_LBAS + 3) / 4));
+  localparam logic [RUN_W-1:0] BITMAP_RUN = WHOLE_PAGES ? RUN_W'(unsigned'(PAGES * 8)) : RUN_W'(unsigned'(DIE_GROUPS));
+  localparam logic [RUN_W-1:0] READ_COUNT_RUN = RUN_W'(unsigned'(NUM_SBS * 32));
+  localparam logic [PAGE_W-1:0] LAST_PAGE = PAGE_W'(unsigned'(PAGES - 1));
+  localparam logic [SB_W-1:0] LAST_SB = SB_W'(unsigned'(NUM_SBS - 1));
   localparam logic [AXI_ADDR_W-1:0] PAGE_STEP = AXI_ADDR_W'(1) << PAGE_BYTES_W;
   localparam logic [AXI_ADDR_W-1:0] SB_STEP = AXI_ADDR_W'(1) << SB_BYTES_W;
 
