@@ -2312,11 +2312,18 @@ position, and its header gives the number of further summary slots below it.
 Summaries are read one slot at a time into the working page ``SCRATCH_MOUNT_SUMMARY``, and their
 records are read from there one by one.
 
+The chains are scanned twice. The first pass acts only on control records and releases, writes
+and checks nothing. The second pass does all that this section and `Tail check`_ describe, so every
+tail check sees every RETIRE record of the mount, whichever chain holds it. Every summary is
+therefore read twice.
+
 Control records are acted on as they are read:
 
-- RETIRE marks the block bad in the bad-block table in DRAM (read-modify-write of its word).
+- RETIRE marks the block bad in the bad-block table in DRAM (read-modify-write of its word), in the
+  first pass only.
 - OPEN records give a successor and its member mask. When all four chunks of a successor of this
   stream have been read, the chain continues with that successor after the current superblock.
+  Both passes follow them.
 - A MOUNT_PAD summary with PREV_DROPPED drops the records of that die's highest programmed word
   line below it. A die's records are therefore held back until the die's next programmed word
   line, or the end of its scan, has been read.
@@ -2343,9 +2350,9 @@ die's tail word line are dropped whatever the full read finds, because a failed 
 its summary and pages readable and its records are journaled again elsewhere with the same
 sequence numbers.
 
-The check runs when the scan of a superblock ends. It reads the superblock's two bad-block words,
-which by then include the RETIRE records read so far, and checks the word line each die still
-holds back. The full reads land in the four scratch pages below the working pages (offset
+The check runs when the second pass of a superblock ends. It reads the superblock's two bad-block
+words, which by then include every RETIRE record of the mount, and checks the word line each die
+still holds back. The full reads land in the four scratch pages below the working pages (offset
 0x1F_8000 of the scratch region).
 
 Replay
@@ -2354,8 +2361,9 @@ Replay
 Every map record numbered S0 or later is written to the DRAM sort area at index (sequence - S0).
 Records numbered below S0, or whose index reaches SORT_ENTRIES, are ignored.
 Two readable records with one sequence number cannot occur, because a record is journaled again
-only when its first copy was in a failed die word line, which the tail check drops, and mount
-treats such a pair as an error. Replay then walks the sort
+only when its first copy was in a failed die word line, which the tail check drops. Mount reads
+each sort entry before it writes a record there, and an entry that already holds a record of the
+same sequence number fails mount with ``FATAL_SEQ_REPEATED``. Replay then walks the sort
 area in sequence order, skipping holes (an entry whose sequence does not match its index). For
 each record it clears the bit of the record's old PPA if mapped, clears the bit of the PPA the
 map holds at that moment if mapped, sets the bit of the new PPA if mapped, and writes the new
@@ -2437,6 +2445,8 @@ superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fi
    * - ``FATAL_ROOT_WRITE``
      - the mount root failed, a stream has no free resume position, or a DRAM access of the
        resume step returned an error
+   * - ``FATAL_SEQ_REPEATED`` (8)
+     - two readable map records carry one sequence number
 
 
 Format

@@ -115,6 +115,7 @@ module dcf_mount
   // scan
   logic                                                  scan_done;
   logic                                                  scan_fail;
+  logic                                                  scan_repeated;
   logic                                                  scan_die_valid;
   die_beat_t                                             scan_die;
   logic                                                  scan_ar_valid;
@@ -336,6 +337,7 @@ module dcf_mount
       .o_done          (scan_done),
       .o_fail          (scan_fail),
       .o_summary_lost  (summary_lost),
+      .o_repeated      (scan_repeated),
       .o_seq_resume    (seq_resume),
       .o_replay_count  (replay_count),
       .o_resume_sb     (resume_sb),
@@ -684,7 +686,7 @@ module dcf_mount
             state_r <= MOUNT_REPLAY;
           end else if (scan_fail) begin
             state_r <= MOUNT_FAIL;
-            cause_r <= FATAL_CHECKPOINT_READ;
+            cause_r <= scan_repeated ? FATAL_SEQ_REPEATED : FATAL_CHECKPOINT_READ;
             fail_r  <= 1'b1;
           end
         end

@@ -19,6 +19,7 @@ module dcf_mount_scan
     output logic                                                o_done,
     output logic                                                o_fail,
     output logic                                                o_summary_lost,
+    output logic                                                o_repeated,
     output logic           [      SEQ_W-1:0]                    o_seq_resume,
     output logic           [      SEQ_W-1:0]                    o_replay_count,
     output logic           [    STREAMS-1:0][         SB_W-1:0] o_resume_sb,
@@ -90,6 +91,7 @@ module dcf_mount_scan
     SCAN_RECORD_TAKE,
     SCAN_RETIRE_READ,
     SCAN_RETIRE_WRITE,
+    SCAN_SORT_READ,
     SCAN_SCATTER,
     SCAN_SUMMARY_NEXT,
     SCAN_DECIDE,
@@ -114,7 +116,9 @@ module dcf_mount_scan
   scan_state_e                          state_r;
   scan_state_e                          after_read_r;
   pass_e                                pass_r;
+  logic                                 control_pass_r;
   logic                                 error_r;
+  logic                                 repeated_r;
 
   // sort area clear
   logic            [  SORT_INDEX_W-1:0] clear_left_r;
@@ -172,6 +176,7 @@ module dcf_mount_scan
   /* verilator lint_off UNUSEDSIGNAL */
   // the sequence and control flag decide, the record is copied whole
   map_record_t                          map_entry;
+  map_record_t                          sort_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   // the sequence of a control record is ignored
@@ -212,6 +217,7 @@ module dcf_mount_scan
   logic            [     PENDING_W-1:0] issued;
 
   assign map_entry = map_record_t'(entry_r);
+  assign sort_entry = map_record_t'(i_dram_r.data);
   assign control_entry = control_record_t'(entry_r);
   assign index = map_entry.seq - i_s0;
   assign retire_index = {control_entry.sb, control_entry.die, control_entry.plane};
@@ -256,6 +262,9 @@ module dcf_mount_scan
     end else if (state_r == SCAN_RETIRE_READ) begin
       fetch_valid = 1'b1;
       fetch_addr  = page_address(i_bad_block_page) + retire_word_r;
+    end else if (state_r == SCAN_SORT_READ) begin
+      fetch_valid = 1'b1;
+      fetch_addr  = page_address(i_sort_page) + AXI_ADDR_W'({index, 4'h0});
     end else if (state_r == SCAN_TAIL_TABLE) begin
       fetch_valid = 1'b1;
       fetch_addr  = page_address(i_bad_block_page) + AXI_ADDR_W'({sb_r, 5'b00000});
@@ -309,7 +318,9 @@ module dcf_mount_scan
       state_r <= SCAN_IDLE;
       after_read_r <= SCAN_IDLE;
       pass_r <= PASS_FIRST;
+      control_pass_r <= 1'b0;
       error_r <= 1'b0;
+      repeated_r <= 1'b0;
       clear_left_r <= '0;
       clear_addr_r <= '0;
       clear_beat_r <= '0;
@@ -372,7 +383,9 @@ module dcf_mount_scan
         SCAN_IDLE, SCAN_DONE, SCAN_FAIL: begin
           if (i_start) begin
             state_r <= SCAN_CLEAR_ADDRESS;
+            control_pass_r <= 1'b1;
             error_r <= 1'b0;
+            repeated_r <= 1'b0;
             clear_left_r <= sort_entries;
             clear_addr_r <= page_address(i_sort_page);
             stream_r <= '0;
@@ -404,9 +417,12 @@ module dcf_mount_scan
           end
         end
 
-        // each stream's chain from the root's position
+        // each stream's chain from the root's position, once for control records and once in full
         SCAN_STREAM: begin
-          if (int'(stream_r) == STREAMS) begin
+          if (int'(stream_r) == STREAMS && control_pass_r) begin
+            control_pass_r <= 1'b0;
+            stream_r <= '0;
+          end else if (int'(stream_r) == STREAMS) begin
             state_r <= SCAN_DRAIN;
           end else if (!i_streams[stream_r].valid) begin
             stream_r <= stream_r + 1'b1;
@@ -431,7 +447,11 @@ module dcf_mount_scan
         SCAN_WL_START: begin
           nonerased_r <= 1'b0;
           die_r <= first_die[DIE_W-1:0];
-          state_r <= first_die[DIE_W] ? SCAN_TAIL_TABLE : SCAN_DIE;
+          if (!first_die[DIE_W]) begin
+            state_r <= SCAN_DIE;
+          end else begin
+            state_r <= control_pass_r ? SCAN_SB_END : SCAN_TAIL_TABLE;
+          end
         end
 
         // primary summary: highest member plane, upper page, slot 3
@@ -478,7 +498,7 @@ module dcf_mount_scan
             if (read_erased_r && summary_index_r == '0) begin
               state_r <= (pass_r == PASS_FIRST) ? SCAN_DIE_NEXT : SCAN_SUMMARY_NEXT;
             end else begin
-              lost_r <= pass_r == PASS_FIRST;
+              lost_r <= pass_r == PASS_FIRST && !control_pass_r;
               if (pass_r == PASS_FIRST && summary_index_r == '0) begin
                 nonerased_r <= 1'b1;
                 written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ?
@@ -498,7 +518,7 @@ module dcf_mount_scan
           if (header_r.magic != SUMMARY_MAGIC || header_r.sb != sb_r ||
               header_r.wl != read_wl_r || header_r.die != die_r ||
               header_r.summary_index != summary_index_r) begin
-            lost_r <= pass_r == PASS_FIRST;
+            lost_r <= pass_r == PASS_FIRST && !control_pass_r;
             state_r <= (summary_index_r == '0 && pass_r == PASS_FIRST) ? SCAN_DIE_NEXT :
                 SCAN_SUMMARY_NEXT;
           end else begin
@@ -535,7 +555,7 @@ module dcf_mount_scan
               top_index_r <= index;
             end
             if (pass_r == PASS_RELEASE && index < SEQ_W'(sort_entries)) begin
-              state_r <= SCAN_SCATTER;
+              state_r <= SCAN_SORT_READ;
             end
           end else if (pass_r == PASS_FIRST) begin
             if (control_entry.kind == CONTROL_OPEN && control_entry.stream == stream_r) begin
@@ -546,7 +566,7 @@ module dcf_mount_scan
               end
               successor_sb_r <= control_entry.sb;
               successor_members_r[{control_entry.chunk, 6'd0}+:64] <= control_entry.payload;
-            end else if (control_entry.kind == CONTROL_RETIRE) begin
+            end else if (control_entry.kind == CONTROL_RETIRE && control_pass_r) begin
               state_r <= SCAN_RETIRE_READ;
               retire_word_r <= AXI_ADDR_W'(retire_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
               retire_bit_r <= retire_index[6:0];
@@ -561,6 +581,22 @@ module dcf_mount_scan
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
             state_r <= SCAN_RETIRE_WRITE;
+          end
+        end
+
+        // a released record must find its sort entry still a hole
+        SCAN_SORT_READ: begin
+          if (fetch_sent_r && i_dram_r_valid) begin
+            fetch_sent_r <= 1'b0;
+            aw_sent_r <= 1'b0;
+            w_sent_r <= 1'b0;
+            if (!sort_entry.control && sort_entry.seq == map_entry.seq) begin
+              repeated_r <= 1'b1;
+              error_r <= 1'b1;
+              state_r <= SCAN_RECORD;
+            end else begin
+              state_r <= SCAN_SCATTER;
+            end
           end
         end
 
@@ -604,7 +640,7 @@ module dcf_mount_scan
         // this word line is held, and the one held before is released or dropped
         SCAN_DECIDE: begin
           held_valid_r[die_r] <= 1'b1;
-          if (held_valid_r[die_r] && !pad_drop_r) begin
+          if (held_valid_r[die_r] && !pad_drop_r && !control_pass_r) begin
             pass_r <= PASS_RELEASE;
             after_release_tail_r <= 1'b0;
             read_wl_r <= held_wl_r[die_r];
@@ -627,7 +663,7 @@ module dcf_mount_scan
             die_r   <= next_die[DIE_W-1:0];
             state_r <= SCAN_DIE;
           end else if (!nonerased_r || wl_r == LAST_WL) begin
-            state_r <= SCAN_TAIL_TABLE;
+            state_r <= control_pass_r ? SCAN_SB_END : SCAN_TAIL_TABLE;
             table_high_r <= 1'b0;
           end else begin
             wl_r <= wl_r + 1'b1;
@@ -707,20 +743,22 @@ module dcf_mount_scan
 
         // protect the superblock, then follow the successor or end the chain
         SCAN_SB_END: begin
-          if (i_protect_ready) begin
+          if (i_protect_ready || control_pass_r) begin
             if (successor_chunks_r == 4'b1111) begin
               sb_r <= successor_sb_r;
               members_r <= successor_members_r;
               start_wl_r <= '0;
               state_r <= SCAN_SB_START;
             end else begin
-              o_resume_sb[stream_r] <= sb_r;
-              o_resume_written[stream_r] <= written_r;
-              o_resume_members[stream_r] <= members_r;
-              o_resume_dropped[stream_r] <= dropped_r;
-              o_resume_skipped[stream_r] <= skipped_r;
+              if (!control_pass_r) begin
+                o_resume_sb[stream_r] <= sb_r;
+                o_resume_written[stream_r] <= written_r;
+                o_resume_members[stream_r] <= members_r;
+                o_resume_dropped[stream_r] <= dropped_r;
+                o_resume_skipped[stream_r] <= skipped_r;
+              end
               stream_r <= stream_r + 1'b1;
-              state_r <= SCAN_STREAM;
+              state_r  <= SCAN_STREAM;
             end
           end
         end
@@ -767,7 +805,8 @@ module dcf_mount_scan
   assign o_seq_resume = seen_r ? i_s0 + top_index_r + 1'b1 : i_s0;
   assign o_replay_count = !seen_r ? '0 :
       (top_index_r < SEQ_W'(sort_entries)) ? top_index_r + 1'b1 : SEQ_W'(sort_entries);
-  assign o_protect_valid = state_r == SCAN_SB_END;
+  assign o_repeated = repeated_r;
+  assign o_protect_valid = state_r == SCAN_SB_END && !control_pass_r;
   assign o_protect_sb = sb_r;
 
 `ifndef SYNTHESIS

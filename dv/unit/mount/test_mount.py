@@ -39,6 +39,7 @@ FATAL_NO_ROOT = 3
 FATAL_ROOT_PARAMETERS = 4
 FATAL_CHECKPOINT_READ = 5
 FATAL_ROOT_WRITE = 6
+FATAL_SEQ_REPEATED = 8
 DIE_PROGRAM = 1
 SOURCE_DRAM, SOURCE_PAD = 1, 2
 STAGING_PAGE = SCRATCH_PAGE + 0x1FE
@@ -163,6 +164,8 @@ class Bench:
         self.replays = []
         self.resumes = []
         self.lost = 0
+        self.start_cycle = None
+        self.done_cycle = None
         self.ready_probability = 0.7
         cocotb.start_soon(self.monitor())
 
@@ -234,6 +237,8 @@ class Bench:
             for name in ("done", "fail", "cursor_load", "committed_load", "seq_load", "resume_load"):
                 if int(getattr(dut, name).value):
                     self.events.append(name)
+            if int(dut.done.value) and self.done_cycle is None:
+                self.done_cycle = self.cycle
             if int(dut.cursor_load.value):
                 self.cursors.append(int(dut.cursor.value))
             if int(dut.committed_load.value):
@@ -318,6 +323,8 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.start.value = 1
+        self.start_cycle = self.cycle
+        self.done_cycle = None
         await FallingEdge(dut.clk)
         dut.start.value = 0
         for _ in range(limit):
@@ -801,6 +808,8 @@ async def scan_chains_tails_and_sort_area(dut):
     await ClockCycles(dut.clk, 20, rising=False)
     assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
     assert bench.lost == outcome["lost"], f"{bench.lost} summaries reported lost"
+    dut._log.info(f"mount took {bench.done_cycle - bench.start_cycle} cycles for {len(journal.kept)} kept and "
+                  f"{len(journal.dropped)} dropped records")
 
     image = bench.ram.mem.read(sort_base, entries * ENTRY)
     for index in range(entries):
@@ -914,6 +923,65 @@ async def mount_root_program_fails(dut):
     assert "fail" in bench.events and bench.fail_cause == FATAL_ROOT_WRITE, "root failure not reported"
     assert "done" not in bench.events and not int(dut.mounted.value), "mounted without a root"
     assert not int(dut.busy.value), "busy after the failure"
+
+
+def redrive_scenario(bench, s0, retire):
+    """Records of a die word line in cold superblock 12 journaled again in hot superblock 11.
+
+    The cold copy sits on die 1's tail and reads back whole. With retire set, the GC stream, which is
+    scanned after the cold one, holds the RETIRE record of that die's block."""
+    all_members = members_of([(d, p) for d in range(4) for p in range(2)])
+    cold_members = members_of([(0, 0), (1, 0), (2, 1), (3, 1)])
+    gc_members = members_of([(1, 1), (2, 0)])
+    journal = Journal(bench)
+    lbas = [40, 41, 42]
+    failed = [map_record(s0 + 1 + index, lba, 0, FIRST_PPA + index) for index, lba in enumerate(lbas)]
+    again = [map_record(s0 + 1 + index, lba, 0, STALE_PPA + index) for index, lba in enumerate(lbas)]
+    journal.write(0, 11, all_members, 3, 0, again + [map_record(s0 + 4, 43, 0, STALE_PPA + 3)])
+    journal.write(1, 12, cold_members, 0, 1, failed, kept=False)
+    if retire:
+        journal.write(2, 13, gc_members, 0, 2, [control_record(CONTROL_RETIRE, sb=12, die=1, plane=0)])
+    return journal
+
+
+async def mount_redrive(dut, retire):
+    bench = await start(dut)
+    checkpoint = scan_checkpoint()
+    # GC starts at word line 0, so it has room for a mount pad after the RETIRE record
+    checkpoint["streams"][2] = (13, 0, 1, True, members_of([(1, 1), (2, 0)]))
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks", "map"))
+    journal = redrive_scenario(bench, checkpoint["s0"], retire)
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    return bench, journal
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def retire_after_tail_check(dut):
+    bench, journal = await mount_redrive(dut, retire=True)
+    s0 = scan_checkpoint()["s0"]
+    assert "fail" not in bench.events, f"mount failed with cause {bench.fail_cause}"
+    sort_image = bench.ram.mem.read(SORT_PAGE * PAGE, 8 * ENTRY)
+    kept = {record >> 96: record for record in journal.kept}
+    for index in range(8):
+        value = int.from_bytes(sort_image[index * ENTRY:(index + 1) * ENTRY], "little")
+        if s0 + index in kept:
+            assert value == kept[s0 + index], f"sort entry {index} is {value:#x}, the retired copy survived"
+        else:
+            assert value >> 95 & 1 or value >> 96 != s0 + index, f"sort entry {index} is not a hole"
+    operations, _ = reference_replay(kept.values(), {})
+    assert bench.replays == operations, "replay bitmap operations differ"
+    assert bench.seq_loads == [s0 + 5], bench.seq_loads
+
+
+@cocotb.test(timeout_time=20000, timeout_unit="us")
+async def repeated_sequence_fails_mount(dut):
+    bench, _ = await mount_redrive(dut, retire=False)
+    assert "fail" in bench.events and "done" not in bench.events, "two copies of one sequence mounted"
+    assert bench.fail_cause == FATAL_SEQ_REPEATED, f"mount failed with cause {bench.fail_cause}"
+    assert not int(dut.mounted.value) and not int(dut.busy.value)
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -1151,5 +1219,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 13, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 15, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
