@@ -149,6 +149,11 @@ class Bench:
         )
         self.ram.write_if.log.setLevel("WARNING")
         self.ram.read_if.log.setLevel("WARNING")
+        # a generator of its own keeps the scenario draws independent of the pauses
+        self.stalls = random.Random(SEED + 1)
+        for channel in (self.ram.read_if.ar_channel, self.ram.read_if.r_channel, self.ram.write_if.aw_channel,
+                        self.ram.write_if.w_channel, self.ram.write_if.b_channel):
+            channel.set_pause_generator(self.pauses())
         self.cycle = 0
         self.reads = []
         self.pending = []
@@ -168,6 +173,10 @@ class Bench:
         self.done_cycle = None
         self.ready_probability = 0.7
         cocotb.start_soon(self.monitor())
+
+    def pauses(self):
+        while True:
+            yield self.stalls.random() < 0.3
 
     async def reset(self, cycles=4):
         await FallingEdge(self.dut.clk)
