@@ -2309,8 +2309,9 @@ counted, reported and skipped, and so is a summary whose magic, superblock, word
 summary index differs from where it was read. The primary summary slot is the highest member
 position, and its header gives the number of further summary slots below it.
 
-Summaries are read one slot at a time into the working page ``SCRATCH_MOUNT_SUMMARY``, and their
-records are read from there one by one.
+Summaries are read one slot at a time into the working page ``SCRATCH_MOUNT_SUMMARY``. Their
+records are read from there in bursts of up to eight, at most 16 records ahead of the one being
+acted on, and are acted on one by one in summary order.
 
 The chains are scanned twice. The first pass acts only on control records and releases, writes
 and checks nothing. The second pass does all that this section and `Tail check`_ describe, so every
@@ -2369,13 +2370,16 @@ each record it clears the bit of the record's old PPA if mapped, clears the bit 
 map holds at that moment if mapped, sets the bit of the new PPA if mapped, and writes the new
 entry. This removes the orphans that records lost in the cut would leave.
 
-The walk ends at the highest index written. Mount reads and writes the map in DRAM itself, one
-record at a time, as a read-modify-write of the 16-byte word that holds the entry. The DRAM port
-makes a read wait for an earlier write of the same client to the same address, so a record sees
-the map as the record before it left it. The bitmap changes go to the valid tracker as replay
-operations (``valid_op_t``) in record order: first a clear of the old PPA, then a clear of the PPA
-the map holds together with the set of the new PPA. An operation with nothing to clear or set is
-not sent.
+The walk ends at the highest index written. The sort area is read in aligned bursts of eight
+entries, at most 16 entries ahead of the walk. Mount reads and writes the map in DRAM itself, one
+record at a time, as a read-modify-write of the 16-byte word that holds the entry. A record whose
+word is the one written last takes it from a register, and any other map read waits until no write
+but that last one is outstanding. A record therefore sees the map as the record before it left it,
+although the DRAM port does not order a read behind a write. The scan waits in the same way before
+it reads a bad-block word or a sort entry that an outstanding write may hold. The bitmap changes go
+to the valid tracker as replay operations (``valid_op_t``) in record order: first a clear of the
+old PPA, then a clear of the PPA the map holds together with the set of the new PPA. An operation
+with nothing to clear or set is not sent.
 
 Rebuild
 -------

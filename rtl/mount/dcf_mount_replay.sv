@@ -19,7 +19,7 @@ module dcf_mount_replay
     output dram_cmd_t                     o_dram_ar,
     input  logic                          i_dram_r_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // single-beat reads on one id, so neither tag nor last is needed
+    // reads come back in order on one id, so neither tag nor last is needed
     input  dram_rbeat_t                   i_dram_r,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          o_dram_aw_valid,
@@ -37,6 +37,9 @@ module dcf_mount_replay
 
   localparam int PENDING_W = 8;
   localparam int MAP_WORD_ENTRIES_W = 2;
+  localparam int ENTRY_DEPTH = 16;
+  localparam int ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
+  localparam logic [SEQ_W-1:0] BURST_BEATS = SEQ_W'(8);
 
   typedef enum logic [3:0] {
     REPLAY_IDLE,
@@ -52,25 +55,48 @@ module dcf_mount_replay
     REPLAY_FAIL
   } replay_state_e;
 
-  replay_state_e                  state_r;
-  logic                           error_r;
-  logic          [     SEQ_W-1:0] index_r;
-  logic          [     SEQ_W-1:0] expected_seq_r;
-  logic                           sent_r;
-  logic                           aw_sent_r;
-  logic                           w_sent_r;
-  logic          [ PENDING_W-1:0] pending_r;
+  replay_state_e                     state_r;
+  logic                              error_r;
+  logic          [        SEQ_W-1:0] index_r;
+  logic          [        SEQ_W-1:0] expected_seq_r;
+  logic                              sent_r;
+  logic                              aw_sent_r;
+  logic                              w_sent_r;
+  logic          [    PENDING_W-1:0] pending_r;
 
-  map_record_t                    record_r;
-  logic          [AXI_DATA_W-1:0] word_r;
-  entry_t                         current;
-  logic          [AXI_ADDR_W-1:0] map_word;
-  logic          [AXI_DATA_W-1:0] written;
-  logic                           old_mapped;
-  logic                           current_mapped;
-  logic                           new_mapped;
-  logic                           aw_take;
-  logic                           w_take;
+  map_record_t                       record_r;
+  logic          [   AXI_DATA_W-1:0] word_r;
+  entry_t                            current;
+  logic          [   AXI_ADDR_W-1:0] map_word;
+  logic          [   AXI_DATA_W-1:0] written;
+  logic                              old_mapped;
+  logic                              current_mapped;
+  logic                              new_mapped;
+  logic                              aw_take;
+  logic                              w_take;
+
+  // sort entry bursts ahead of the walk
+  logic          [        SEQ_W-1:0] ahead_r;
+  logic          [        SEQ_W-1:0] burst_left;
+  logic          [              3:0] burst_len;
+  logic                              burst_valid;
+  logic                              burst_take;
+  logic          [ENTRY_COUNT_W-1:0] burst_beats_r;
+  logic                              entry_beat;
+  logic                              entry_ready;
+  logic                              entry_valid;
+  logic                              entry_pop;
+  logic          [     RECORD_W-1:0] entry_data;
+  logic          [ENTRY_COUNT_W-1:0] entry_count;
+  logic                              map_response;
+
+  // newest map word written
+  logic                              last_valid_r;
+  logic          [   AXI_ADDR_W-1:0] last_word_r;
+  logic          [   AXI_DATA_W-1:0] last_data_r;
+  logic                              forward;
+  logic                              map_clear;
+
 
   function automatic logic mapped(input entry_t entry);
     return entry != ENTRY_UNMAPPED && !entry.poison;
@@ -89,15 +115,49 @@ module dcf_mount_replay
     written[{record_r.lba[MAP_WORD_ENTRIES_W-1:0], 5'd0}+:ENTRY_W] = record_r.desired;
   end
 
-  // sort entry, then the map word that holds its LBA
+  // Sort entries are read in aligned bursts of eight while the walk is away from its map read, so
+  // a burst never crosses 4 KiB and every beat due to a burst comes back ahead of the map word.
+  assign burst_left = i_count - ahead_r;
+  assign burst_len = (burst_left > BURST_BEATS) ? 4'd8 : 4'(burst_left);
+  assign burst_valid = state_r inside {REPLAY_NEXT, REPLAY_ENTRY, REPLAY_CHECK, REPLAY_CLEAR_OLD,
+      REPLAY_APPLY, REPLAY_WRITE} && !error_r && burst_left != '0 &&
+      5'(entry_count) + 5'(burst_beats_r) + 5'(burst_len) <= 5'(unsigned'(ENTRY_DEPTH));
+  assign burst_take = burst_valid && i_dram_ar_ready;
+  assign entry_beat = i_dram_r_valid && burst_beats_r != '0;
+  assign map_response = i_dram_r_valid && burst_beats_r == '0;
+  assign entry_pop = entry_valid && (state_r == REPLAY_ENTRY || state_r == REPLAY_DRAIN);
+
+  dcf_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entries (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(entry_beat),
+      .o_ready(entry_ready),
+      .i_data (i_dram_r.data),
+      .o_valid(entry_valid),
+      .i_ready(entry_pop),
+      .o_data (entry_data),
+      .o_count(entry_count)
+  );
+
+  // The DRAM port does not order a read behind a write of the same client. A record whose map word
+  // was written last takes it from the register, and any other map read waits until at most that
+  // newest write is outstanding.
+  assign forward   = last_valid_r && map_word == last_word_r;
+  assign map_clear = pending_r <= PENDING_W'(1'b1);
+
+  // sort entry bursts, then the map word that holds a record's LBA
   always_comb begin
     o_dram_ar = '0;
     o_dram_ar_valid = 1'b0;
-    if (state_r == REPLAY_ENTRY) begin
-      o_dram_ar_valid = !sent_r;
-      o_dram_ar.addr  = page_address(i_sort_page) + AXI_ADDR_W'({index_r, 4'h0});
+    if (burst_valid) begin
+      o_dram_ar_valid = 1'b1;
+      o_dram_ar.addr  = page_address(i_sort_page) + AXI_ADDR_W'({ahead_r, 4'h0});
+      o_dram_ar.len   = AXI_LEN_W'(burst_len - 1'b1);
     end else if (state_r == REPLAY_MAP) begin
-      o_dram_ar_valid = !sent_r;
+      o_dram_ar_valid = !sent_r && !forward && map_clear;
       o_dram_ar.addr  = map_word;
     end
   end
@@ -136,12 +196,20 @@ module dcf_mount_replay
       aw_sent_r <= 1'b0;
       w_sent_r <= 1'b0;
       pending_r <= '0;
+      ahead_r <= '0;
+      burst_beats_r <= '0;
+      last_valid_r <= 1'b0;
     end else begin
       pending_r <= pending_r + PENDING_W'(aw_take) - PENDING_W'(i_dram_b_valid);
+      burst_beats_r <= burst_beats_r + (burst_take ? ENTRY_COUNT_W'(burst_len) : '0) -
+          ENTRY_COUNT_W'(entry_beat);
+      if (burst_take) begin
+        ahead_r <= ahead_r + SEQ_W'(burst_len);
+      end
       if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
         error_r <= 1'b1;
       end
-      if (o_dram_ar_valid && i_dram_ar_ready) begin
+      if (o_dram_ar_valid && i_dram_ar_ready && !burst_valid) begin
         sent_r <= 1'b1;
       end
       if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
@@ -154,6 +222,8 @@ module dcf_mount_replay
             state_r <= REPLAY_NEXT;
             error_r <= 1'b0;
             index_r <= '0;
+            ahead_r <= '0;
+            last_valid_r <= 1'b0;
             expected_seq_r <= i_s0;
           end else if (state_r != REPLAY_IDLE) begin
             state_r <= REPLAY_IDLE;
@@ -166,8 +236,7 @@ module dcf_mount_replay
         end
 
         REPLAY_ENTRY: begin
-          if (sent_r && i_dram_r_valid) begin
-            sent_r  <= 1'b0;
+          if (entry_valid) begin
             state_r <= REPLAY_CHECK;
           end
         end
@@ -184,7 +253,7 @@ module dcf_mount_replay
         end
 
         REPLAY_MAP: begin
-          if (sent_r && i_dram_r_valid) begin
+          if (forward || (sent_r && map_response)) begin
             sent_r  <= 1'b0;
             state_r <= REPLAY_CLEAR_OLD;
           end
@@ -198,9 +267,10 @@ module dcf_mount_replay
 
         REPLAY_APPLY: begin
           if (!o_replay_valid || i_replay_ready) begin
-            state_r   <= REPLAY_WRITE;
+            last_valid_r <= 1'b1;
+            state_r <= REPLAY_WRITE;
             aw_sent_r <= 1'b0;
-            w_sent_r  <= 1'b0;
+            w_sent_r <= 1'b0;
           end
         end
 
@@ -218,8 +288,9 @@ module dcf_mount_replay
           end
         end
 
+        // entries fetched ahead of an error are read out and dropped
         REPLAY_DRAIN: begin
-          if (pending_r == '0 && !i_dram_b_valid) begin
+          if (pending_r == '0 && !i_dram_b_valid && burst_beats_r == '0 && !entry_valid) begin
             state_r <= error_r ? REPLAY_FAIL : REPLAY_DONE;
           end
         end
@@ -230,11 +301,17 @@ module dcf_mount_replay
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == REPLAY_ENTRY && i_dram_r_valid) begin
-      record_r <= map_record_t'(i_dram_r.data);
+    if (state_r == REPLAY_ENTRY && entry_valid) begin
+      record_r <= map_record_t'(entry_data);
     end
-    if (state_r == REPLAY_MAP && i_dram_r_valid) begin
+    if (state_r == REPLAY_MAP && forward) begin
+      word_r <= last_data_r;
+    end else if (state_r == REPLAY_MAP && map_response) begin
       word_r <= i_dram_r.data;
+    end
+    if (state_r == REPLAY_APPLY) begin
+      last_word_r <= map_word;
+      last_data_r <= written;
     end
   end
 
@@ -248,8 +325,12 @@ module dcf_mount_replay
   ))
   else $error("replay operation withdrawn before it was taken");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_r_valid |-> sent_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dram_r_valid |-> sent_r || burst_beats_r != '0)
   else $error("DRAM read data while no replay read is outstanding");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_beat |-> entry_ready)
+  else $error("sort entry beat with no room in the entry buffer");
 `endif
 
 endmodule

@@ -45,7 +45,7 @@ module dcf_mount_scan
     output dram_cmd_t                                           o_dram_ar,
     input  logic                                                i_dram_r_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // one read outstanding on one id, so the tag carries nothing
+    // reads come back in order on one id, so the tag carries nothing
     input  dram_rbeat_t                                         i_dram_r,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                o_dram_aw_valid,
@@ -70,6 +70,9 @@ module dcf_mount_scan
   localparam int SORT_INDEX_W = DRAM_PAGE_W + 8;
   localparam int PENDING_W = 8;
   localparam int BAD_INDEX_W = SB_W + DIE_W + PLANE_W;
+  localparam int RECORD_DEPTH = 16;
+  localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam logic [7:0] BURST_BEATS = 8'd8;
 
   // A sort entry with only the control bit set never matches its index, so cleared entries read as
   // holes whatever S0 is.
@@ -200,6 +203,24 @@ module dcf_mount_scan
   logic            [ MEMBER_MASK_W-1:0] bad_r;
   logic                                 table_high_r;
 
+  // record bursts ahead of the record being taken
+  logic            [               7:0] ahead_r;
+  logic            [               7:0] burst_left;
+  logic            [               7:0] burst_len;
+  logic                                 burst_valid;
+  logic                                 burst_take;
+  logic            [RECORD_COUNT_W-1:0] burst_beats_r;
+  logic                                 record_beat;
+  logic                                 record_ready;
+  logic                                 record_valid;
+  logic                                 record_pop;
+  logic            [      RECORD_W-1:0] record_data;
+  logic            [RECORD_COUNT_W-1:0] record_count;
+  logic                                 response;
+  logic                                 write_clear;
+  logic                                 sort_clear;
+  logic            [         SEQ_W-1:0] scatter_index_r;
+
   // DRAM accesses
   logic                                 fetch_valid;
   logic            [    AXI_ADDR_W-1:0] fetch_addr;
@@ -249,6 +270,12 @@ module dcf_mount_scan
   assign o_die_valid = state_r == SCAN_READ && i_die_ready_bits[die_r] && !i_die_open[die_r];
   assign die_issue   = o_die_valid && i_die_ready;
 
+  // The DRAM port does not order a read behind a write of the same client, so a read that may
+  // meet an outstanding write waits for its response. Only the newest write can still be
+  // outstanding when one is counted, and a sort entry read passes it unless it wrote that entry.
+  assign write_clear = pending_r == '0;
+  assign sort_clear  = write_clear || (pending_r == PENDING_W'(1'b1) && index != scatter_index_r);
+
   // DRAM reads of headers, records and the bad-block table
   always_comb begin
     fetch_valid = 1'b0;
@@ -256,25 +283,57 @@ module dcf_mount_scan
     fetch_len   = '0;
     if (state_r == SCAN_SUMMARY) begin
       fetch_valid = read_ok_r;
-    end else if (state_r == SCAN_RECORD) begin
-      fetch_valid = record_r != header_r.records;
-      fetch_addr[ENTRY_BYTES_W+:8] = record_r + 1'b1;
     end else if (state_r == SCAN_RETIRE_READ) begin
-      fetch_valid = 1'b1;
+      fetch_valid = write_clear;
       fetch_addr  = page_address(i_bad_block_page) + retire_word_r;
     end else if (state_r == SCAN_SORT_READ) begin
-      fetch_valid = 1'b1;
+      fetch_valid = sort_clear;
       fetch_addr  = page_address(i_sort_page) + AXI_ADDR_W'({index, 4'h0});
     end else if (state_r == SCAN_TAIL_TABLE) begin
-      fetch_valid = 1'b1;
+      fetch_valid = write_clear;
       fetch_addr  = page_address(i_bad_block_page) + AXI_ADDR_W'({sb_r, 5'b00000});
       fetch_len   = AXI_LEN_W'(1);
     end
   end
 
-  assign o_dram_ar_valid = fetch_valid && !fetch_sent_r;
-  assign o_dram_ar = '{tag: '0, addr: fetch_addr, len: fetch_len};
-  assign ar_take = o_dram_ar_valid && i_dram_ar_ready;
+  // Record bursts are issued only while no other read can be, and their beats come back ahead of any
+  // later read on the same id, so a beat belongs to a burst while burst beats are still due.
+  assign burst_left = header_r.records - ahead_r;
+  assign burst_len = (burst_left > BURST_BEATS) ? BURST_BEATS : burst_left;
+  assign burst_valid = (state_r == SCAN_RECORD || state_r == SCAN_RECORD_TAKE) && burst_left != '0 &&
+      8'(record_count) + 8'(burst_beats_r) + burst_len <= 8'(unsigned'(RECORD_DEPTH));
+  assign record_beat = i_dram_r_valid && burst_beats_r != '0;
+  assign response = i_dram_r_valid && burst_beats_r == '0;
+
+  always_comb begin
+    o_dram_ar_valid = fetch_valid && !fetch_sent_r;
+    o_dram_ar = '{tag: '0, addr: fetch_addr, len: fetch_len};
+    if (burst_valid) begin
+      o_dram_ar_valid = 1'b1;
+      o_dram_ar.addr = page_address(i_summary_page);
+      o_dram_ar.addr[ENTRY_BYTES_W+:8] = ahead_r + 1'b1;
+      o_dram_ar.len = AXI_LEN_W'(burst_len - 1'b1);
+    end
+  end
+  assign ar_take = o_dram_ar_valid && i_dram_ar_ready && !burst_valid;
+  assign burst_take = burst_valid && i_dram_ar_ready;
+
+  assign record_pop = state_r == SCAN_RECORD && record_r != header_r.records && record_valid;
+
+  dcf_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(record_beat),
+      .o_ready(record_ready),
+      .i_data (i_dram_r.data),
+      .o_valid(record_valid),
+      .i_ready(record_pop),
+      .o_data (record_data),
+      .o_count(record_count)
+  );
 
   // DRAM writes of sort entries, retire marks and the clear
   always_comb begin
@@ -358,6 +417,9 @@ module dcf_mount_scan
       aw_sent_r <= 1'b0;
       w_sent_r <= 1'b0;
       pending_r <= '0;
+      ahead_r <= '0;
+      burst_beats_r <= '0;
+      scatter_index_r <= '0;
       retire_word_r <= '0;
       retire_bit_r <= '0;
       after_release_tail_r <= 1'b0;
@@ -366,6 +428,11 @@ module dcf_mount_scan
     end else begin
       lost_r <= 1'b0;
       pending_r <= pending_r + issued - PENDING_W'(i_dram_b_valid);
+      burst_beats_r <= burst_beats_r + (burst_take ? RECORD_COUNT_W'(burst_len) : '0) -
+          RECORD_COUNT_W'(record_beat);
+      if (burst_take) begin
+        ahead_r <= ahead_r + burst_len;
+      end
       if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
         error_r <= 1'b1;
       end
@@ -399,7 +466,7 @@ module dcf_mount_scan
         // every sort entry starts as a hole
         SCAN_CLEAR_ADDRESS: begin
           clear_beat_r <= '0;
-          if (clear_left_r == '0) begin
+          if (clear_left_r == '0 && pending_r == '0) begin
             state_r <= SCAN_STREAM;
           end else if (aw_take) begin
             state_r <= SCAN_CLEAR_DATA;
@@ -507,7 +574,7 @@ module dcf_mount_scan
               state_r <= (summary_index_r == '0 && pass_r == PASS_FIRST) ? SCAN_DIE_NEXT :
                   SCAN_SUMMARY_NEXT;
             end
-          end else if (i_dram_r_valid) begin
+          end else if (response) begin
             fetch_sent_r <= 1'b0;
             state_r <= SCAN_HEADER;
           end
@@ -515,6 +582,7 @@ module dcf_mount_scan
 
         SCAN_HEADER: begin
           record_r <= '0;
+          ahead_r  <= '0;
           if (header_r.magic != SUMMARY_MAGIC || header_r.sb != sb_r ||
               header_r.wl != read_wl_r || header_r.die != die_r ||
               header_r.summary_index != summary_index_r) begin
@@ -538,8 +606,7 @@ module dcf_mount_scan
         SCAN_RECORD: begin
           if (record_r == header_r.records) begin
             state_r <= SCAN_SUMMARY_NEXT;
-          end else if (i_dram_r_valid) begin
-            fetch_sent_r <= 1'b0;
+          end else if (record_valid) begin
             state_r <= SCAN_RECORD_TAKE;
           end
         end
@@ -576,7 +643,7 @@ module dcf_mount_scan
 
         // RETIRE sets the block's bit in the bad-block table
         SCAN_RETIRE_READ: begin
-          if (fetch_sent_r && i_dram_r_valid) begin
+          if (fetch_sent_r && response) begin
             fetch_sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
@@ -586,7 +653,7 @@ module dcf_mount_scan
 
         // a released record must find its sort entry still a hole
         SCAN_SORT_READ: begin
-          if (fetch_sent_r && i_dram_r_valid) begin
+          if (fetch_sent_r && response) begin
             fetch_sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
@@ -596,6 +663,7 @@ module dcf_mount_scan
               state_r <= SCAN_RECORD;
             end else begin
               state_r <= SCAN_SCATTER;
+              scatter_index_r <= index;
             end
           end
         end
@@ -673,7 +741,7 @@ module dcf_mount_scan
 
         // tail check of every held word line
         SCAN_TAIL_TABLE: begin
-          if (fetch_sent_r && i_dram_r_valid) begin
+          if (fetch_sent_r && response) begin
             table_high_r <= 1'b1;
             if (i_dram_r.resp != AXI_RESP_OKAY) begin
               error_r <= 1'b1;
@@ -776,16 +844,16 @@ module dcf_mount_scan
 
   // summary header, record and bad-block words
   always_ff @(posedge i_clk) begin
-    if (state_r == SCAN_SUMMARY && read_ok_r && i_dram_r_valid) begin
+    if (state_r == SCAN_SUMMARY && read_ok_r && response) begin
       header_r <= summary_header_t'(i_dram_r.data);
     end
-    if ((state_r == SCAN_RECORD || state_r == SCAN_RETIRE_READ) && i_dram_r_valid) begin
-      entry_r <= i_dram_r.data;
+    if (record_pop) begin
+      entry_r <= record_data;
     end
-    if (state_r == SCAN_RETIRE_READ && i_dram_r_valid) begin
+    if (state_r == SCAN_RETIRE_READ && response) begin
       entry_r <= i_dram_r.data | (RECORD_W'(1'b1) << retire_bit_r);
     end
-    if (state_r == SCAN_TAIL_TABLE && i_dram_r_valid) begin
+    if (state_r == SCAN_TAIL_TABLE && response) begin
       if (!table_high_r) begin
         bad_r[AXI_DATA_W-1:0] <= i_dram_r.data;
       end else begin
@@ -817,8 +885,16 @@ module dcf_mount_scan
       i_status_valid |-> state_r == SCAN_READ_WAIT)
   else $error("die status while no scan read is outstanding");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dram_r_valid |-> fetch_sent_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dram_r_valid |-> fetch_sent_r || burst_beats_r != '0)
   else $error("DRAM read data while no scan read is outstanding");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_beat |-> record_ready)
+  else $error("record beat with no room in the record buffer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SCAN_SUMMARY_NEXT |-> burst_beats_r == '0 && !record_valid)
+  else $error("records left over at the end of a summary");
 `endif
 
 endmodule
