@@ -2313,10 +2313,10 @@ Summaries are read one slot at a time into the working page ``SCRATCH_MOUNT_SUMM
 records are read from there in bursts of up to eight, at most 16 records ahead of the one being
 acted on, and are acted on one by one in summary order.
 
-The chains are scanned twice. The first pass acts only on control records and releases, writes
-and checks nothing. The second pass does all that this section and `Tail check`_ describe, so every
-tail check sees every RETIRE record of the mount, whichever chain holds it. Every summary is
-therefore read twice.
+The chains are scanned twice. The first pass acts only on control records. It releases no word
+line, runs no tail check, protects nothing and counts no lost summary. The second pass does all
+that this section and `Tail check`_ describe, so every tail check sees every RETIRE record of the
+mount, whichever chain holds it. Every summary is therefore read at least twice.
 
 Control records are acted on as they are read:
 
