@@ -80,6 +80,7 @@ module dcf_mount_replay
   logic          [        SEQ_W-1:0] burst_left;
   logic          [              3:0] burst_len;
   logic                              burst_valid;
+  logic                              burst_hold_r;
   logic                              burst_take;
   logic          [ENTRY_COUNT_W-1:0] burst_beats_r;
   logic                              entry_beat;
@@ -119,9 +120,10 @@ module dcf_mount_replay
   // a burst never crosses 4 KiB and every beat due to a burst comes back ahead of the map word.
   assign burst_left = i_count - ahead_r;
   assign burst_len = (burst_left > BURST_BEATS) ? 4'd8 : 4'(burst_left);
-  assign burst_valid = state_r inside {REPLAY_NEXT, REPLAY_ENTRY, REPLAY_CHECK, REPLAY_CLEAR_OLD,
-      REPLAY_APPLY, REPLAY_WRITE} && !error_r && burst_left != '0 &&
-      5'(entry_count) + 5'(burst_beats_r) + 5'(burst_len) <= 5'(unsigned'(ENTRY_DEPTH));
+  assign burst_valid = burst_hold_r ||
+      (state_r inside {REPLAY_NEXT, REPLAY_ENTRY, REPLAY_CHECK, REPLAY_CLEAR_OLD, REPLAY_APPLY,
+      REPLAY_WRITE} && !error_r && burst_left != '0 &&
+      5'(entry_count) + 5'(burst_beats_r) + 5'(burst_len) <= 5'(unsigned'(ENTRY_DEPTH)));
   assign burst_take = burst_valid && i_dram_ar_ready;
   assign entry_beat = i_dram_r_valid && burst_beats_r != '0;
   assign map_response = i_dram_r_valid && burst_beats_r == '0;
@@ -198,11 +200,13 @@ module dcf_mount_replay
       pending_r <= '0;
       ahead_r <= '0;
       burst_beats_r <= '0;
+      burst_hold_r <= 1'b0;
       last_valid_r <= 1'b0;
     end else begin
       pending_r <= pending_r + PENDING_W'(aw_take) - PENDING_W'(i_dram_b_valid);
       burst_beats_r <= burst_beats_r + (burst_take ? ENTRY_COUNT_W'(burst_len) : '0) -
           ENTRY_COUNT_W'(entry_beat);
+      burst_hold_r <= burst_valid && !i_dram_ar_ready;
       if (burst_take) begin
         ahead_r <= ahead_r + SEQ_W'(burst_len);
       end
@@ -290,7 +294,8 @@ module dcf_mount_replay
 
         // entries fetched ahead of an error are read out and dropped
         REPLAY_DRAIN: begin
-          if (pending_r == '0 && !i_dram_b_valid && burst_beats_r == '0 && !entry_valid) begin
+          if (pending_r == '0 && !i_dram_b_valid && !burst_hold_r && burst_beats_r == '0 &&
+              !entry_valid) begin
             state_r <= error_r ? REPLAY_FAIL : REPLAY_DONE;
           end
         end

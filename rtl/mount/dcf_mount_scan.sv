@@ -208,6 +208,7 @@ module dcf_mount_scan
   logic            [               7:0] burst_left;
   logic            [               7:0] burst_len;
   logic                                 burst_valid;
+  logic                                 burst_hold_r;
   logic                                 burst_take;
   logic            [RECORD_COUNT_W-1:0] burst_beats_r;
   logic                                 record_beat;
@@ -300,8 +301,9 @@ module dcf_mount_scan
   // later read on the same id, so a beat belongs to a burst while burst beats are still due.
   assign burst_left = header_r.records - ahead_r;
   assign burst_len = (burst_left > BURST_BEATS) ? BURST_BEATS : burst_left;
-  assign burst_valid = (state_r == SCAN_RECORD || state_r == SCAN_RECORD_TAKE) && burst_left != '0 &&
-      8'(record_count) + 8'(burst_beats_r) + burst_len <= 8'(unsigned'(RECORD_DEPTH));
+  assign burst_valid = burst_hold_r ||
+      ((state_r == SCAN_RECORD || state_r == SCAN_RECORD_TAKE) && burst_left != '0 &&
+      8'(record_count) + 8'(burst_beats_r) + burst_len <= 8'(unsigned'(RECORD_DEPTH)));
   assign record_beat = i_dram_r_valid && burst_beats_r != '0;
   assign response = i_dram_r_valid && burst_beats_r == '0;
 
@@ -419,6 +421,7 @@ module dcf_mount_scan
       pending_r <= '0;
       ahead_r <= '0;
       burst_beats_r <= '0;
+      burst_hold_r <= 1'b0;
       scatter_index_r <= '0;
       retire_word_r <= '0;
       retire_bit_r <= '0;
@@ -430,6 +433,7 @@ module dcf_mount_scan
       pending_r <= pending_r + issued - PENDING_W'(i_dram_b_valid);
       burst_beats_r <= burst_beats_r + (burst_take ? RECORD_COUNT_W'(burst_len) : '0) -
           RECORD_COUNT_W'(record_beat);
+      burst_hold_r <= burst_valid && !i_dram_ar_ready;
       if (burst_take) begin
         ahead_r <= ahead_r + burst_len;
       end

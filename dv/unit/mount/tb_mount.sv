@@ -10,6 +10,7 @@ module tb_mount
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        start,
+    input  logic                                        ar_hold,
     input  logic [                     DRAM_PAGE_W-1:0] map_page,
     input  logic [                     DRAM_PAGE_W-1:0] bitmap_page,
     input  logic [                     DRAM_PAGE_W-1:0] bad_block_page,
@@ -104,6 +105,8 @@ module tb_mount
   logic         [DRAM_PORTS-1:0] b_ready;
   dram_bresp_t                   b;
   logic                          mount_ar_valid;
+  logic                          port_stalled_r;
+  logic                          ar_block;
   dram_cmd_t                     mount_ar;
   logic                          mount_r_ready;
   logic                          mount_aw_valid;
@@ -137,7 +140,15 @@ module tb_mount
     config_bits.scratch_base = scratch_page;
   end
 
-  // the mount sequencer is the only client
+  // The mount sequencer is the only client, so ar_hold stands in for the other clients winning the
+  // read address arbitration. It never starts while the port holds a request it has not taken, so
+  // the port still sees a stable request.
+  always_ff @(posedge clk) begin
+    port_stalled_r <= unit_rst_n && ar_valid[MOUNT_PORT] && !ar_ready[MOUNT_PORT];
+  end
+
+  assign ar_block = ar_hold && !port_stalled_r;
+
   always_comb begin
     ar_valid = '0;
     ar = '0;
@@ -147,7 +158,7 @@ module tb_mount
     w = '0;
     r_ready = '0;
     b_ready = '0;
-    ar_valid[MOUNT_PORT] = mount_ar_valid;
+    ar_valid[MOUNT_PORT] = mount_ar_valid && !ar_block;
     ar[MOUNT_PORT] = mount_ar;
     r_ready[MOUNT_PORT] = mount_r_ready;
     aw_valid[MOUNT_PORT] = mount_aw_valid;
@@ -183,7 +194,7 @@ module tb_mount
       .o_status_ready    (status_ready),
       .i_status          (die_status_t'(status)),
       .o_dram_ar_valid   (mount_ar_valid),
-      .i_dram_ar_ready   (ar_ready[MOUNT_PORT]),
+      .i_dram_ar_ready   (ar_ready[MOUNT_PORT] && !ar_block),
       .o_dram_ar         (mount_ar),
       .i_dram_r_valid    (r_valid[MOUNT_PORT]),
       .o_dram_r_ready    (mount_r_ready),

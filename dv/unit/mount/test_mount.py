@@ -138,7 +138,7 @@ class Bench:
             ("scratch_page", SCRATCH_PAGE),
         ):
             getattr(dut, name).value = value
-        for name in ("start", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "rebuild_ready", "mount_root_ready",
+        for name in ("start", "ar_hold", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "rebuild_ready", "mount_root_ready",
                      "root_done", "root_fail",
                      "replay_ready"):
             getattr(dut, name).value = 0
@@ -209,6 +209,7 @@ class Bench:
             if self.root_requests and self.root_requests[-1][0] == self.cycle - 30:
                 getattr(dut, "root_" + self.root_answer).value = 1
             dut.replay_ready.value = int(random.random() < 0.6)
+            dut.ar_hold.value = int(self.stalls.random() < 0.3)
 
             # present the oldest due status, after its slot is in DRAM
             if status_up is None:
