@@ -30,6 +30,7 @@ SCRATCH_PAGE = 0x1000
 # working pages of the scratch region (interface specification, DRAM layout)
 ROOT_PAGE = SCRATCH_PAGE + 0x1FC
 SUMMARY_PAGE = SCRATCH_PAGE + 0x1FD
+PROGRESS_CYCLES = 10_000
 MOUNT_ID = 0b1_100_00
 MOUNT_UNIT = 6
 ROOT_MAGIC = 0xD5F2
@@ -171,6 +172,7 @@ class Bench:
         self.lost = 0
         self.start_cycle = None
         self.done_cycle = None
+        self.last_progress = 0
         self.ready_probability = 0.7
         cocotb.start_soon(self.monitor())
 
@@ -224,6 +226,17 @@ class Bench:
                     dut.status_valid.value = 1
             await ReadOnly()
             accepted = status_up is not None and bool(int(dut.status_ready.value))
+            handshakes = (
+                accepted,
+                int(dut.die_valid.value),
+                int(dut.axi_arvalid.value) and int(dut.axi_arready.value),
+                int(dut.axi_wvalid.value) and int(dut.axi_wready.value),
+                int(dut.replay_valid.value) and int(dut.replay_ready.value),
+                int(dut.rebuild_valid.value) and int(dut.rebuild_ready.value),
+                int(dut.mount_root_valid.value) and int(dut.mount_root_ready.value),
+            )
+            if any(handshakes):
+                self.last_progress = self.cycle
             if not int(dut.rst_n.value):
                 assert not int(dut.die_valid.value), "die command in reset"
                 assert not int(dut.axi_arvalid.value), "DRAM read in reset"
@@ -337,10 +350,17 @@ class Bench:
         self.done_cycle = None
         await FallingEdge(dut.clk)
         dut.start.value = 0
+        self.last_progress = self.cycle
         for _ in range(limit):
             await FallingEdge(dut.clk)
             if until():
                 return
+            # progress watchdog: a hung mount ends here, long before the overall limit
+            if self.cycle - self.last_progress > PROGRESS_CYCLES:
+                raise AssertionError(
+                    f"mount made no progress for {PROGRESS_CYCLES} cycles (no die, DRAM, replay, rebuild or root "
+                    f"handshake), events {self.events}"
+                )
         raise AssertionError(f"mount did not get there, events {self.events}")
 
 
