@@ -527,6 +527,10 @@ Write allocator
    * - ``pad``
      - from journal
      - {stream, die}, pad and seal the filling die word line now
+   * - ``gc_pad``
+     - from GC engine
+     - pad and seal the GC stream's filling die word line if a relocation has been assigned in
+       it, no backpressure
    * - ``sb_closed``
      - to valid tracker
      - the last die word line of a superblock has been confirmed
@@ -656,6 +660,9 @@ GC engine
    * - ``relocation``, ``relocation_done``
      - allocator
      - as given under the write allocator
+   * - ``gc_pad``
+     - to allocator
+     - one-cycle pulse, no backpressure (see `GC stream pad`_)
    * - pacing
      - to allocator
      - ``pacing`` (GC active) and the 26-bit grant count, registered
@@ -1169,7 +1176,8 @@ positions between the last data slot and the first summary slot are padding.
 Die word line program
 ---------------------
 
-A die word line is programmed when it is full or padded by a barrier, and only once every map
+A die word line is programmed when it is full, when a barrier pads it or, in the GC stream, when
+the GC engine asks for a pad (see `GC stream pad`_). It is programmed only once every map
 operation for its slots has returned and every record of its summary has been written to DRAM
 (write response received). The program carries one slot beat for every member position: the
 buffer handle for a data slot, the DRAM address of a summary slot, or padding. Each data beat
@@ -1645,6 +1653,28 @@ the valid tracker, ``GATED`` and ``QUARANTINE``.
 A bitmap word with an error response is dropped, so its slots are not read and the victim ends
 quarantined if any of them was valid. A member-mask read with an error response counts no member
 plane, so the victim earns no grant. Both raise ``DRAM_ERROR``.
+
+GC stream pad
+-------------
+
+A relocated slot waits in the filling die word line of the GC stream until that die word line
+is full, and its read buffer is held until the program succeeds. While victims are walked one
+after another, the next walk's relocations fill it. A barrier cannot be relied on to pad it,
+because a relocation whose compare-and-swap failed leaves no record, and a die word line that
+holds no record is never padded by a barrier.
+
+The engine therefore sends a ``gc_pad`` pulse to the allocator in the cycle after one in which
+it is idle, starts neither a victim choice nor a refresh, and has handed over a relocation since
+its last pulse. This happens when GC stops after a walk, when the selector has no eligible
+victim, after a stale choice and after a refresh walked while GC is stopped. A victim taken
+straight after the previous walk sends no pulse. Every relocation has been answered by then,
+because a walk ends only after its last answer. A relocated slot therefore waits in a partly
+filled die word line only while walks follow one another without an idle cycle.
+
+The allocator pads and seals the GC stream's filling die word line when the pulse arrives,
+provided a relocation has been assigned in it. A pulse that finds no such die word line is
+ignored, so no empty die word line is programmed for it. Records that set no slot in a GC die
+word line are covered by barriers as in the host streams.
 
 Refresh requests
 ----------------

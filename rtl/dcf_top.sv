@@ -298,6 +298,7 @@ module dcf_top
   relocation_t                                                            reloc;
   logic                                                                   reloc_done_valid;
   relocation_done_t                                                       reloc_done;
+  logic                                                                   gc_pad;
   logic                                                                   pacing;
   logic             [                        GRANT_W-1:0]                 host_grant;
   logic             [                   HOST_STREAMS-1:0]                 grant_take_valid;
@@ -713,6 +714,7 @@ module dcf_top
       .i_pad_valid          (pad_valid),
       .o_pad_ready          (pad_ready),
       .i_pad                (pad),
+      .i_gc_pad             (gc_pad),
       .i_open_durable_valid (open_durable_valid),
       .i_open_durable_stream(open_durable_stream),
       .i_pacing             (pacing),
@@ -909,6 +911,7 @@ module dcf_top
       .o_reloc             (reloc),
       .i_reloc_done_valid  (reloc_done_valid),
       .i_reloc_done        (reloc_done),
+      .o_gc_pad            (gc_pad),
       .o_pacing            (pacing),
       .o_host_grant        (host_grant),
       .i_grant_take_valid  (grant_take_valid),

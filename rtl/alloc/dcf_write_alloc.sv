@@ -87,6 +87,7 @@ module dcf_write_alloc
     input  logic                                                i_pad_valid,
     output logic                                                o_pad_ready,
     input  dwl_ref_t                                            i_pad,
+    input  logic                                                i_gc_pad,
     input  logic                                                i_open_durable_valid,
     input  stream_e                                             i_open_durable_stream,
     output logic                                                o_program_fail_valid,
@@ -260,6 +261,24 @@ module dcf_write_alloc
 
   localparam stream_e STREAM_OF[STREAMS] = '{STREAM_HOT, STREAM_COLD, STREAM_GC};
 
+  // GC engine pad
+  // The pad reaches the GC stream only while its filling die word line holds a relocated slot, so
+  // an engine that idles right after a seal does not program an empty one.
+  logic gc_filled_r;
+  logic gc_pad;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gc_filled_r <= 1'b0;
+    end else if (open_valid[STREAM_GC] && open_ready[STREAM_GC]) begin
+      gc_filled_r <= 1'b0;
+    end else if (assign_valid[STREAM_GC] && assign_ready[STREAM_GC]) begin
+      gc_filled_r <= 1'b1;
+    end
+  end
+
+  assign gc_pad = i_gc_pad && gc_filled_r;
+
   // write blocks and relocations
   assign assign_valid[STREAM_HOT] = i_write_valid && i_write.stream != STREAM_COLD;
   assign assign_valid[STREAM_COLD] = i_write_valid && i_write.stream == STREAM_COLD;
@@ -391,7 +410,7 @@ module dcf_write_alloc
         .i_extra_die     (i_extra.die),
         .i_pad_valid     (pad_valid[stream]),
         .o_pad_ready     (pad_ready[stream]),
-        .i_pad_die       (i_pad.die),
+        .i_pad_die       ((STREAM == STREAM_GC && gc_pad) ? open_notice[stream].die : i_pad.die),
         .i_durable       (durable[stream]),
         .o_closed_valid  (closed_valid[stream]),
         .i_closed_ready  (closed_ready[stream]),
@@ -404,7 +423,8 @@ module dcf_write_alloc
     assign status_valid[stream] = status_fire && !status_erase && status_stream == STREAM;
     assign erase_status_valid[stream] = status_fire && status_erase && status_stream == STREAM;
     assign staged_valid[stream] = i_dwl_staged_valid && i_dwl_staged.stream == STREAM;
-    assign pad_valid[stream] = i_pad_valid && i_pad.stream == STREAM;
+    assign pad_valid[stream] = (i_pad_valid && i_pad.stream == STREAM) ||
+        (STREAM == STREAM_GC && gc_pad);
     assign extra_valid[stream] = i_extra_valid && i_extra.stream == STREAM;
     assign durable[stream] = i_open_durable_valid && i_open_durable_stream == STREAM;
     assign grant_valid[stream] = i_pool_grant_valid && stream_e'(grant_stream) == STREAM;

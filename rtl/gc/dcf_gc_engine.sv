@@ -50,6 +50,7 @@ module dcf_gc_engine
     output relocation_t                                         o_reloc,
     input  logic                                                i_reloc_done_valid,
     input  relocation_done_t                                    i_reloc_done,
+    output logic                                                o_gc_pad,
     output logic                                                o_pacing,
     output logic             [     GRANT_W-1:0]                 o_host_grant,
     input  logic             [HOST_STREAMS-1:0]                 i_grant_take_valid,
@@ -164,6 +165,11 @@ module dcf_gc_engine
   logic          [        GRANT_W-1:0] host_grant_r;
   logic          [          SUM_W-1:0] taken;
   logic signed   [            SUM_W:0] grant_sum;
+
+  // GC stream pad
+  logic                                relocated_r;
+  logic                                pad_request;
+  logic                                pad_r;
 
   // walk and moves
   logic          [ SLOTS_PER_PAGE-1:0] issue_slots;
@@ -388,6 +394,26 @@ module dcf_gc_engine
   assign o_checkpoint_request = checkpoint_r;
   assign o_collecting = collecting;
 
+  // Ask for a pad of the GC stream once the engine idles after relocating. The slots of failed
+  // compare-and-swaps have no record, so no barrier would pad their die word line.
+  assign pad_request = relocated_r && state_r == VICTIM_IDLE && state_nxt == VICTIM_IDLE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      relocated_r <= 1'b0;
+      pad_r       <= 1'b0;
+    end else begin
+      if (o_reloc_valid && i_reloc_ready) begin
+        relocated_r <= 1'b1;
+      end else if (pad_request) begin
+        relocated_r <= 1'b0;
+      end
+      pad_r <= pad_request;
+    end
+  end
+
+  assign o_gc_pad = i_rst_n && pad_r;
+
   // refresh requests, merged per superblock
   for (genvar entry = 0; entry < REFRESH_DEPTH; entry++) begin : g_refresh_match
     assign refresh_match[entry] = refresh_valid_r[entry] && refresh_r[entry].sb == i_refresh.sb;
@@ -588,6 +614,12 @@ module dcf_gc_engine
   assert property (i_reloc_done_valid |-> i_reloc_done.victim.block == victim_sb_r)
   else $error("relocation answer for another superblock");
 
+  assert property (o_reloc_valid |-> state_r == VICTIM_WALK)
+  else $error("relocation outside a walk");
+
+  assert property (o_gc_pad |-> state_r == VICTIM_IDLE && !relocated_r)
+  else $error("GC stream pad with a walk starting");
+
   assert property (!active_r |-> host_grant_r == '0)
   else $error("grants held while GC is stopped");
 
@@ -614,9 +646,10 @@ module dcf_gc_engine
   else $error("victim request withdrawn");
 
   assert property (disable iff (1'b0) !i_rst_n |-> !o_refresh_ready && !o_victim_req_valid &&
-                   !o_sb_read_valid && !o_sb_update_valid && !o_quarantine_valid)
+                   !o_sb_read_valid && !o_sb_update_valid && !o_quarantine_valid && !o_gc_pad)
   else $error("GC handshake open in reset");
 
+  cover property (pad_request);
   cover property (refresh_rotate);
   cover property (refresh_take && refresh_merge);
   cover property (state_r == VICTIM_DRAIN && count_r == '0);
