@@ -21,6 +21,7 @@ class Config:
     extra_rate: float = 0.02
     gc_extra_rate: float = 0.0
     pad_rate: float = 0.002
+    gc_pad_rate: float = 0.0
     program_fail_rate: float = 0.0
     erase_fail_rate: float = 0.0
     bad_plane_rate: float = 0.1
@@ -130,7 +131,7 @@ class AllocEnv:
                       "withdrawn": 0, "held": 0, "takes": 0, "reduced_takes": 0,
                       "double_takes": 0, "paced_opens": 0, "unpaced_opens": 0, "grant_waits": 0,
                       "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
-                      "host_over_gc": 0}
+                      "host_over_gc": 0, "gc_pads": 0}
         self.traffic = True
         self.blocked_dies = set()
         self.hold_buffer = False
@@ -178,6 +179,8 @@ class AllocEnv:
         self.query = None
         self.extra = None
         self.pad = None
+        self.gc_pad = False
+        self.gc_pad_now = False
         self.commands = {}
         self.foreign_open = {}
         self.dies_ready = 0
@@ -265,6 +268,11 @@ class AllocEnv:
                 self.pad = {"stream": stream, "die": current.die}
         dut.i_pad_valid.value = int(self.pad is not None)
         dut.i_pad.value = m.pack(m.DWL_REF, self.pad or {})
+
+        # GC engine pads, with no backpressure
+        self.gc_pad = self.gc_pad_now or (cfg.gc_pad_rate > 0 and rng.random() < cfg.gc_pad_rate)
+        self.gc_pad_now = False
+        dut.i_gc_pad.value = int(self.gc_pad)
 
         # GC pacing: the counter is a register that already holds the takes of earlier cycles
         if rng.random() < cfg.pacing_change_rate:
@@ -431,6 +439,13 @@ class AllocEnv:
         else:
             assert not value("o_program_fail_valid"), f"{where}: program failure without status"
             assert not value("o_erase_fail_valid"), f"{where}: erase failure without status"
+
+        # a GC engine pad seals the GC stream's filling die word line only once it holds a slot
+        if self.gc_pad:
+            dwl = self.streams[m.STREAM_GC].current
+            if dwl is not None and not dwl.sealed and dwl.slots:
+                dwl.pad = True
+                self.stats["gc_pads"] += 1
 
         # a record and a data slot in one cycle must fit together, so the record counts first
         if self.extra is not None and value("o_extra_ready"):
@@ -1007,7 +1022,7 @@ class AllocEnv:
         # inputs toggle freely in reset, and nothing may be taken
         for name in self.INPUT_VALIDS:
             getattr(self.dut, name).value = int(self.rng.random() < 0.5)
-        for name in ("i_buffer_ready", "i_die_ready", "i_map_ready", "i_pool_req_ready"):
+        for name in ("i_buffer_ready", "i_die_ready", "i_map_ready", "i_pool_req_ready", "i_gc_pad"):
             getattr(self.dut, name).value = 1
         self.dut.i_dies_ready.value = (1 << MAX_DIES) - 1
         self.dut.i_dies_open.value = 0
@@ -1074,6 +1089,7 @@ async def start(dut, config, seed):
     dut.i_rst_n.value = 0
     for name in env.INPUT_VALIDS:
         getattr(dut, name).value = 0
+    dut.i_gc_pad.value = 0
     Clock(dut.i_clk, 10, unit="ns").start()
     await env.reset()
     return env

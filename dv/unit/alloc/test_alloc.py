@@ -293,6 +293,41 @@ async def host_waits_at_reserve(dut):
     assert env.stats["switches"] >= 4, env.stats
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def gc_pad(dut):
+    # Every compare-and-swap fails, so the GC die word lines hold no record and only the GC
+    # engine's pad seals one that is not full. Random pads meet opens, seals and empty ones.
+    config = Config(stale_rate=1.0, pad_rate=0.0, extra_rate=0.0, gc_pad_rate=0.01)
+    env = await start(dut, config, seed=25)
+    await env.run(5000)
+    assert env.stats["gc_pads"] > 5 and env.stats["cas_fail"] > 50, env.stats
+
+    # one more relocation after the traffic stops
+    env.cfg.write_rate = env.cfg.query_rate = env.cfg.gc_pad_rate = 0.0
+    relocs = env.stats["relocs"]
+    env.cfg.reloc_rate = 1.0
+    while env.stats["relocs"] == relocs:
+        await env.step()
+    env.cfg.reloc_rate = 0.0
+    dwl = env.streams[m.STREAM_GC].current
+    assert dwl is not None and dwl.slots and not dwl.sealed, "no relocated slot waits in the GC stream"
+    hosts = [env.streams[stream].current for stream in (m.STREAM_HOT, m.STREAM_COLD)]
+    await env.run(3000)
+    assert not dwl.sealed and not any(slot.released for slot in dwl.slots), \
+        f"{dwl.key} sealed without a pad"
+
+    env.gc_pad_now = True
+    for _ in range(3000):
+        await env.step()
+        if dwl.programmed and all(slot.released for slot in dwl.slots):
+            break
+    assert dwl.pad and dwl.status == m.DIE_OK, f"{dwl.key} not programmed after the GC pad"
+    assert all(slot.released for slot in dwl.slots), f"handles of {dwl.key} held after its program"
+    assert all(host is None or not host.pad for host in hosts), "the GC pad reached a host stream"
+    await env.drain(6000)
+    env.check_end()
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -327,5 +362,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 15, f"expected 15 cocotb tests, ran {num_tests}"
+    assert num_tests == 16, f"expected 16 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

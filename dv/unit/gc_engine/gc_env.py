@@ -160,6 +160,8 @@ class Bench:
         self.take_slots = 0
         self.walk = None
         self.walks = []
+        self.pads = []
+        self.unpadded = False
 
     # set-up helpers
 
@@ -231,7 +233,7 @@ class Bench:
             for name in ("o_refresh_ready", "o_victim_req_valid", "o_sb_read_valid", "o_sb_update_valid",
                          "o_victim_clear_valid", "o_reloc_valid", "o_buffer_valid", "o_die_valid",
                          "o_status_ready", "o_dram_ar_valid", "o_dram_r_ready", "o_lost_valid",
-                         "o_quarantine_valid"):
+                         "o_quarantine_valid", "o_gc_pad"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -243,6 +245,7 @@ class Bench:
         self.read_wait = self.update_wait = None
         self.pacing = Pacing()
         self.walk = None
+        self.unpadded = False
 
     def bit_ops_flush(self):
         for _, value, on, _ in self.bit_ops:
@@ -540,6 +543,13 @@ class Bench:
         if int(dut.o_checkpoint_request.value):
             self.checkpoints += 1
 
+        if int(dut.o_gc_pad.value):
+            assert self.walk is None, "GC stream pad during a walk"
+            assert self.unpadded, "GC stream pad with no relocation since the last one"
+            assert not self.moves and not self.dones, "GC stream pad with a relocation unanswered"
+            self.unpadded = False
+            self.pads.append(now)
+
         if self.die_taken:
             self.on_read(unpack(BEAT, int(dut.o_die.value)))
         elif int(dut.o_die_valid.value):
@@ -598,6 +608,7 @@ class Bench:
         expected = end_state(count_now)
         walk["state"] = state
         walk["end_count"] = count_now
+        walk["ended"] = self.cycle_index
         assert state == expected, f"victim {sb} ended in state {state}, model {expected} (count {count_now})"
         self.finished.append(walk)
         self.walks.append(walk)
@@ -610,6 +621,7 @@ class Bench:
         assert self.walk is not None, "relocation outside a walk"
         self.expect_move(RELOCATE, (move["victim"], move["lba"], move["handle"]))
         self.relocations.append(move)
+        self.unpadded = True
         self.walk["may_clear"].add(move["victim"])
         race = None
         delay = self.rng.randint(2, 25)

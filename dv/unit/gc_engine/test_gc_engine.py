@@ -34,7 +34,7 @@ BUILD_ROOT = REPO / "build" / "unit_gc_engine"
 REDUCED = {"NUM_DIES": 12, "NUM_PLANES": 2, "NUM_SBS": 32, "NUM_WLS": 3, "NUM_LBAS": 6000}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4, "NUM_SBS": 1024, "NUM_WLS": 682, "NUM_LBAS": 1_875_000_000}
 REDUCED_TESTS = ["walk_quiet", "relocation_races", "orphans_and_lost", "pacing_thresholds",
-                 "refresh_requests", "dram_errors", "reset_in_walk"]
+                 "refresh_requests", "dram_errors", "reset_in_walk", "gc_stream_pad"]
 FULL_TESTS = ["full_size_walk"]
 
 
@@ -357,6 +357,55 @@ async def reset_in_walk(dut):
     await walks(bench, 1)
     await bench.settle()
     assert bench.walks[-1]["sb"] == 9 and bench.walks[-1]["state"] == GATED
+    bench.check_map()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def gc_stream_pad(dut):
+    """The GC stream is padded once each time the engine goes idle after relocating: not between
+    victims taken back to back, and not after a walk that relocated nothing. A refresh walked
+    while GC is stopped is padded as well."""
+    bench = await start(dut, 89)
+    lbas = lba_pool(bench)
+    for sb, density in ((8, 0.4), (9, 0.15), (10, 0.5), (11, 0.3)):
+        bench.fill(sb, density, lbas)
+    bench.free = 6
+    await bench.run(2)
+    bench.pacing.active = True
+    bench.victims = [8, 9, 10]
+    await walks(bench, 3)
+    assert not bench.pads, f"GC stream padded between victims, at cycles {bench.pads}"
+    await bench.run_until(lambda: bench.pads, 2000, "GC stream pad after the last walk")
+    assert bench.pads[0] > bench.walks[-1]["ended"]
+    await bench.run(300)
+    assert len(bench.pads) == 1, f"pads at cycles {bench.pads} for one idle period"
+
+    # refresh while GC is stopped
+    bench.free = 20
+    await bench.run(20)
+    assert int(dut.o_pacing.value) == 0
+    bench.refresh_out = [(11, 0)]
+    await walks(bench, 1)
+    await bench.run_until(lambda: len(bench.pads) == 2, 2000, "GC stream pad after the refresh")
+    assert bench.pads[1] > bench.walks[-1]["ended"]
+
+    # a victim whose slots are all orphans relocates nothing
+    bench.sbs[12].state = CLOSED
+    slots = list(bench.geo.slots())
+    bench.rng.shuffle(slots)
+    for index, (die, plane, page, slot) in enumerate(slots[:6]):
+        value = ppa(die, plane, 12, page, slot)
+        bench.nand[value] = (OK, bench.geo.lbas + index, 1)
+        bench.set_bit(value, True)
+        bench.orphans.add(value)
+    relocated = len(bench.relocations)
+    bench.refresh_out = [(12, 0)]
+    await walks(bench, 1)
+    await bench.settle()
+    await bench.run(300)
+    assert len(bench.relocations) == relocated and len(bench.releases) == 6
+    assert bench.walks[-1]["state"] == GATED
+    assert len(bench.pads) == 2, f"GC stream padded after a walk that relocated nothing, at {bench.pads[2:]}"
     bench.check_map()
 
 
