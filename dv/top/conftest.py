@@ -15,9 +15,6 @@ if str(DV) not in sys.path:
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
 # through the environment's progress watchdog.
 KNOWN_FAILURES = {
-    ("test_top_gc", "overwrite_into_gc"):
-        "runs to its end with GC collecting, then fails the end checks: the GC stream holds read buffers for "
-        "relocated slots in a die word line that is not padded once GC stops",
     ("test_top_program_fail", "overwrite_while_program_fails"):
         "needs the holding table and re-drive after a program failure, which are not yet built",
     ("test_top_health", "program_failure_on_word_line"):
@@ -30,12 +27,10 @@ KNOWN_FAILURES = {
     ("test_top_map_errors", "orphans_cleared_by_gc"):
         "needs a committed checkpoint, without which every superblock stays protected, and the GC engine "
         "wired in; format commits no root and the checkpoint request ends without one",
-    ("test_top_gc_race", "overwrite_during_relocation"):
-        "once GC begins, the GC engine's bitmap read overlaps a valid tracker bitmap write still awaiting its "
-        "response, which the DRAM model stops as an error",
     ("test_top_gc_gate", "gate_read_epoch"):
-        "ends with buffer references held and bitmap bits in the GC destination that no mapped LBA holds; "
-        "not yet diagnosed",
+        "with every die idle after the final flush, GC destination die word lines stay unprogrammed and hold "
+        "buffer references, and the bitmap still changes during the end reads; the GC stream pad did not change "
+        "the outcome, so the cause is another one and is not yet found",
     ("test_top_gc_wa", "wa_random_overwrite"):
         "the block hangs near the end of the sequential fill, before GC starts, with DRAM read data it no longer "
         "takes, and the progress watchdog ends the test",
