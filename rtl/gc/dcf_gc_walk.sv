@@ -122,13 +122,18 @@ module dcf_gc_walk
   logic        [            NUM_DIES-1:0]              queue_empty;
 
   // read issue
+  logic        [            NUM_DIES-1:0]              dies_ready_r;
   logic        [            NUM_DIES-1:0]              issue_request;
   logic        [            NUM_DIES-1:0]              issue_grant;
   logic        [         DIE_INDEX_W-1:0]              issue_index;
+  logic                                                issue_load;
   logic                                                issue_taken;
   die_header_t                                         header;
   read_index_t                                         read_index;
   logic        [      SLOTS_PER_PAGE-1:0]              issue_slots;
+  logic                                                offer_valid_r;
+  logic        [            NUM_DIES-1:0]              offer_grant_r;
+  die_header_t                                         offer_r;
 
   // start and finish
   assign finished = running_r && !mask_request_r && mask_beats_r == '0 && !mask_beat_valid_r &&
@@ -333,7 +338,7 @@ module dcf_gc_walk
     end
 
     assign push = want[die] && pop_word;
-    assign taken = issue_taken && issue_grant[die];
+    assign taken = issue_taken && offer_grant_r[die];
     assign remaining = entry_r[0].masks &
         ~(DIE_MASK_W'({SLOTS_PER_PAGE{1'b1}}) << (int'(plane) * SLOTS_PER_PAGE));
     assign pop = taken && remaining == '0;
@@ -373,8 +378,20 @@ module dcf_gc_walk
     assign queue_empty[die] = count_r == '0;
   end
 
-  // one read per cycle, among dies that are ready now
-  assign issue_request = head_valid & i_dies_ready[NUM_DIES-1:0] & {NUM_DIES{i_credit_ok}};
+  // read pick
+  // A read is picked from the dies seen ready in the previous cycle and is offered only while its
+  // die is still ready. The offered die sits out the next pick, because taking the read changes
+  // its queue head.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dies_ready_r <= '0;
+    end else begin
+      dies_ready_r <= i_dies_ready[NUM_DIES-1:0];
+    end
+  end
+
+  assign issue_request = head_valid & dies_ready_r & ~(offer_valid_r ? offer_grant_r : '0);
+  assign issue_load = issue_request != '0;
 
   dcf_rr_arb #(
       .N(NUM_DIES)
@@ -382,7 +399,7 @@ module dcf_gc_walk
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (issue_request),
-      .i_advance(issue_taken),
+      .i_advance(issue_load),
       .o_grant  (issue_grant),
       .o_index  (issue_index)
   );
@@ -403,10 +420,31 @@ module dcf_gc_walk
     header.slots = issue_slots;
   end
 
-  assign o_die_valid = i_rst_n && issue_request != '0;
-  assign o_die = '{die: DIE_W'(issue_index), first: 1'b1, last: 1'b1, data: header};
+  // read offer
+  // An offer that is not taken stays until a new pick replaces it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+      offer_grant_r <= '0;
+    end else if (issue_load) begin
+      offer_valid_r <= 1'b1;
+      offer_grant_r <= issue_grant;
+    end else if (issue_taken) begin
+      offer_valid_r <= 1'b0;
+      offer_grant_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_load) begin
+      offer_r <= header;
+    end
+  end
+
+  assign o_die_valid = i_rst_n && offer_valid_r && i_credit_ok && i_dies_ready[offer_r.die];
+  assign o_die = '{die: offer_r.die, first: 1'b1, last: 1'b1, data: offer_r};
   assign issue_taken = o_die_valid && i_die_ready;
-  assign o_issue_slots = issue_taken ? issue_slots : '0;
+  assign o_issue_slots = issue_taken ? offer_r.slots : '0;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -429,8 +467,11 @@ module dcf_gc_walk
   assert property (o_die_valid |-> i_dies_ready[o_die.die] && int'(o_die.die) < NUM_DIES)
   else $error("read offered to a die that is not ready");
 
-  assert property (o_die_valid |-> header.slots != '0)
+  assert property (o_die_valid |-> offer_r.slots != '0)
   else $error("read with an empty slot mask");
+
+  assert property (offer_valid_r |-> $onehot(offer_grant_r) && (offer_grant_r & head_valid) != '0)
+  else $error("read offered for a die with no queued page");
 
   assert property (o_dram_ar_valid && !i_dram_ar_ready |=> o_dram_ar_valid && $stable(o_dram_ar))
   else $error("bitmap read changed while stalled");
@@ -448,6 +489,8 @@ module dcf_gc_walk
   cover property (o_die_valid && !i_die_ready);
   cover property (word_valid && !pop_word);
   cover property (issue_taken && $countones(issue_request) > 1);
+  cover property (offer_valid_r && !i_dies_ready[offer_r.die]);
+  cover property (o_die_valid && !i_die_ready && issue_load);
 `endif
 
 endmodule
