@@ -13,6 +13,11 @@ export VERILOG_DEFINES = -D DCF_SYNTH_MACROS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# ABC maps each kept unit on its own. The flat design ran for more than 45 minutes in one ABC
+# call and did not finish, so units over the keep size stay separate modules in the netlist.
+export SYNTH_HIERARCHICAL      ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 10000
+
 # The front end's read tracker keeps its 256 x 31-bit PPA table in flops, because every entry's
 # die field is read each cycle for the die-ready check. No macro has that many read ports, so the
 # flow's memory limit is raised to let that table through as flops.

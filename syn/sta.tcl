@@ -18,11 +18,16 @@ read_sdc $sdc
 set_false_path -from [get_ports i_rst_n]
 
 # cells, macros and area
+# Only leaf cells are counted, because the netlist keeps the larger units as modules.
 set cell_count 0
 set macro_count 0
 set area 0.0
-foreach cell [get_cells *] {
-  set lib_cell [get_lib_cells -of_objects $cell]
+foreach cell [get_cells -hierarchical *] {
+  # a module instance comes back as the null handle, not as an empty list
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if { $lib_cell == "" || $lib_cell == "NULL" } {
+    continue
+  }
   incr cell_count
   if { [string match fake* [get_property $lib_cell name]] } {
     incr macro_count
