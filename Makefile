@@ -127,7 +127,7 @@ formal.%:
 
 # Synthesis with OpenROAD-flow-scripts, which must be installed with FLOW_HOME set. The flow works
 # in build/syn, and the netlist is then timed at the slow corner before placement. SYN_TOP picks a
-# unit that is not yet wired into dcf_top.
+# unit to synthesize alone.
 STA ?= sta
 SYN_TOP ?= dcf_top
 SYN_CORES ?= 2

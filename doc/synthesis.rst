@@ -11,7 +11,7 @@ or any slack is negative.
 
 The flow must be installed with ``FLOW_HOME`` naming its ``flow`` folder. It runs in
 ``build/syn`` and nothing of it is copied into the repository. ``SYN_TOP`` names another top
-module for a unit that is not yet wired into ``dcf_top`` (``make synth SYN_TOP=dcf_gc_engine``).
+module, so that one unit is synthesized alone (``make synth SYN_TOP=dcf_gc_engine``).
 ``SYN_CORES`` (default 2) is the flow's ``NUM_CORES``.
 
 ``make synth`` is not part of CI. The flow is not a Debian or PyPI package, so the CI machine
@@ -39,6 +39,15 @@ Flow settings
        ``ADDITIONAL_LIBS``, ``GDS_ALLOW_EMPTY = fake.*``, ``MACRO_PLACE_HALO = 2 2``
    * - memory limit
      - ``SYNTH_MEMORY_MAX_BITS = 8192`` (see below)
+   * - hierarchy
+     - ``SYNTH_HIERARCHICAL = 1``, modules over 10,000 NAND2 equivalents kept
+       (``SYNTH_MINIMUM_KEEP_SIZE = 10000``)
+
+The larger units are kept as modules, and the smaller ones are flattened into them. ABC then
+maps each kept module on its own. A flat ``dcf_top`` went to ABC as one netlist, and the mapping
+ran for more than 45 minutes without finishing. The netlist is still timed through the module
+boundaries, but no logic is optimized across them, and ABC sizes the cells of a module without
+the delays outside it.
 
 The flow refuses an inferred memory over its limit. One array outside the RAM wrappers is larger
 than 4,096 bits: the read tracker's table of 256 PPAs (31 bits each, 7,936 bits), whose die
@@ -103,98 +112,100 @@ Neither wrapper has a write mask, so none is emulated. The fakeregfile write mas
 Results
 =======
 
-Measured with ``make synth SYN_TOP=dcf_gc_engine`` at the slow corner before placement. The
-GC engine is synthesized alone because it is not yet wired into ``dcf_top``.
+Every figure is at the slow corner before placement, with the settings above. Each unit was
+synthesized alone with ``make synth SYN_TOP=<module>``, so every port carries the board-level
+input and output delays of the SDC, which is stricter than what the unit sees inside
+``dcf_top``. Area includes the macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 22 11 8 13 12 34
 
-   * - figure
-     - ``dcf_gc_engine``
-   * - cells
-     - 57,170
-   * - macros
+   * - unit
+     - cells
+     - macros
+     - area (um2)
+     - worst slack (ps)
+     - worst path
+   * - ``dcf_map_cache``
+     - 82,347
+     - 24
+     - 67,424
+     - 155.4
+     - ``i_dram_r[134]`` to ``o_dram_error_info[33]``, 22 levels
+   * - ``dcf_valid_tracker``
+     - 34,921
+     - 32
+     - 13,409
+     - 309.8
+     - ``i_bitmap_page[0]`` to ``o_dram_aw[41]``, 19 levels
+   * - ``dcf_gc_engine``
+     - 58,418
      - 0
-   * - cell area
-     - 7,760 um2
-   * - worst slack
-     - -248.8 ps
-   * - total negative slack
-     - -4,803 ps
-   * - failing endpoints
-     - 23
+     - 7,878
+     - 831.6
+     - ``i_dies_ready[11]`` to ``o_die_valid``, 10 levels
+   * - ``dcf_die_port``
+     - 12,451
+     - 0
+     - 1,693
+     - 273.2
+     - ``i_cmd[267]`` to ``o_die_beat[100]``, 19 levels
+   * - ``dcf_dram_port``
+     - 3,442
+     - 0
+     - 463
+     - 759.5
+     - ``i_aw_valid[1]`` to ``o_aw_ready[2]``, 9 levels
 
-.. list-table:: Ten worst paths of ``dcf_gc_engine``
+Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
+the 1,200 ps that the input and output delays leave.
+
+The other units have no figures. The run of ``dcf_cmd_frontend`` was stopped after 13 minutes,
+before technology mapping, and the runs of ``dcf_write_alloc`` and ``dcf_journal`` were stopped in
+ABC to keep to the time available. ``dcf_health`` was not run.
+
+The full-size ``dcf_top`` has no figures either. Its run (``make synth``, units kept as modules)
+passed the memory check, and the RAM wrappers placed 138 macros in the elaborated design (20 of
+2048x39, 36 of 256x34, 4 of 256x32, 27 of 256x64, 8 of 512x8, 39 of the 128x64 register file and
+4 of the 64x64 one). It was stopped after 84 minutes on a busy build machine. The steps before
+technology mapping took about an hour, and ABC had mapped two modules (``dcf_apb_regs`` and
+``dcf_bitmap_buffer``) and had run on the third (``dcf_cmd_conflict``) for 13 minutes.
+
+GC engine die read offer
+------------------------
+
+The GC walk offers a die read from a register. The read is picked from the dies that were ready
+in the previous cycle, and the register drives ``o_die``. The valid is gated with the current
+ready bit of the offered die and with the status credit, so the path from ``i_dies_ready`` is a
+64-to-1 selection and two gates. When the pick was made from ``i_dies_ready`` in the same cycle,
+the path to ``o_die`` missed the clock by 248.8 ps through 32 cells.
+
+.. list-table:: Five worst paths of ``dcf_gc_engine``
    :header-rows: 1
-   :widths: 30 30 20 20
+   :widths: 30 40 15 15
 
    * - start
      - end
      - slack
-     - cells
-   * - ``i_dies_ready[6]``
-     - ``o_die[105]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[106]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[107]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[108]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[109]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[110]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[111]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[112]``
-     - -248.8 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[114]``
-     - -248.4 ps
-     - 32
-   * - ``i_dies_ready[6]``
-     - ``o_die[104]``
-     - -248.4 ps
-     - 32
-
-Every failing path of the GC engine runs from an input port to an output port. Its worst path
-between flops has 1,350 ps of slack.
-
-The figures of the full-size ``dcf_top`` are not yet measured. Its synthesis passes the memory
-check, and the RAM wrappers place 115 macros in the elaborated design (20 of 2048x39, 36 of
-256x34, 4 of 256x32, 27 of 256x64, 8 of 512x8, 16 of the 128x64 register file and 4 of the 64x64
-one), but its technology mapping by ABC runs for more than 30 minutes, and the run has not
-completed.
-
-Failing paths
-=============
-
-GC engine die read issue
-------------------------
-
-The GC walk picks a ready die with a 64-way round-robin arbiter on ``i_dies_ready`` and drives
-the header of the picked die's queue head straight to ``o_die``. The port-to-port path takes
-1,448 ps through 32 cells (the arbiter, its index encoder and the 64-way header multiplexer),
-where the input and output delays leave 1,200 ps.
-
-The proposed fix registers the offer. The pick is made from the ready dies of the previous cycle
-into a header register that drives ``o_die``, and an offer whose die is no longer ready is
-withdrawn and replaced in the next cycle, as the front end does for host die reads. This adds one
-cycle of latency to a GC read issue.
+     - levels
+   * - ``i_dies_ready[11]``
+     - ``o_die_valid``
+     - 831.6 ps
+     - 10
+   * - ``i_dram_r[1]``
+     - ``o_dram_error``
+     - 1,032.3 ps
+     - 4
+   * - ``i_bitmap_page[0]``
+     - ``u_walk/o_dram_ar[41]`` register
+     - 1,105.4 ps
+     - 22
+   * - ``i_bitmap_page[0]``
+     - ``u_walk/o_dram_ar[39]`` register
+     - 1,133.7 ps
+     - 21
+   * - ``i_grant_take_slots[1]``
+     - ``o_host_grant[10]`` register
+     - 1,146.5 ps
+     - 21
