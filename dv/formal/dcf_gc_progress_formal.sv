@@ -159,7 +159,8 @@ module dcf_gc_progress_formal
       .o_quarantine_sb     (),
       .o_checkpoint_request(),
       .o_collecting        (collecting),
-      .o_dram_error        ()
+      .o_dram_error        (),
+      .o_gc_pad            ()
   );
 
   assign state = victim_state_e'(u_engine.state_r);

@@ -119,5 +119,6 @@ bind dcf_gc_engine dcf_gc_progress_sva u_gc_progress_sva (
                         (o_lost_valid && !i_lost_ready) ||
                         (o_quarantine_valid && !i_quarantine_ready) ||
                         (u_walk.head_valid != '0 && u_walk.issue_request == '0 && credit_ok) ||
+                        (u_walk.offer_valid_r && !o_die_valid && credit_ok) ||
                         (state_r == VICTIM_DRAIN && !i_tracker_idle))
 );

@@ -246,6 +246,7 @@ class Bench:
         self.pacing = Pacing()
         self.walk = None
         self.unpadded = False
+        self.die_taken = False
 
     def bit_ops_flush(self):
         for _, value, on, _ in self.bit_ops:
