@@ -1610,6 +1610,8 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
      - Format could not write a root
    * - 7
      - Format met a DRAM error response while clearing or reading the bad-block table
+   * - 8
+     - Mount read two map records with one sequence number
 
 Superblock state
 ----------------

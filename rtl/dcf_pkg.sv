@@ -611,7 +611,8 @@ package dcf_pkg;
     FATAL_ROOT_PARAMETERS = 4'd4,
     FATAL_CHECKPOINT_READ = 4'd5,
     FATAL_ROOT_WRITE      = 4'd6,
-    FATAL_FORMAT_CLEAR    = 4'd7
+    FATAL_FORMAT_CLEAR    = 4'd7,
+    FATAL_SEQ_REPEATED    = 4'd8
   } fatal_cause_e;
 
   typedef struct packed {

@@ -2,10 +2,6 @@ package dcf_mount_pkg;
 
   import dcf_pkg::*;
 
-  // Two readable records with one sequence number fail mount with cause 8, which the shared cause
-  // type does not list yet.
-  localparam fatal_cause_e FATAL_SEQ_REPEATED = fatal_cause_e'(4'd8);
-
   // full tail-check reads land in the four scratch pages below the working pages
   localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_TAIL = DRAM_PAGE_W'(12'h1f8);
 
