@@ -1838,10 +1838,13 @@ reserved when its burst is requested, so read data is always taken. Each word is
 entry per die with the page and the slot masks of its planes, and the entry waits in a small
 queue of that die.
 
-One read is issued per cycle. A die's head entry is offered only while the die's ready bit is
-high, its planes are read in increasing order, and the die is chosen by round robin among the
-ready dies, so reads to different dies are in flight together and a busy die holds up no other.
-An offer that the die port does not take may be replaced by another die's in the next cycle.
+One read is issued per cycle. The die is chosen by round robin among the dies with a head entry
+whose ready bit was high in the previous cycle, and the chosen head is offered from a register in
+the next cycle, only while that die's ready bit is still high, so no path runs from the ready bits
+to the die command output. Its planes are read in increasing order, so reads to different dies are
+in flight together and a busy die holds up no other. An offer that the die port does not take stays
+until a new choice replaces it, and the offered die sits out the next choice, because taking its
+read changes its queue head.
 Each read names one plane and page with the mask of its valid slots, and carries the context
 index {plane, page}. Every slot of a read is reserved in the status buffer when the read is
 issued, so a status is taken in the cycle it arrives and never holds up the shared status
