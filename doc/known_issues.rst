@@ -50,10 +50,20 @@ Deviations
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
    * - A superblock is not protected when a stream opens it.
-     - Protection ends only when a checkpoint commits, and the checkpoint unit is not built, so
-       protection at open would keep every superblock from GC. Nothing relies on it yet, because
-       there is no power-loss recovery. It returns with the checkpoint unit (design
-       specification, Protection).
+     - Protection ends only when a checkpoint commits, and the checkpoint unit is not wired into
+       ``dcf_top``, so protection at open would keep every superblock from GC. Nothing relies on
+       it yet, because there is no power-loss recovery. It returns when the checkpoint unit is
+       wired (design specification, Protection).
+   * - A stream takes its successor superblock as soon as it opens a superblock, and each stream
+       takes one at format.
+     - The specification asks for the successor before the first die word line of word line
+       W-2, which the block meets early. The idle cold and GC streams then hold two superblocks
+       each for the whole run, and GC starts with a smaller free pool. This is the cause of the
+       write amplification miss below.
+   * - The checkpoint unit takes a stream position's member mask from the bad-block table when
+       the checkpoint starts, not from the superblock's open.
+     - A block retired after the open is then missing from the root's mask, and mount would not
+       scan that die.
    * - The erase gate takes the map cache's next sequence number at entry as the bound that its
        clearing records must pass, not the newest clearing record's own number.
      - Valid-tracker operations carry no sequence number. The bound is never below the true one,
@@ -82,36 +92,52 @@ Not yet built
 
    * - feature
      - reason
-   * - Checkpoint and roots, mount sequencer
-     - not yet built; there is no power-loss recovery, format commits no root, and the GC
-       engine's checkpoint requests and the tracker's protections have no consumer or source
-   * - Holding table and re-drive after a program failure, early close of an open superblock on
-       a refresh
-     - they need the allocator and the journal's records journaled again; on a program failure
-       the health manager retires the block and journals RETIRE, and the allocator keeps the
-       failed slots and skips the die, so a flush that waits for the failed die word line hangs
+   * - Checkpoint unit and mount sequencer in ``dcf_top``
+     - both are built (``dcf_checkpoint``, ``dcf_mount``) and pass their own testbenches, but
+       neither is wired into the block. Wired alone, the checkpoint unit makes format commit a
+       root, and a restart after a reset must then mount, which needs the mount sequencer and
+       its receiving ports in the valid tracker (replay and rebuild), the allocator (stream
+       resume) and the registers. There is no power-loss recovery yet, format commits no root,
+       and the GC engine's checkpoint requests and the tracker's protections have no consumer
+       or source.
+   * - Mount: a fresh superblock for a stream whose mount pad does not fit (L + 2 > W - 2)
+     - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
+   * - Mount: chains that start at a root's resume positions
+     - the scan has no input for them; this matters only once mount can open fresh superblocks
+   * - Mount: a checkpoint instead of a ninth resume position
+     - not built; such a mount fails with ``FATAL_ROOT_WRITE``
+   * - Records that set no slot in a failed die word line (trims, poisons, RETIRE and OPEN
+       records) are not journaled again.
+     - The journal frees the failed staging buffer when the durable hold ends without reading
+       them back, so a mount could miss them.
+   * - A failed die word line that holds OPEN records stops its stream at the successor.
+     - The successor's programs stay gated until those records are durable, and they are not
+       journaled again.
+   * - The GC stream does not take a superblock from the reserve for a re-drive.
+     - The free pool grants the GC stream only above ``RESERVE``, and the allocator sends no
+       re-drive request. The top-level test of a failed last word line of a GC destination runs
+       with the pool above the reserve.
    * - Erase gate: the holding-table condition
-     - the holding table belongs to the re-drive, which is not built
+     - the holding table exists, but the erase gate has no input for it; the durable hold keeps
+       the gate's clearing records from becoming durable until the re-driven copies have
+       programmed
    * - Health manager: a failed poison of a lost GC slot does not clear the victim bit
      - there is no path from the health manager to the tracker's victim clear, so such a victim
        ends quarantined; the GC walk end also does not wait for a lost slot's poison
    * - Register inputs without a source: ``ERR_SUMMARY_LOST``, ``SUMMARY_LOST``,
        ``CHECKPOINT_DONE``, ``CHECKPOINT_FAIL``, mount done and fail
-     - the mount sequencer and checkpoint unit are not built, so the inputs are tied low
-   * - ``ERR_DRAM_READ``, ``ERR_DRAM_WRITE`` and ``DRAM_ERROR`` count only the map cache's error
-       responses
-     - the DRAM port has no error output, and the other clients' error outputs are left open
+     - the mount sequencer and checkpoint unit are not wired, so the inputs are tied low
    * - The erase gate's waiting count, the health manager's lost-slot report and dropped
        read-count events have no register
      - no register field is specified for them yet
    * - Valid tracker: mount replay and count rebuild, DRAM error handling
-     - the tracker flags a DRAM error response and uses the data as returned
-   * - Journal: records journaled again after a program failure, barrier drain flip, DRAM
-       error retry
-     - a failed die word line's records stay non-durable and are reported for the health
-       manager; barriers compare against the target sequence only
-   * - Mutants of the mount sequencer and checkpoint unit
-     - those units are not built
+     - the mount sequencer's replay and rebuild outputs have no receiving side yet; the tracker
+       flags a DRAM error response and uses the data as returned
+   * - Journal: barrier drain flip, DRAM error retry
+     - barriers compare against the target sequence only
+   * - Mutants of the checkpoint unit
+     - none drawn yet; the unit is not wired and its testbench is new. The mount sequencer's
+       share (M72 to M79) is in the table
    * - Layout
      - only synthesis and pre-placement timing are run (``doc/synthesis.rst``)
 
@@ -126,31 +152,25 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
 
    * - test
      - reason
-   * - ``dv/top/test_top_gc.py`` ``overwrite_into_gc``
-     - runs to its end with GC collecting, then fails the end checks: the GC stream still holds
-       read buffers for relocated slots in a die word line that is never padded once GC stops,
-       and the checks that follow from it
    * - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch``
-     - ends with buffer references held and bitmap bits in the GC destination that no mapped
-       LBA holds; not yet diagnosed
-   * - ``dv/top/test_top_gc_race.py`` ``overwrite_during_relocation``
-     - ends with 20 GC read buffers held, as in ``overwrite_into_gc``
+     - with every die idle after the final flush, GC destination die word lines stay
+       unprogrammed and hold 83 buffer references, and the bitmap still changes during the end
+       reads because GC relocates again. The GC stream pad did not change the outcome, so the
+       cause is another one and is not yet found
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
      - runs to its end with the free pool never below the reserve, and fails its 5% check: the
-       block's write amplification is 14.06 against the model's 16.19 (see the targets below)
+       block's write amplification is 14.11 against 11.05 for the model without a checkpoint
+       unit (see the targets below)
+   * - ``dv/top/test_top_checkpoint.py``, all eight cases
+     - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
+       on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check
+   * - ``dv/top/test_top_cut.py``, all seventeen cases (three random seeds and
+       ``full_size_cut`` among them)
+     - the mount sequencer is not wired into the block, and without the checkpoint unit format
+       leaves no root to mount from
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
-   * - ``dv/top/test_top_program_fail.py`` ``overwrite_while_program_fails``,
-       ``dv/top/test_top_health.py`` ``program_failure_on_word_line``
-     - the holding table and re-drive are not built, so the failed slot's handle is never
-       released and the flush never completes; the progress watchdog ends the test
-   * - ``dv/top/test_top_health.py`` ``refresh_idle_open``
-     - the allocator has no early close on a refresh of an open superblock, so the GC engine
-       retries the refresh and never walks it (DR-9 stays open)
-   * - ``dv/top/test_top_map_errors.py`` ``errors_reported``
-     - ``ERR_DRAM_WRITE`` counts the map cache's ``DRAM_ERROR`` pulses, which come only at a
-       write-back's second refusal, so the first refused write-back is not counted
    * - ``dv/top/test_top_map_errors.py`` ``orphans_cleared_by_gc``
      - it asks for a checkpoint, which the block cannot commit without the checkpoint unit
    * - Mutant M16 (map cache clean walk)
@@ -245,6 +265,38 @@ Weaknesses found and not yet fixed
    * - A GC engine fault that keeps a finished walk in ``VICTIM_WALK`` passes every GC engine
        unit test.
      - Only the ``gc_progress`` proof catches it.
+   * - Each time the GC engine goes idle after relocating, one partly filled GC die word line is
+       padded.
+     - The padding slots add to write amplification, and the write amplification run has not
+       been repeated with the pad.
+   * - All program failures in flight share one hold of the durable sequence.
+     - A barrier waits until every failure is settled and every record numbered before the last
+       of them is durable, so a run of failures delays every flush and erase-gate barrier.
+   * - A stream passes over a die whose failed slots are still moving to the holding table only
+       while the table is full.
+     - Otherwise it waits, at most about one cycle per data slot (up to 48 slots).
+   * - The DRAM port's burst address tables (64 read and 32 write entries, an ID compare and a
+       rank count in one cycle) have not been through synthesis timing.
+     - Only lint and Yosys elaboration were run on them; the unit synthesis of the DRAM port
+       was run before they were added.
+   * - Mount reads every summary of the scanned superblocks at least twice.
+     - RETIRE records are marked in a first pass so that every tail check sees them, whichever
+       chain holds them. The pages read are the same, so the mount-read count is unaffected.
+   * - Mount replay, and the scan's release of records to the sort area, wait one DRAM round
+       trip per map record.
+     - The map read-modify-write and the sort-entry check before each write wait for their
+       read; only scan records and sort entries are read ahead. Mount time is not measured at
+       full size.
+   * - The mount sequencer reports DRAM error responses without an address.
+     - Its error detail carries only the cause.
+   * - Mount and the checkpoint unit are tested at reduced geometries only.
+     - Their unit testbenches run at 4 dies and 2 planes; neither runs at full size, and the
+       top-level cut test at full size needs hours of simulation for its count rebuild once
+       mount is wired (16.8 M bitmap beats).
+   * - ``dv/top/test_top_reset.py`` ``reset_in_traffic`` checks a command in the first cycle
+       after reset while the host model still applies backpressure.
+     - Whether the command is presented in that cycle then depends on the random draw; the
+       fixed seed presents it.
 Targets not yet measured or not met
 ===================================
 
@@ -255,25 +307,31 @@ Targets not yet measured or not met
    * - target
      - state
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - missed at the first attempt: on the test's shortened trace (fill of N, then N/12
-       one-block overwrites, measured over the last half) the block gives 14.06 and the model
-       16.19, 13% apart, with the free pool checked in every cycle and never below the reserve
-       (``make test``, ``dv/top/test_top_gc_wa.py``). The model's window includes 3,360
-       checkpoint slots (0.92 of its figure) that the block, without a checkpoint unit, does
-       not write; without them the model gives 15.27 and the gap is 8%. The model's figure for
-       the plan's run is 13.89 over the last 2N blocks (``dv/tb/test_models.py``).
+     - missed after two attempts. Second attempt, like for like: on the test's shortened trace
+       (fill of N, then N/12 one-block overwrites, measured over the last half) the block gives
+       14.11 and the model without a checkpoint unit 11.05, with the free pool checked in every
+       cycle and never below the reserve (lowest 5, reserve 2) (``make test``,
+       ``dv/top/test_top_gc_wa.py``). The model with a checkpoint unit gives 15.42, and 14.68
+       with its checkpoint slots left out. Victims agree (mean valid fraction 0.884 against
+       0.882); the block walks more of them (269 against 207) because its successor rule holds
+       three more superblocks out of the pool (see the deviations). With the block's successor
+       rule the model gives 13.96. First attempt: 14.06 against 16.19 for a model that counted
+       checkpoint slots. The model's figure for the plan's run is 14.05, and 11.03 without a
+       checkpoint unit (``dv/tb/test_models.py``).
    * - Read rate at full size with writes and GC underneath
      - not measured with GC running, because no victim can be made at full size in a
        simulation. With 512 writes underneath and GC idle, capacity timings, the block gave
        4.12 M reads/s against 5.35 M reads only (``dv/top/test_top_gc_rate.py``, run on a
        branch before the erase gate and pacing were merged)
    * - Synthesis and timing of ``dcf_top`` at 333 MHz
-     - the first synthesis of the full-size top passed the flow's memory check, but its ABC
-       technology mapping ran past 45 minutes on a shared machine and was stopped, so the
-       top's cells, area and slack are not measured. Alone, ``dcf_gc_engine`` misses 3.0 ns
-       by 248.8 ps (``make synth SYN_TOP=dcf_gc_engine``): the path from ``i_dies_ready``
-       through the walk's die pick to ``o_die`` has 32 cells, and the fix is to register the
-       die read offer in ``dcf_gc_walk``, as the front end does (``doc/synthesis.rst``)
+     - not measured after two attempts. The first flat run was stopped in ABC after 45
+       minutes; the second, with the large units kept as modules, passed the memory check (138
+       macros) and was stopped after 84 minutes with ABC on its third module, on a loaded
+       machine. Alone, the map cache (+155.4 ps), valid tracker (+309.8 ps), GC engine
+       (+831.6 ps, after its die offer was registered), die port (+273.2 ps) and DRAM port
+       (+759.5 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``, ``doc/synthesis.rst``). The
+       front end, allocator, journal, health manager, checkpoint unit and mount sequencer have
+       not been synthesized alone.
    * - Mount reads
-     - needs the mount sequencer, and deviates as listed above. The model already computes the
+     - needs the mount sequencer wired into the block, and deviates as listed above. The model already computes the
        reads a mount may issue, and the test plan gives the checks.

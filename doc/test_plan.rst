@@ -291,6 +291,10 @@ Streams, GC and the erase gate
 
    * - test
      - stimulus and check
+   * - ``gc_stream_pad`` (``dv/unit/gc_engine``), ``gc_pad`` (``dv/unit/alloc``)
+     - the GC engine pulses its pad once it idles after relocating, and the allocator pads the
+       GC stream's filling die word line only when it holds a relocated slot, so relocated slots
+       are programmed and their read buffers released once GC stops
    * - ``gate_read_epoch`` (``dv/top/test_top_gc_gate.py``)
      - the hot stream's first superblock is filled, overwritten down to 12 live LBAs and then
        emptied by host overwrites while die 0 is held not ready. One host read of die 0 is accepted
@@ -627,9 +631,12 @@ Random tests
 
 The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
 settings at reset values, and the model uses the same settings. Write amplification is the sum of
-the slots of every stream and checkpoint program in the NAND model's log, root programs left out,
-over the host blocks written, which is the definition of the interface specification (Counters)
-taken from the media side. The shell of the testbench compares the valid tracker's free pool count
+the programmed slots counted by the block's statistics registers (data, relocation, padding,
+summary and checkpoint), read over APB at the window's start and end, over the host blocks
+written, which is the definition of the interface specification (Counters). The test prints these
+counts beside the model's, and the model's figure both with and without a checkpoint unit. While
+the checkpoint unit is not wired into the block, the 5% check uses the model run without one
+(``checkpoint_unit=False``: no protection, checkpoints or checkpoint padding). The shell of the testbench compares the valid tracker's free pool count
 with the RESERVE that the test programs in every cycle after format.
 
 Both read-rate runs report, beside the two rates, the block's own cycles per read (command to

@@ -29,16 +29,18 @@ map and 256 host commands in flight. It is written in SystemVerilog for one 333 
 
 ## Status
 
-Every unit except the checkpoint unit and the mount sequencer is built and wired in `dcf_top`:
-command front end, map arbiter and map cache, write allocator with GC pacing, valid tracker with the
-erase gate, journal, victim selector, GC engine, health manager, die port, DRAM port, registers with
-statistics, error counters and interrupts, and format. Write, read, trim and flush run end to end
-under the top-level tests at reduced geometry and at full size, with backpressure, busy dies, reset in
-mid-traffic and an access in the first cycle after reset. GC runs at the top level, and the health
-manager retires blocks, poisons LBAs after uncorrectable reads and refreshes read-disturbed
-superblocks. There is no power-loss recovery yet, superblocks are not protected at open until the
-checkpoint unit exists, and the re-drive after a program failure is not built, so a program failure
-hangs a flush that waits for it. Several GC tests at the top level still fail.
+Every unit is built. All but the checkpoint unit and the mount sequencer are wired in `dcf_top`:
+command front end, map arbiter and map cache, write allocator with GC pacing and the holding table,
+valid tracker with the erase gate, journal, victim selector, GC engine, health manager, die port,
+DRAM port, registers with statistics, error counters and interrupts, and format. Write, read, trim
+and flush run end to end under the top-level tests at reduced geometry and at full size, with
+backpressure, busy dies, reset in mid-traffic and an access in the first cycle after reset. GC runs
+at the top level, a program failure is re-driven through the holding table, and the health manager
+retires blocks, poisons LBAs after uncorrectable reads and refreshes read-disturbed superblocks,
+closing an open one early. The checkpoint unit and the mount sequencer pass their own testbenches
+but are not wired yet, so there is no power-loss recovery, format commits no root and superblocks
+are not protected at open. The checkpoint and power-cut tests at the top level are written and run
+as expected failures until then.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
@@ -51,11 +53,12 @@ measured.
 | valid tracker and erase gate | `rtl/valid` | `dv/unit/valid` | yes |
 | journal | `rtl/journal` | `dv/unit/journal` | yes |
 | die port, DRAM port | `rtl/port` | `dv/unit/port` | yes |
-| registers, format | `rtl/regs`, `rtl/mount` | `dv/unit/regs`, `dv/unit/mount` | yes |
+| registers, format | `rtl/regs`, `rtl/mount/dcf_format.sv` | `dv/unit/regs`, `dv/unit/mount` | yes |
 | victim selector | `rtl/gc` | `dv/unit/gc` | yes |
 | GC engine | `rtl/gc` (`dcf_gc_*`) | `dv/unit/gc_engine` | yes |
 | health manager | `rtl/health` | `dv/unit/health` | yes |
-| checkpoint unit, mount sequencer | not built | | |
+| checkpoint unit | `rtl/journal/dcf_checkpoint*.sv` | `dv/unit/checkpoint` | no |
+| mount sequencer | `rtl/mount/dcf_mount*.sv` | `dv/unit/mount` | no |
 
 ## Layout
 
@@ -84,6 +87,7 @@ measured.
 | `make mutants` | each row of `dv/mutants.tsv` applied to a copy of the tree and run against its test |
 | `make header` | regenerates `include/dcf_regs.h`; a unit test fails when the committed header differs |
 | `make model` | the Murphi models with rumur, each limited to five minutes (outside CI) |
+| `make synth` | synthesis for ASAP7 and timing before placement with OpenROAD-flow-scripts, `SYN_TOP` for one unit (outside CI, `doc/synthesis.rst`) |
 
 `make lint`, `make elab` and `make test` run `JOBS` builds or test processes at a time, by default
 the machine's core count.
@@ -102,8 +106,9 @@ image.
 | read rate at full size, reads only, capacity NAND timings (20 us array time) | 3.4 M reads/s | 5.38 M reads/s (NAND model alone under an ideal FTL: 5.35 M) | `make test` (`dv/top/test_top_full.py`, `read_rate_capacity`) |
 | read rate at full size, reads only, nominal NAND timings | 95% of the NAND model alone under an ideal FTL | 2.36 M reads/s against 2.29 M (103%) | `make test` (`dv/top/test_top_full.py`, `read_rate_nominal`) |
 | block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
-| write amplification, reference model alone, plan geometry | none for the model | 13.89 over the last 2N blocks, free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
-| write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 14.06 against the model's 16.19 (missed; the model counts checkpoint slots the block does not yet write), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
+| write amplification, reference model alone, plan geometry | none for the model | 14.05 over the last 2N blocks (11.03 without a checkpoint unit), free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
+| write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 14.11 against 11.05 for the model without a checkpoint unit (missed; the block takes its successor superblocks early), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
+| timing at 333 MHz, slow corner, before placement | no negative slack | full-size `dcf_top` not measured (runs stopped in ABC); alone, map cache +155.4 ps, valid tracker +309.8 ps, GC engine +831.6 ps, die port +273.2 ps, DRAM port +759.5 ps | `make synth SYN_TOP=<module>` |
 
 The read rate is measured in two runs because the NAND alone cannot reach 3.4 M random reads per
 second at its nominal 50 us array time with 256 commands in flight. The capacity run shortens the
