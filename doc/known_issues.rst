@@ -44,8 +44,8 @@ Deviations
      - The top level builds at four geometries (reduced, map-cache, write-amplification and full
        size, about 4 to 7 minutes each), the full-size read-rate runs take 5 to 15 minutes each,
        and the write-amplification run alone takes more than 15 minutes. No compile cache is used.
-       On an 8-core machine ``make test`` took 45 minutes and ``.ci/run`` reached its mutant
-       step after 47.
+       On an 8-core machine ``make test`` took 60 minutes and ``.ci/run`` took 84 minutes in
+       all, its mutant step included.
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
