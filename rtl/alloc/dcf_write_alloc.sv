@@ -446,7 +446,7 @@ module dcf_write_alloc
         .o_failing(failing[stream]),
         .o_assign_ppa(assign_ppa),
         .o_assign_wl(assign_wl),
-        .i_pad_now((STREAM == STREAM_GC) && hold_pad),
+        .i_pad_now((STREAM == STREAM_GC) && (hold_pad || gc_pad)),
         .i_hold_room(failed_merge_ready),
         .i_close_valid(i_close_valid),
         .i_close_sb(i_close_sb),
@@ -475,7 +475,7 @@ module dcf_write_alloc
         .i_extra_die(i_extra.die),
         .i_pad_valid(pad_valid[stream]),
         .o_pad_ready(pad_ready[stream]),
-        .i_pad_die((STREAM == STREAM_GC && gc_pad) ? open_notice[stream].dwl.die : i_pad.die),
+        .i_pad_die(i_pad.die),
         .i_durable(durable[stream]),
         .o_closed_valid(closed_valid[stream]),
         .i_closed_ready(closed_ready[stream]),
@@ -494,8 +494,7 @@ module dcf_write_alloc
     assign status_valid[stream] = status_fire && !status_erase && status_stream == STREAM;
     assign erase_status_valid[stream] = status_fire && status_erase && status_stream == STREAM;
     assign staged_valid[stream] = i_dwl_staged_valid && i_dwl_staged.stream == STREAM;
-    assign pad_valid[stream] = (i_pad_valid && i_pad.stream == STREAM) ||
-        (STREAM == STREAM_GC && gc_pad);
+    assign pad_valid[stream] = i_pad_valid && i_pad.stream == STREAM;
     assign extra_valid[stream] = i_extra_valid && i_extra.stream == STREAM;
     assign durable[stream] = i_open_durable_valid && i_open_durable_stream == STREAM;
     assign grant_valid[stream] = i_pool_grant_valid && stream_e'(grant_stream) == STREAM;
