@@ -862,8 +862,9 @@ Scratch
    The superblock table is at offset 0, 8 bytes per superblock (``NUM_SBS`` x 8 bytes). The 64-bit word of
    superblock *b* at ``SCRATCH_BASE`` + 8\ *b* holds ``sb_info_t`` in bits 41:0 (``count`` [41:20],
    ``state`` [19:17], ``is_protected`` [16], ``generation`` [15:8], ``close_epoch`` [7:0]) and 0 in bits
-   63:42. Mount takes only the ``QUARANTINE`` state from it and rebuilds the rest. The last four
-   4 KiB pages of the region are working pages (``SCRATCH_*`` in ``dcf_pkg``): mount's root reads at
+   63:42. Mount takes the counts and the ``QUARANTINE`` and ``COLLECTING`` states from it and
+   rebuilds the rest (design specification, Rebuild). The last four 4 KiB pages of the region are
+   working pages (``SCRATCH_*`` in ``dcf_pkg``): mount's root reads at
    offset 0x1F_C000, mount's summary reads at 0x1F_D000, the root being programmed at 0x1F_E000 and
    the health manager's summary reads at 0x1F_F000. The remainder of the region is the block's own.
 

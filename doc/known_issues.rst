@@ -290,9 +290,13 @@ Weaknesses found and not yet fixed
    * - The mount sequencer reports DRAM error responses without an address.
      - Its error detail carries only the cause.
    * - Mount and the checkpoint unit are tested at reduced geometries only.
-     - Their unit testbenches run at 4 dies and 2 planes; neither runs at full size, and the
-       top-level cut test at full size needs hours of simulation for its count rebuild once
-       mount is wired (16.8 M bitmap beats).
+     - Their unit testbenches run at 4 dies and 2 planes, and neither runs at full size.
+   * - A GC or refresh walk that starts after a checkpoint has written its superblock table and
+       clears an orphan before that superblock's bitmap is programmed leaves the rebuilt count
+       one above the bitmap after a mount from that checkpoint.
+     - The rebuild takes the table count for a superblock that replay did not touch and that
+       the table does not show ``COLLECTING``, and an orphan clear carries no record. Such a
+       superblock cannot reach a zero count.
    * - ``dv/top/test_top_reset.py`` ``reset_in_traffic`` checks a command in the first cycle
        after reset while the host model still applies backpressure.
      - Whether the command is presented in that cycle then depends on the random draw; the

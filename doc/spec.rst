@@ -2650,8 +2650,25 @@ with nothing to clear or set is not sent.
 Rebuild
 -------
 
-After replay the counts are rebuilt by a popcount over the bitmap of every superblock. States are
-rebuilt as follows:
+After replay each superblock's count is rebuilt in one of two ways:
+
+- a superblock that replay touched, or that the loaded superblock table shows ``COLLECTING``, is
+  counted by a popcount over its bitmap;
+- every other superblock takes the count that the loaded superblock table holds for it.
+
+A superblock is touched when a replay operation clears or sets one of its bits (``valid_op_t``
+``clear_ppa`` or ``set_ppa``), whether or not the bit changes. Mount keeps one flag per
+superblock (1,024 flops) for this, cleared when mount starts.
+
+The checkpoint writes the table after S0 is taken and before it programs the bitmap, so a bitmap
+change between the two comes from a map change numbered S0 or later. The barrier makes its record
+durable before the root commits, and replay touches its superblock. The only bitmap change without
+a record is the clear of an orphan (or of a slot whose poison failed) by a GC or refresh walk,
+which is why a superblock walked while the table was written is counted again. At full size a
+popcount takes 16,384 beats per superblock, so a mount whose replay touches a few superblocks
+reads only their bitmaps instead of all 16.8 M beats.
+
+States are rebuilt as follows:
 
 - superblocks 0 and 1 are ``ROOT``, and the chosen checkpoint's superblocks are ``CHECKPOINT``;
 - scanned superblocks are ``OPEN`` (the resume superblocks) or ``CLOSED``, and protected;
@@ -2664,8 +2681,9 @@ dropped records included, or at S0 if there was none, and the durable sequence s
 
 Mount sends the valid tracker one ``sb_report_t`` per superblock, in increasing superblock number,
 with the count, the state, the protected flag and zero generation and close epoch. The popcount
-covers the words of pages 0 to 3W-1 of the configured dies. The quarantine state is read from the
-superblock table that the image loaded into scratch. Mount then loads the sequence counter.
+covers the words of pages 0 to 3W-1 of the configured dies. The table counts and states are read
+from the superblock table that the image loaded into scratch, one 16-byte word for each two
+superblocks. Mount then loads the sequence counter.
 
 Resume
 ------

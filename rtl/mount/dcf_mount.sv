@@ -141,6 +141,7 @@ module dcf_mount
 
   // rebuild
   logic             [    MAX_SBS-1:0]                    scanned_r;
+  logic             [    MAX_SBS-1:0]                    touched_r;
   logic             [    STREAMS-1:0][MEMBER_MASK_W-1:0] resume_members;
   logic             [    STREAMS-1:0][     MAX_DIES-1:0] resume_dropped;
   logic             [    STREAMS-1:0][     MAX_DIES-1:0] resume_skipped;
@@ -437,6 +438,22 @@ module dcf_mount
     end
   end
 
+  // superblocks whose bitmap replay changes, counted again by the rebuild
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touched_r <= '0;
+    end else if (root_start) begin
+      touched_r <= '0;
+    end else if (o_replay_valid && i_replay_ready) begin
+      if (o_replay.clear) begin
+        touched_r[o_replay.clear_ppa.block] <= 1'b1;
+      end
+      if (o_replay.set) begin
+        touched_r[o_replay.set_ppa.block] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       resume_open[stream] = o_resume[stream].open;
@@ -456,6 +473,7 @@ module dcf_mount
       .i_sbs_used      (committed_r.sbs_used),
       .i_checkpoint_sbs(committed_r.sbs),
       .i_scanned       (scanned_r),
+      .i_touched       (touched_r),
       .i_resume_open   (resume_open),
       .i_resume_sb     (resume_sb),
       .o_done          (rebuild_done),

@@ -14,6 +14,7 @@ module dcf_mount_rebuild
     input  logic        [               2:0]           i_sbs_used,
     input  logic        [CHECKPOINT_SBS-1:0][SB_W-1:0] i_checkpoint_sbs,
     input  logic        [       MAX_SBS-1:0]           i_scanned,
+    input  logic        [       MAX_SBS-1:0]           i_touched,
     input  logic        [       STREAMS-1:0]           i_resume_open,
     input  logic        [       STREAMS-1:0][SB_W-1:0] i_resume_sb,
     output logic                                       o_done,
@@ -40,7 +41,9 @@ module dcf_mount_rebuild
   localparam int HALF_COUNT_W = $clog2(HALF_W + 1);
   localparam int PAGE_BYTES_W = 7;
   localparam int SB_BYTES_W = PAGE_W + PAGE_BYTES_W;
+  localparam int RECORD_BITS = 64;
   localparam int TABLE_STATE_LSB = 17;
+  localparam int TABLE_USED_W = COUNT_W + 3;
 
   typedef enum logic [2:0] {
     REBUILD_IDLE,
@@ -59,6 +62,7 @@ module dcf_mount_rebuild
   logic                              sent_r;
   logic           [     COUNT_W-1:0] count_r;
   logic                              quarantine_r;
+  logic           [TABLE_USED_W-1:0] odd_record_r;
   logic           [             1:0] settle_r;
 
   // popcount pipeline
@@ -69,7 +73,9 @@ module dcf_mount_rebuild
   logic                              checkpoint_sb;
   logic                              resume_sb;
   sb_info_t                          info;
-  logic           [  AXI_DATA_W-1:0] table_word;
+  logic           [TABLE_USED_W-1:0] table_record;
+  sb_state_e                         table_state;
+  logic                              recount;
 
   // adder tree over nibbles, four levels deep
   function automatic logic [HALF_COUNT_W-1:0] ones(input logic [HALF_W-1:0] bits);
@@ -134,7 +140,7 @@ module dcf_mount_rebuild
     o_dram_ar = '0;
     o_dram_ar_valid = 1'b0;
     if (state_r == REBUILD_TABLE) begin
-      o_dram_ar_valid = !sent_r;
+      o_dram_ar_valid = !sent_r && !sb_r[0];
       o_dram_ar.addr  = page_address(i_table_page) + AXI_ADDR_W'({sb_r[SB_W-1:1], 4'h0});
     end else if (state_r == REBUILD_PAGE) begin
       o_dram_ar_valid = !sent_r;
@@ -144,7 +150,13 @@ module dcf_mount_rebuild
     end
   end
 
-  assign table_word = i_dram_r.data;
+  // Two records share a table word, so an odd superblock takes the half kept from its even one.
+  assign table_record = sb_r[0] ? odd_record_r : i_dram_r.data[TABLE_STATE_LSB+:TABLE_USED_W];
+  assign table_state = sb_state_e'(table_record[2:0]);
+
+  // Only replay and a GC walk change a bitmap after the image's table was written, so every other
+  // superblock keeps the count that the table holds for it.
+  assign recount = i_touched[sb_r] || table_state == SB_COLLECTING;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -155,6 +167,7 @@ module dcf_mount_rebuild
       sent_r <= 1'b0;
       count_r <= '0;
       quarantine_r <= 1'b0;
+      odd_record_r <= '0;
       settle_r <= '0;
       half_valid_r <= 1'b0;
       low_count_r <= '0;
@@ -188,13 +201,20 @@ module dcf_mount_rebuild
         end
 
         REBUILD_TABLE: begin
-          count_r <= '0;
-          page_r  <= '0;
-          if (sent_r && i_dram_r_valid) begin
+          page_r <= '0;
+          if ((sent_r && i_dram_r_valid) || sb_r[0]) begin
             sent_r <= 1'b0;
-            quarantine_r <= sb_state_e'(table_word[{sb_r[0], 6'd0}+7'(unsigned'(TABLE_STATE_LSB))+:3]) ==
-                SB_QUARANTINE;
-            state_r <= REBUILD_PAGE;
+            quarantine_r <= table_state == SB_QUARANTINE;
+            if (!sb_r[0]) begin
+              odd_record_r <= i_dram_r.data[RECORD_BITS+TABLE_STATE_LSB+:TABLE_USED_W];
+            end
+            if (recount) begin
+              count_r <= '0;
+              state_r <= REBUILD_PAGE;
+            end else begin
+              count_r <= table_record[TABLE_USED_W-1:3];
+              state_r <= REBUILD_EMIT;
+            end
           end
         end
 

@@ -44,7 +44,7 @@ FATAL_SEQ_REPEATED = 8
 DIE_PROGRAM = 1
 SOURCE_DRAM, SOURCE_PAD = 1, 2
 STAGING_PAGE = SCRATCH_PAGE + 0x1FE
-SB_FREE, SB_OPEN, SB_CLOSED, SB_CHECKPOINT, SB_ROOT, SB_QUARANTINE = 0, 1, 2, 5, 6, 7
+SB_FREE, SB_OPEN, SB_CLOSED, SB_COLLECTING, SB_CHECKPOINT, SB_ROOT, SB_QUARANTINE = 0, 1, 2, 3, 5, 6, 7
 SUMMARY_MAGIC = 0xD5F1
 CONTROL_OPEN, CONTROL_RETIRE = 1, 2
 
@@ -157,6 +157,7 @@ class Bench:
             channel.set_pause_generator(self.pauses())
         self.cycle = 0
         self.reads = []
+        self.dram_reads = []
         self.pending = []
         self.events = []
         self.cursors = []
@@ -251,6 +252,7 @@ class Bench:
                 assert addr % ENTRY == 0 and addr // PAGE == (addr + ENTRY * length - 1) // PAGE, (
                     f"read at {addr:#x} of {length} beats"
                 )
+                self.dram_reads.append((addr, length))
             if int(dut.mount_root_valid.value) and int(dut.mount_root_ready.value):
                 page = self.ram.mem.read(STAGING_PAGE * PAGE, PAGE)
                 self.root_requests.append((self.cycle, page))
@@ -421,7 +423,22 @@ def place_roots(bench, roots, excluded_dies, checkpoint, spoil_excluded):
                     bench.nand.spoil(die, 0, root_sb, 3 * wl, 0)
 
 
-def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states=None):
+def bitmap_count(g, image, sb):
+    """Set bits of a superblock's bitmap in the configured dies and word lines."""
+    base = BITMAP_PAGE * PAGE + sb * 256 * 1024
+    count = 0
+    for page in range(3 * g["NUM_WLS"]):
+        for group in range(-(-g["NUM_DIES"] // 8)):
+            address = base + 128 * page + 16 * group
+            slot_base = address - (address - base) % PAGE
+            data = image.get(slot_base, bytes(PAGE))
+            count += sum(bin(byte).count("1") for byte in data[address - slot_base:address - slot_base + 16])
+    return count
+
+
+def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states=None, table_offsets=None):
+    """Program the image. With table_states the superblock table holds those states and each
+    superblock's bitmap count, plus any of table_offsets."""
     g = bench.g
     expected = {}
     flat = []
@@ -430,9 +447,10 @@ def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states
             data = bytes(PAGE) if name in zero_parts else random.randbytes(PAGE)
             if name == "superblock table" and table_states is not None:
                 page = bytearray(PAGE)
-                for sb, state in table_states.items():
-                    if sb // 512 == index:
-                        page[8 * (sb % 512):8 * (sb % 512) + 8] = (state << 17).to_bytes(8, "little")
+                for sb in range(512 * index, min(512 * (index + 1), g["NUM_SBS"])):
+                    count = bitmap_count(g, expected, sb) + (table_offsets or {}).get(sb, 0)
+                    record = (count << 20) | (table_states.get(sb, SB_FREE) << 17)
+                    page[8 * (sb % 512):8 * (sb % 512) + 8] = record.to_bytes(8, "little")
                 data = bytes(page)
             if name == "map" and map_entries is not None:
                 page = bytearray(PAGE)
@@ -817,8 +835,12 @@ async def scan_chains_tails_and_sort_area(dut):
     roots, excluded = standard_roots()
     place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
     image_map = {3: MAPPED_PPA}
+    # superblock 8 is a GC victim whose table count is one above its bitmap, as after an orphan clear
+    # that the walk made between the table write and the bitmap's image program
     expected_image, _ = place_image(bench, checkpoint, zero_parts=("bad blocks", "bitmap3", "bitmap10"),
-                                    map_entries=image_map, table_states={7: SB_QUARANTINE, 10: SB_QUARANTINE})
+                                    map_entries=image_map,
+                                    table_states={7: SB_QUARANTINE, 8: SB_COLLECTING, 10: SB_QUARANTINE},
+                                    table_offsets={8: 1})
     s0 = checkpoint["s0"]
     journal, outcome = scan_scenario(bench, s0)
 
@@ -865,20 +887,19 @@ async def scan_chains_tails_and_sort_area(dut):
         got = int.from_bytes(map_image[4 * lba:4 * lba + 4], "little")
         assert got == entries.get(lba, 0), f"map entry of LBA {lba} is {got:#x}"
 
-    # rebuild (design specification, Rebuild): the testbench has no valid tracker, so the counts are the
-    # popcounts of the loaded bitmap
+    # rebuild (design specification, Rebuild): the testbench has no valid tracker, so the replayed operations
+    # never reach the bitmap, and each count is that of the loaded bitmap. Only superblocks that replay
+    # touched or that the table shows COLLECTING have their bitmap read.
+    touched = {ppa >> 13 & 0x3FF for operation in operations
+               for flag, ppa in ((operation[0], operation[1]), (operation[2], operation[3])) if flag}
+    recounted = {sb for sb in range(g["NUM_SBS"]) if sb in touched or sb == 8}
+    assert recounted - {0, 1, 8} and set(range(2, g["NUM_SBS"])) - recounted, "scenario recounts too few or all"
+    bitmap_reads = {(addr - BITMAP_PAGE * PAGE) // (256 * 1024) for addr, _ in bench.dram_reads
+                    if BITMAP_PAGE * PAGE <= addr < BITMAP_PAGE * PAGE + g["NUM_SBS"] * 256 * 1024}
+    assert bitmap_reads == recounted, f"bitmaps of {sorted(bitmap_reads)} read, {sorted(recounted)} expected"
     states = []
-    groups = -(-g["NUM_DIES"] // 8)
     for sb in range(g["NUM_SBS"]):
-        base = BITMAP_PAGE * PAGE + sb * 256 * 1024
-        count = 0
-        for page in range(3 * g["NUM_WLS"]):
-            for group in range(groups):
-                address = base + 128 * page + 16 * group
-                slot_base = address - (address - base) % PAGE
-                data = expected_image.get(slot_base, bytes(PAGE))
-                word = data[(address - slot_base):(address - slot_base) + 16]
-                count += sum(bin(byte).count("1") for byte in word)
+        count = bitmap_count(g, expected_image, sb)
         resume_open = {sb_ for open_, sb_, _ in outcome["resume"] if open_}
         if sb < 2:
             state, protected = SB_ROOT, 0
@@ -1212,6 +1233,7 @@ async def random_chains(dut):
         totals["dropped"] += len(journal.dropped)
         await bench.reset()
     assert totals["kept"] > 50 and totals["dropped"] > 3, f"random runs too thin: {totals}"
+
 
 
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
