@@ -2590,7 +2590,10 @@ Control records are acted on as they are read:
   first pass only.
 - OPEN records give a successor and its member mask. When all four chunks of a successor of this
   stream have been read, the chain continues with that successor after the current superblock.
-  Both passes follow them.
+  Both passes follow them. The journal writes the four records twice, in die word lines of two
+  dies, so the chunks may come from either copy or from both. A chunk that names the successor
+  already collected is taken again and changes nothing, and a chunk that names another
+  superblock starts the collection afresh.
 - A MOUNT_PAD summary with PREV_DROPPED drops the records of that die's highest programmed word
   line below it. A die's records are therefore held back until the die's next programmed word
   line, or the end of its scan, has been read.

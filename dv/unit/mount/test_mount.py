@@ -1235,6 +1235,71 @@ async def random_chains(dut):
     assert totals["kept"] > 50 and totals["dropped"] > 3, f"random runs too thin: {totals}"
 
 
+def open_copies_scenario(bench, s0, spoiled_copy):
+    """Hot superblock 11 names successor 14 in two copies of its OPEN records, on dies 0 and 1 of word
+    line 0. spoiled_copy (0, 1 or None) makes that copy's summary unreadable."""
+    all_members = members_of([(d, p) for d in range(4) for p in range(2)])
+    successor_members = members_of([(d, p) for d in range(4) for p in range(2) if (d, p) != (3, 1)])
+    journal = Journal(bench)
+    seq = iter(range(s0, s0 + 100))
+    lba = iter(range(1, 100))
+
+    def records(count):
+        return [map_record(next(seq), next(lba), 0, random.randrange(1, 1 << 31)) for _ in range(count)]
+
+    for copy, die in enumerate((0, 1)):
+        unreadable = copy == spoiled_copy
+        journal.write(0, 11, all_members, 0, die, records(2) + open_records(0, 14, successor_members),
+                      kept=not unreadable, summary_unreadable=unreadable)
+    for die in (0, 1):
+        journal.write(0, 11, all_members, 1, die, records(2))
+    journal.write(0, 14, successor_members, 0, 0, records(3))
+    journal.write(0, 14, successor_members, 0, 2, records(1))
+    return journal
+
+
+@cocotb.test(timeout_time=100000, timeout_unit="us")
+async def open_record_copies(dut):
+    bench = await start(dut)
+    g = bench.g
+    # the scan follows a successor when either copy of its OPEN records reads, and once when both do
+    for spoiled_copy in (None, 0, 1):
+        bench.nand = Nand()
+        checkpoint = scan_checkpoint()
+        checkpoint["streams"] = [
+            (11, 0, 0, True, members_of([(d, p) for d in range(4) for p in range(2)])),
+            (12, 0, 0, True, members_of([(0, 0), (1, 0), (2, 1), (3, 1)])),
+            (13, 0, 0, True, members_of([(1, 1), (2, 0)])),
+        ]
+        s0 = checkpoint["s0"]
+        roots, excluded = standard_roots()
+        place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+        place_image(bench, checkpoint, zero_parts=("bad blocks", "map"))
+        journal = open_copies_scenario(bench, s0, spoiled_copy)
+        bench.events, bench.replays, bench.rebuilt, bench.seq_loads, bench.resumes = [], [], [], [], []
+        bench.root_requests, bench.reads, bench.lost = [], [], 0
+        await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+        case = f"copy {spoiled_copy} unreadable" if spoiled_copy is not None else "both copies read"
+        assert "done" in bench.events, f"{case}: mount failed with cause {getattr(bench, 'fail_cause', None)}"
+        assert bench.lost == (0 if spoiled_copy is None else 1), f"{case}: {bench.lost} summaries reported lost"
+        summary_reads = {(die, block) for die, _, block, _, _, addr in bench.reads if addr == SUMMARY_PAGE * PAGE}
+        assert {(0, 14), (2, 14)} <= summary_reads, f"{case}: successor 14 not scanned"
+        kept = {record >> 96: record for record in journal.kept}
+        image = bench.ram.mem.read(SORT_PAGE * PAGE, 32 * ENTRY)
+        for index in range(32):
+            value = int.from_bytes(image[index * ENTRY:(index + 1) * ENTRY], "little")
+            if s0 + index in kept:
+                assert value == kept[s0 + index], f"{case}: sort entry {index} is {value:#x}"
+            else:
+                assert value >> 95 & 1 or value >> 96 != s0 + index, f"{case}: sort entry {index} not a hole"
+        operations, _ = reference_replay(kept.values(), {})
+        assert bench.replays == operations, f"{case}: replay operations differ"
+        # superblock 14 was written at word line 0, so the hot stream continues there at word line 2
+        assert bench.resumes == [[(1, 14, 2), (1, 12, 1), (1, 13, 1)]], (case, bench.resumes)
+        states = {sb: (state, protected) for sb, _, state, protected, _ in bench.rebuilt}
+        assert states[11] == (SB_CLOSED, 1) and states[14] == (SB_OPEN, 1), (case, states)
+        await bench.reset()
+
 
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
@@ -1271,5 +1336,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 15, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 16, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
