@@ -100,12 +100,10 @@ Not yet built
        resume) and the registers. There is no power-loss recovery yet, format commits no root,
        and the GC engine's checkpoint requests and the tracker's protections have no consumer
        or source.
-   * - Mount: a fresh superblock for a stream whose mount pad does not fit (L + 2 > W - 2)
-     - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
-   * - Mount: chains that start at a root's resume positions
-     - the scan has no input for them; this matters only once mount can open fresh superblocks
    * - Mount: a checkpoint instead of a ninth resume position
      - not built; such a mount fails with ``FATAL_ROOT_WRITE``
+   * - Mount: retirement of a block whose erase fails in a fresh superblock
+     - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - Records that set no slot in a failed die word line (trims, poisons, RETIRE and OPEN
        records) are not journaled again.
      - The journal frees the failed staging buffer when the durable hold ends without reading

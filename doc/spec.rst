@@ -903,7 +903,9 @@ ready output is low during reset.
    * - ``o_resume_load``, ``o_resume``
      - out
      - 1, ``stream_position_t`` x 3
-     - write allocator, where each stream continues, one pulse with ``o_done``
+     - write allocator, where each stream continues, one pulse with ``o_done``. ``open`` is set
+       for every stream, and a stream that continues in a fresh superblock names it at word
+       line 0, already erased
    * - ``o_mount_root_valid``, ``i_mount_root_ready``
      - out, in
      - 1, 1
@@ -2575,6 +2577,12 @@ counted, reported and skipped, and so is a summary whose magic, superblock, word
 summary index differs from where it was read. The primary summary slot is the highest member
 position, and its header gives the number of further summary slots below it.
 
+The resume positions are read from the root in the working page ``SCRATCH_MOUNT_ROOT``, one
+position (three entries) at a time when the chains before it have ended. The first position that
+is not valid ends the stream's list, because mount fills them in order. A position whose
+superblock a chain of the same pass has already scanned is skipped, which mount tells by one flag
+per superblock (1,024 flops), cleared at the start of each pass.
+
 Summaries are read one slot at a time into the working page ``SCRATCH_MOUNT_SUMMARY``. Their
 records are read from there in bursts of up to eight, at most 16 records ahead of the one being
 acted on, and are acted on one by one in summary order.
@@ -2675,6 +2683,8 @@ States are rebuilt as follows:
 
 - superblocks 0 and 1 are ``ROOT``, and the chosen checkpoint's superblocks are ``CHECKPOINT``;
 - scanned superblocks are ``OPEN`` (the resume superblocks) or ``CLOSED``, and protected;
+- the fresh superblock of each stream that has no room for a mount pad is ``OPEN`` and
+  protected (see `Resume`_);
 - superblocks ``QUARANTINE`` in the image stay so;
 - every other superblock is ``CLOSED`` with a nonzero count and ``FREE`` with a zero count.
 
@@ -2695,8 +2705,17 @@ Each stream resumes in the superblock where its scan ended. Let L be the highest
 on any die of it (-1 if none). If L + 2 <= W - 2, mount programs one MOUNT_PAD die word line at
 word line L + 1 on every member die not skipped after a program failure, each a summary with no
 records and PREV_DROPPED set when that die's tail word line was dropped, and the stream continues
-at word line L + 2. Otherwise the stream opens a fresh superblock, and mount may take it from the
-reserve.
+at word line L + 2. Otherwise the stream continues at word line 0 of a fresh superblock, and the
+superblock where its scan ended is ``CLOSED``.
+
+The rebuild chooses the fresh superblocks. Walking in increasing superblock number, it gives each
+superblock that it would report ``FREE`` to the lowest-numbered stream still without one, and
+reports that superblock ``OPEN`` and protected instead, so it never enters the free pool. A fresh
+superblock may therefore be one of the reserve. In the resume step mount reads the fresh
+superblock's two bad-block words, takes its good blocks of the configured dies and planes as its
+members, and erases them with one erase per member die, die by die, each waiting for its status.
+The stream gets no mount pad. Mount fails with ``FATAL_NO_OPEN_PLACE`` when the rebuild finds too
+few free superblocks, when a fresh superblock has no good block, or when an erase fails.
 
 A die counts as skipped when the bad-block table names one of its member blocks in that
 superblock. Mount pads are programmed one at a time, stream by stream and die by die. Each one's
@@ -2732,7 +2751,8 @@ superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fi
    * - ``FATAL_CHECKPOINT_READ``
      - a checkpoint page did not read ``OK``, or a DRAM access returned an error
    * - ``FATAL_NO_OPEN_PLACE``
-     - a mount pad failed to program, or a stream has no room left for one
+     - a mount pad failed to program, or a stream without room for one found no free superblock
+       with a good block, or the erase of its fresh superblock failed
    * - ``FATAL_ROOT_WRITE``
      - the mount root failed, a stream has no free resume position, or a DRAM access of the
        resume step returned an error

@@ -161,7 +161,9 @@ module dcf_mount
   dram_wbeat_t                                           resume_w;
   logic                                                  mount_root_valid;
   logic                                                  done_r;
-  logic             [    STREAMS-1:0]                    resume_open;
+  logic             [    STREAMS-1:0]                    in_place;
+  logic             [    STREAMS-1:0][         SB_W-1:0] fresh_sb;
+  logic                                                  rebuild_no_place;
   logic                                                  rebuild_done;
   logic                                                  rebuild_fail;
   logic                                                  rebuild_valid;
@@ -330,6 +332,7 @@ module dcf_mount
       .i_start         (state_r == MOUNT_LOAD && load_done),
       .i_s0            (committed_r.s0),
       .i_streams       (committed_r.streams),
+      .i_root_page     (root_page_r),
       .i_summary_page  (summary_page_r),
       .i_tail_page     (tail_page_r),
       .i_sort_page     (i_config.sort_base),
@@ -454,12 +457,6 @@ module dcf_mount
     end
   end
 
-  always_comb begin
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      resume_open[stream] = o_resume[stream].open;
-    end
-  end
-
   dcf_mount_rebuild #(
       .NUM_DIES(NUM_DIES),
       .NUM_SBS (NUM_SBS),
@@ -474,10 +471,13 @@ module dcf_mount
       .i_checkpoint_sbs(committed_r.sbs),
       .i_scanned       (scanned_r),
       .i_touched       (touched_r),
-      .i_resume_open   (resume_open),
+      .i_resume_open   (in_place),
       .i_resume_sb     (resume_sb),
+      .i_fresh_need    (~in_place),
+      .o_fresh_sb      (fresh_sb),
       .o_done          (rebuild_done),
       .o_fail          (rebuild_fail),
+      .o_no_place      (rebuild_no_place),
       .o_rebuild_valid (rebuild_valid),
       .i_rebuild_ready (i_rebuild_ready),
       .o_rebuild       (o_rebuild),
@@ -501,6 +501,8 @@ module dcf_mount
       .i_members         (resume_members),
       .i_dropped         (resume_dropped),
       .i_skipped         (resume_skipped),
+      .i_fresh           (~in_place),
+      .i_bad_block_page  (i_config.bad_block_base),
       .i_pad_page        (summary_page_r),
       .i_root_page       (root_page_r),
       .i_staging_page    (staging_page_r),
@@ -725,7 +727,7 @@ module dcf_mount
             seq_load_r <= 1'b1;
           end else if (rebuild_fail) begin
             state_r <= MOUNT_FAIL;
-            cause_r <= FATAL_CHECKPOINT_READ;
+            cause_r <= rebuild_no_place ? FATAL_NO_OPEN_PLACE : FATAL_CHECKPOINT_READ;
             fail_r  <= 1'b1;
           end
         end
@@ -781,13 +783,15 @@ module dcf_mount
   end
 
   // A stream continues in place two word lines above its highest written one, after a mount pad,
-  // while that leaves room, and otherwise in a fresh superblock.
+  // while that leaves room, and otherwise at word line 0 of the fresh superblock that the rebuild
+  // chose for it.
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      continue_wl[stream]   = resume_written[stream] + (WL_W + 1)'(2'd2);
-      o_resume[stream].open = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2));
-      o_resume[stream].sb   = resume_sb[stream];
-      o_resume[stream].wl   = continue_wl[stream][WL_W-1:0];
+      continue_wl[stream] = resume_written[stream] + (WL_W + 1)'(2'd2);
+      in_place[stream] = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2));
+      o_resume[stream].open = 1'b1;
+      o_resume[stream].sb = in_place[stream] ? resume_sb[stream] : fresh_sb[stream];
+      o_resume[stream].wl = in_place[stream] ? continue_wl[stream][WL_W-1:0] : '0;
     end
   end
 

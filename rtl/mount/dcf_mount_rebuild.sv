@@ -17,8 +17,11 @@ module dcf_mount_rebuild
     input  logic        [       MAX_SBS-1:0]           i_touched,
     input  logic        [       STREAMS-1:0]           i_resume_open,
     input  logic        [       STREAMS-1:0][SB_W-1:0] i_resume_sb,
+    input  logic        [       STREAMS-1:0]           i_fresh_need,
+    output logic        [       STREAMS-1:0][SB_W-1:0] o_fresh_sb,
     output logic                                       o_done,
     output logic                                       o_fail,
+    output logic                                       o_no_place,
     output logic                                       o_rebuild_valid,
     input  logic                                       i_rebuild_ready,
     output sb_report_t                                 o_rebuild,
@@ -64,6 +67,11 @@ module dcf_mount_rebuild
   logic                              quarantine_r;
   logic           [TABLE_USED_W-1:0] odd_record_r;
   logic           [             1:0] settle_r;
+  logic           [     STREAMS-1:0] fresh_left_r;
+  logic           [     STREAMS-1:0] fresh_taken;
+  logic                              fresh_pick;
+  logic                              fresh_short;
+  logic                              no_place_r;
 
   // popcount pipeline
   logic                              half_valid_r;
@@ -114,10 +122,23 @@ module dcf_mount_rebuild
     end
   end
 
+  // the lowest stream still waiting for a fresh superblock
+  always_comb begin
+    fresh_taken = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (fresh_left_r[stream]) begin
+        fresh_taken = STREAMS'(1'b1) << stream;
+      end
+    end
+  end
+
+  assign fresh_short = (fresh_left_r & ~(fresh_pick ? fresh_taken : '0)) != '0;
+
   // state of one superblock
   always_comb begin
     info = '0;
     info.count = count_r;
+    fresh_pick = 1'b0;
     if (sb_r < SB_W'(unsigned'(ROOT_SBS))) begin
       info.state = SB_ROOT;
     end else if (checkpoint_sb) begin
@@ -127,8 +148,14 @@ module dcf_mount_rebuild
       info.is_protected = 1'b1;
     end else if (quarantine_r) begin
       info.state = SB_QUARANTINE;
+    end else if (count_r != '0) begin
+      info.state = SB_CLOSED;
+    end else if (fresh_left_r != '0) begin
+      info.state = SB_OPEN;
+      info.is_protected = 1'b1;
+      fresh_pick = 1'b1;
     end else begin
-      info.state = (count_r != '0) ? SB_CLOSED : SB_FREE;
+      info.state = SB_FREE;
     end
   end
 
@@ -167,6 +194,9 @@ module dcf_mount_rebuild
       sent_r <= 1'b0;
       count_r <= '0;
       quarantine_r <= 1'b0;
+      fresh_left_r <= '0;
+      no_place_r <= 1'b0;
+      o_fresh_sb <= '0;
       odd_record_r <= '0;
       settle_r <= '0;
       half_valid_r <= 1'b0;
@@ -195,6 +225,8 @@ module dcf_mount_rebuild
             error_r <= 1'b0;
             sb_r <= '0;
             sent_r <= 1'b0;
+            fresh_left_r <= i_fresh_need;
+            no_place_r <= 1'b0;
           end else if (state_r != REBUILD_IDLE) begin
             state_r <= REBUILD_IDLE;
           end
@@ -237,11 +269,21 @@ module dcf_mount_rebuild
           end
         end
 
+        // a free superblock goes to the next stream that has no room left in its own
         REBUILD_EMIT: begin
           if (i_rebuild_ready) begin
             sb_r <= sb_r + 1'b1;
+            if (fresh_pick) begin
+              fresh_left_r <= fresh_left_r & ~fresh_taken;
+              for (int stream = 0; stream < STREAMS; stream++) begin
+                if (fresh_taken[stream]) begin
+                  o_fresh_sb[stream] <= sb_r;
+                end
+              end
+            end
             if (sb_r == LAST_SB) begin
-              state_r <= error_r ? REBUILD_FAIL : REBUILD_DONE;
+              no_place_r <= fresh_short;
+              state_r <= (error_r || fresh_short) ? REBUILD_FAIL : REBUILD_DONE;
             end else begin
               state_r <= REBUILD_TABLE;
             end
@@ -255,6 +297,7 @@ module dcf_mount_rebuild
 
   assign o_done = state_r == REBUILD_DONE;
   assign o_fail = state_r == REBUILD_FAIL;
+  assign o_no_place = no_place_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

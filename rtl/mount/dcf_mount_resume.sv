@@ -12,6 +12,8 @@ module dcf_mount_resume
     input  logic             [    STREAMS-1:0][MEMBER_MASK_W-1:0] i_members,
     input  logic             [    STREAMS-1:0][     MAX_DIES-1:0] i_dropped,
     input  logic             [    STREAMS-1:0][     MAX_DIES-1:0] i_skipped,
+    input  logic             [    STREAMS-1:0]                    i_fresh,
+    input  logic             [DRAM_PAGE_W-1:0]                    i_bad_block_page,
     input  logic             [DRAM_PAGE_W-1:0]                    i_pad_page,
     input  logic             [DRAM_PAGE_W-1:0]                    i_root_page,
     input  logic             [DRAM_PAGE_W-1:0]                    i_staging_page,
@@ -64,9 +66,25 @@ module dcf_mount_resume
   localparam logic [ENTRY_INDEX_W-1:0] EXCLUDED = ENTRY_INDEX_W'(unsigned'(ROOT_EXCLUDED_ENTRY));
   localparam logic [2:0] LAST_POSITION = 3'(unsigned'(RESUME_POSITIONS - 1));
 
-  typedef enum logic [3:0] {
+  // member planes of the configured dies
+  function automatic logic [MEMBER_MASK_W-1:0] configured();
+    logic [MEMBER_MASK_W-1:0] mask;
+    mask = '0;
+    for (int die = 0; die < NUM_DIES; die++) begin
+      mask[die*MAX_PLANES+:MAX_PLANES] = PLANES;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MEMBER_MASK_W-1:0] CONFIGURED = configured();
+
+  typedef enum logic [4:0] {
     RESUME_IDLE,
     RESUME_STREAM,
+    RESUME_BAD_READ,
+    RESUME_ERASE_START,
+    RESUME_ERASE,
+    RESUME_ERASE_STATUS,
     RESUME_DIE,
     RESUME_STAGE,
     RESUME_SETTLE,
@@ -99,6 +117,13 @@ module dcf_mount_resume
   summary_header_t                     pad_header;
   die_header_t                         program_header;
   die_slot_t                           slot_beat;
+  die_header_t                         erase_header;
+
+  // fresh superblocks
+  logic            [MEMBER_MASK_W-1:0] fresh_members_r [STREAMS];
+  logic            [MEMBER_MASK_W-1:0] stream_members;
+  logic            [MEMBER_MASK_W-1:0] copy_members;
+  logic                                bad_high_r;
 
   // root body copy
   logic            [ENTRY_INDEX_W-1:0] entry_r;
@@ -127,10 +152,17 @@ module dcf_mount_resume
   logic                                w_take;
   logic                                die_take;
 
-  assign pad_dies = PRESENT & ~i_skipped[stream_r] & member_dies(i_members[stream_r]);
+  // A stream without room continues in a fresh superblock, whose member dies are erased instead of
+  // padded.
+  assign stream_members = i_fresh[stream_r] ? fresh_members_r[stream_r] : i_members[stream_r];
+  assign copy_members = i_fresh[copy_stream_r] ? fresh_members_r[copy_stream_r] :
+      i_members[copy_stream_r];
+  assign pad_dies = PRESENT & ~(i_fresh[stream_r] ? '0 : i_skipped[stream_r]) & member_dies(
+      stream_members
+  );
   assign first_die = die_from(pad_dies, '0);
   assign next_die = die_from(pad_dies, (DIE_W + 1)'(die_r) + 1'b1);
-  assign die_planes = i_members[stream_r][{die_r, 2'b00}+:MAX_PLANES] & PLANES;
+  assign die_planes = stream_members[{die_r, 2'b00}+:MAX_PLANES] & PLANES;
   assign last_beat = plane_r == highest_plane(die_planes) && within_r == 4'd11;
   assign pad_wl = i_resume[stream_r].wl - 1'b1;
 
@@ -173,16 +205,29 @@ module dcf_mount_resume
       slot_beat.dram_addr = page_address(i_pad_page);
     end
 
+    erase_header = '0;
+    erase_header.kind = DIE_ERASE;
+    erase_header.die = die_r;
+    erase_header.ctx.unit = DIE_UNIT_MOUNT;
+    erase_header.planes = die_planes;
+    erase_header.block = i_resume[stream_r].sb;
+
     o_die = '0;
     o_die.die = die_r;
     o_die.first = !header_sent_r;
     o_die.last = header_sent_r && last_beat;
     o_die.data = header_sent_r ? DIE_BEAT_W'(slot_beat) : DIE_BEAT_W'(program_header);
+    if (state_r == RESUME_ERASE) begin
+      o_die.first = 1'b1;
+      o_die.last  = 1'b1;
+      o_die.data  = DIE_BEAT_W'(erase_header);
+    end
   end
 
   // a header only on a ready die that is not open, later beats held until taken
-  assign o_die_valid = state_r == RESUME_PROGRAM &&
-      (header_sent_r || (i_die_ready_bits[die_r] && !i_die_open[die_r]));
+  assign o_die_valid = (state_r == RESUME_PROGRAM &&
+      (header_sent_r || (i_die_ready_bits[die_r] && !i_die_open[die_r]))) ||
+      (state_r == RESUME_ERASE && i_die_ready_bits[die_r] && !i_die_open[die_r]);
   assign die_take = o_die_valid && i_die_ready;
 
   // root body: a copy of the mounted root with one more resume position per stream
@@ -199,19 +244,25 @@ module dcf_mount_resume
     end else if (placing_r[copy_stream_r] && entry_r >= RESUME_FIRST && entry_r < EXCLUDED) begin
       case (copy_field_r)
         2'd0: written = RECORD_W'(new_position);
-        2'd1: written = i_members[copy_stream_r][AXI_DATA_W-1:0];
-        default: written = i_members[copy_stream_r][MEMBER_MASK_W-1:AXI_DATA_W];
+        2'd1: written = copy_members[AXI_DATA_W-1:0];
+        default: written = copy_members[MEMBER_MASK_W-1:AXI_DATA_W];
       endcase
     end
   end
 
+  // root entries one at a time, and the two bad-block words of a fresh superblock
   always_comb begin
     o_dram_ar = '0;
     o_dram_ar.addr = page_address(i_root_page);
     o_dram_ar.addr[ENTRY_BYTES_W+:ENTRY_INDEX_W] = entry_r;
+    if (state_r == RESUME_BAD_READ) begin
+      o_dram_ar.addr = page_address(i_bad_block_page) +
+          AXI_ADDR_W'({i_resume[stream_r].sb, 5'b00000});
+      o_dram_ar.len = AXI_LEN_W'(1);
+    end
   end
 
-  assign o_dram_ar_valid = state_r == RESUME_COPY_READ && !sent_r;
+  assign o_dram_ar_valid = (state_r == RESUME_COPY_READ || state_r == RESUME_BAD_READ) && !sent_r;
 
   always_comb begin
     store_valid = 1'b0;
@@ -256,6 +307,7 @@ module dcf_mount_resume
       w_sent_r <= 1'b0;
       pending_r <= '0;
       error_r <= 1'b0;
+      bad_high_r <= 1'b0;
     end else begin
       pending_r <= pending_r + PENDING_W'(aw_take) - PENDING_W'(i_dram_b_valid);
       if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
@@ -296,14 +348,57 @@ module dcf_mount_resume
             copy_position_r <= '0;
             placed_r <= '0;
             placing_r <= '0;
-          end else if (!i_resume[stream_r].open) begin
-            state_r <= RESUME_FAIL;
-            cause_r <= FATAL_NO_OPEN_PLACE;
+          end else if (i_fresh[stream_r]) begin
+            state_r <= RESUME_BAD_READ;
+            sent_r <= 1'b0;
+            bad_high_r <= 1'b0;
           end else if (first_die[DIE_W]) begin
             stream_r <= stream_r + 1'b1;
           end else begin
             die_r   <= first_die[DIE_W-1:0];
             state_r <= RESUME_DIE;
+          end
+        end
+
+        // the good blocks of a fresh superblock are its members
+        RESUME_BAD_READ: begin
+          if (sent_r && i_dram_r_valid) begin
+            bad_high_r <= 1'b1;
+            if (i_dram_r.last) begin
+              sent_r  <= 1'b0;
+              state_r <= RESUME_ERASE_START;
+            end
+          end
+        end
+
+        RESUME_ERASE_START: begin
+          die_r <= first_die[DIE_W-1:0];
+          if (first_die[DIE_W]) begin
+            state_r <= RESUME_FAIL;
+            cause_r <= FATAL_NO_OPEN_PLACE;
+          end else begin
+            state_r <= RESUME_ERASE;
+          end
+        end
+
+        RESUME_ERASE: begin
+          if (die_take) begin
+            state_r <= RESUME_ERASE_STATUS;
+          end
+        end
+
+        RESUME_ERASE_STATUS: begin
+          if (i_status_valid) begin
+            if (i_status.result != DIE_OK) begin
+              state_r <= RESUME_FAIL;
+              cause_r <= FATAL_NO_OPEN_PLACE;
+            end else if (!next_die[DIE_W]) begin
+              die_r   <= next_die[DIE_W-1:0];
+              state_r <= RESUME_ERASE;
+            end else begin
+              stream_r <= stream_r + 1'b1;
+              state_r  <= RESUME_STREAM;
+            end
           end
         end
 
@@ -434,6 +529,14 @@ module dcf_mount_resume
   always_ff @(posedge i_clk) begin
     if (state_r == RESUME_COPY_READ && i_dram_r_valid) begin
       word_r <= i_dram_r.data;
+    end
+    if (state_r == RESUME_BAD_READ && sent_r && i_dram_r_valid) begin
+      if (!bad_high_r) begin
+        fresh_members_r[stream_r][AXI_DATA_W-1:0] <= ~i_dram_r.data & CONFIGURED[AXI_DATA_W-1:0];
+      end else begin
+        fresh_members_r[stream_r][MEMBER_MASK_W-1:AXI_DATA_W] <=
+            ~i_dram_r.data & CONFIGURED[MEMBER_MASK_W-1:AXI_DATA_W];
+      end
     end
   end
 

@@ -11,6 +11,7 @@ module dcf_mount_scan
     input  logic                                                i_start,
     input  logic           [      SEQ_W-1:0]                    i_s0,
     input  root_position_t [    STREAMS-1:0]                    i_streams,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_root_page,
     input  logic           [DRAM_PAGE_W-1:0]                    i_summary_page,
     input  logic           [DRAM_PAGE_W-1:0]                    i_tail_page,
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_page,
@@ -73,6 +74,8 @@ module dcf_mount_scan
   localparam int RECORD_DEPTH = 16;
   localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam logic [7:0] BURST_BEATS = 8'd8;
+  localparam int POSITION_W = $clog2(RESUME_POSITIONS + 1);
+  localparam logic [POSITION_W-1:0] LAST_POSITION = POSITION_W'(RESUME_POSITIONS - 1);
 
   // A sort entry with only the control bit set never matches its index, so cleared entries read as
   // holes whatever S0 is.
@@ -104,6 +107,8 @@ module dcf_mount_scan
     SCAN_TAIL_PAGE,
     SCAN_TAIL_NEXT,
     SCAN_SB_END,
+    SCAN_RESUME_READ,
+    SCAN_RESUME_TAKE,
     SCAN_DRAIN,
     SCAN_DONE,
     SCAN_FAIL
@@ -141,6 +146,16 @@ module dcf_mount_scan
   logic            [    MAX_PLANES-1:0] die_planes;
   logic            [           DIE_W:0] first_die;
   logic            [           DIE_W:0] next_die;
+
+  // resume positions of the mounted root, and the superblocks scanned in this pass
+  logic            [    POSITION_W-1:0] position_r;
+  logic            [               1:0] position_beat_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the die and reserved bits of a resume position are not needed to scan
+  position_entry_t                      position_entry_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [               7:0] position_index;
+  logic            [       MAX_SBS-1:0] visited_r;
 
   // successor from OPEN records
   logic            [          SB_W-1:0] successor_sb_r;
@@ -244,6 +259,8 @@ module dcf_mount_scan
   assign index = map_entry.seq - i_s0;
   assign retire_index = {control_entry.sb, control_entry.die, control_entry.plane};
   assign sort_entries = {i_sort_size, 8'h00};
+  assign position_index = 8'(unsigned'(ROOT_RESUME_ENTRY)) + 8'({stream_r, 4'h0}) + 8'({stream_r, 3'h0}) +
+      8'({position_r, 1'b0}) + 8'(position_r);
 
   assign die_planes = members_r[{die_r, 2'b00}+:MAX_PLANES] & PLANES;
   assign first_die = die_from(member_dies_r, '0);
@@ -294,6 +311,10 @@ module dcf_mount_scan
       fetch_valid = write_clear;
       fetch_addr  = page_address(i_bad_block_page) + AXI_ADDR_W'({sb_r, 5'b00000});
       fetch_len   = AXI_LEN_W'(1);
+    end else if (state_r == SCAN_RESUME_READ) begin
+      fetch_valid = 1'b1;
+      fetch_addr  = page_address(i_root_page) + (AXI_ADDR_W'(position_index) << ENTRY_BYTES_W);
+      fetch_len   = AXI_LEN_W'(2);
     end
   end
 
@@ -394,6 +415,9 @@ module dcf_mount_scan
       written_r <= '0;
       successor_sb_r <= '0;
       successor_chunks_r <= '0;
+      position_r <= '0;
+      position_beat_r <= '0;
+      visited_r <= '0;
       held_valid_r <= '0;
       dropped_r <= '0;
       skipped_r <= '0;
@@ -460,6 +484,7 @@ module dcf_mount_scan
             clear_left_r <= sort_entries;
             clear_addr_r <= page_address(i_sort_page);
             stream_r <= '0;
+            visited_r <= '0;
             seen_r <= 1'b0;
             top_index_r <= '0;
           end else if (state_r != SCAN_IDLE) begin
@@ -489,14 +514,19 @@ module dcf_mount_scan
         end
 
         // each stream's chain from the root's position, once for control records and once in full
+        // The chain from the root's position comes first, then one from each resume position that no
+        // earlier chain reached.
         SCAN_STREAM: begin
+          position_r <= '0;
+          position_beat_r <= '0;
           if (int'(stream_r) == STREAMS && control_pass_r) begin
             control_pass_r <= 1'b0;
             stream_r <= '0;
+            visited_r <= '0;
           end else if (int'(stream_r) == STREAMS) begin
             state_r <= SCAN_DRAIN;
           end else if (!i_streams[stream_r].valid) begin
-            stream_r <= stream_r + 1'b1;
+            state_r <= SCAN_RESUME_READ;
           end else begin
             state_r <= SCAN_SB_START;
             sb_r <= i_streams[stream_r].sb;
@@ -816,6 +846,7 @@ module dcf_mount_scan
         // protect the superblock, then follow the successor or end the chain
         SCAN_SB_END: begin
           if (i_protect_ready || control_pass_r) begin
+            visited_r[sb_r] <= 1'b1;
             if (successor_chunks_r == 4'b1111) begin
               sb_r <= successor_sb_r;
               members_r <= successor_members_r;
@@ -829,9 +860,51 @@ module dcf_mount_scan
                 o_resume_dropped[stream_r] <= dropped_r;
                 o_resume_skipped[stream_r] <= skipped_r;
               end
-              stream_r <= stream_r + 1'b1;
-              state_r  <= SCAN_STREAM;
+              if (int'(position_r) == RESUME_POSITIONS) begin
+                stream_r <= stream_r + 1'b1;
+                state_r  <= SCAN_STREAM;
+              end else begin
+                state_r <= SCAN_RESUME_READ;
+              end
             end
+          end
+        end
+
+        // position entry and member mask of the next resume position
+        SCAN_RESUME_READ: begin
+          if (fetch_sent_r && response) begin
+            position_beat_r <= position_beat_r + 1'b1;
+            if (position_beat_r == 2'd1) begin
+              members_r[AXI_DATA_W-1:0] <= i_dram_r.data;
+            end else if (position_beat_r == 2'd2) begin
+              members_r[MEMBER_MASK_W-1:AXI_DATA_W] <= i_dram_r.data;
+            end
+            if (i_dram_r.resp != AXI_RESP_OKAY) begin
+              error_r <= 1'b1;
+            end
+            if (i_dram_r.last) begin
+              fetch_sent_r <= 1'b0;
+              position_beat_r <= '0;
+              state_r <= SCAN_RESUME_TAKE;
+            end
+          end
+        end
+
+        // Positions are filled in mount order, so the first one not valid ends the list.
+        SCAN_RESUME_TAKE: begin
+          position_r <= position_r + 1'b1;
+          if (!position_entry_r.valid) begin
+            stream_r <= stream_r + 1'b1;
+            state_r  <= SCAN_STREAM;
+          end else if (!visited_r[position_entry_r.sb]) begin
+            sb_r <= position_entry_r.sb;
+            start_wl_r <= position_entry_r.wl;
+            state_r <= SCAN_SB_START;
+          end else if (position_r == LAST_POSITION) begin
+            stream_r <= stream_r + 1'b1;
+            state_r  <= SCAN_STREAM;
+          end else begin
+            state_r <= SCAN_RESUME_READ;
           end
         end
 
@@ -863,6 +936,9 @@ module dcf_mount_scan
       end else begin
         bad_r[MEMBER_MASK_W-1:AXI_DATA_W] <= i_dram_r.data;
       end
+    end
+    if (state_r == SCAN_RESUME_READ && fetch_sent_r && response && position_beat_r == '0) begin
+      position_entry_r <= position_entry_t'(i_dram_r.data);
     end
     if (state_r == SCAN_SB_START) begin
       for (int die = 0; die < MAX_DIES; die++) begin

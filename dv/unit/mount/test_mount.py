@@ -42,6 +42,9 @@ FATAL_CHECKPOINT_READ = 5
 FATAL_ROOT_WRITE = 6
 FATAL_SEQ_REPEATED = 8
 DIE_PROGRAM = 1
+DIE_ERASE = 2
+ERASE_FAIL = 2
+FATAL_NO_OPEN_PLACE = 1
 SOURCE_DRAM, SOURCE_PAD = 1, 2
 STAGING_PAGE = SCRATCH_PAGE + 0x1FE
 SB_FREE, SB_OPEN, SB_CLOSED, SB_COLLECTING, SB_CHECKPOINT, SB_ROOT, SB_QUARANTINE = 0, 1, 2, 3, 5, 6, 7
@@ -84,6 +87,10 @@ def root_slot(root_seq, g, checkpoint, excluded):
         entries[1 + 3 * index:4 + 3 * index] = position_entries(sb, 0, 0, True, members)
     for stream, position in enumerate(checkpoint["streams"]):
         entries[13 + 3 * stream:16 + 3 * stream] = position_entries(*position)
+    for stream, positions in checkpoint.get("resume", {}).items():
+        for index, position in enumerate(positions):
+            first = 22 + 24 * stream + 3 * index
+            entries[first:first + 3] = position_entries(*position)
     entries[94] = excluded
     return b"".join(value.to_bytes(ENTRY, "little") for value in entries)
 
@@ -164,6 +171,8 @@ class Bench:
         self.committed = []
         self.rebuilt = []
         self.programs = []
+        self.erases = []
+        self.erase_failures = set()
         self.open_programs = {}
         self.root_requests = []
         self.root_answer = "done"
@@ -298,6 +307,18 @@ class Bench:
             assert die not in self.open_programs, f"new command on die {die} inside a program"
         if not first or field(beat, 127, 126) == DIE_PROGRAM:
             self.take_program_beat(die, first, last, beat)
+            return
+        if field(beat, 127, 126) == DIE_ERASE:
+            assert first and last, "an erase is one beat"
+            assert field(beat, 119, 117) == MOUNT_UNIT, "wrong context unit on an erase"
+            planes, block = field(beat, 101, 98), field(beat, 97, 88)
+            self.erases.append((die, planes, block))
+            for key in [key for key in self.nand.slots if key[0] == die and key[2] == block and planes >> key[1] & 1]:
+                del self.nand.slots[key]
+            result = ERASE_FAIL if (die, block) in self.erase_failures else OK
+            value = (MOUNT_UNIT << 117) | (die << 98) | (result << 95) | (1 << 92)
+            self.pending.append((self.cycle + random.randint(20, 60), value, None))
+            self.pending.sort(key=lambda item: item[0])
             return
         assert first and last, "mount read is not one beat"
         assert field(beat, 127, 126) == DIE_READ, "mount sent something other than a read or program"
@@ -436,15 +457,23 @@ def bitmap_count(g, image, sb):
     return count
 
 
-def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states=None, table_offsets=None):
+def place_image(bench, checkpoint, zero_parts=(), map_entries=None, table_states=None, table_offsets=None,
+                bad_blocks=()):
     """Program the image. With table_states the superblock table holds those states and each
-    superblock's bitmap count, plus any of table_offsets."""
+    superblock's bitmap count, plus any of table_offsets. bad_blocks lists (sb, die, plane)."""
     g = bench.g
     expected = {}
     flat = []
     for name, base, slots in image_parts(g, checkpoint.get("fresh", False)):
         for index in range(slots):
             data = bytes(PAGE) if name in zero_parts else random.randbytes(PAGE)
+            if name == "bad blocks" and bad_blocks:
+                page = bytearray(data)
+                for sb, die, plane in bad_blocks:
+                    bit = sb * 256 + die * 4 + plane - 8 * PAGE * index
+                    if 0 <= bit < 8 * PAGE:
+                        page[bit // 8] |= 1 << (bit % 8)
+                data = bytes(page)
             if name == "superblock table" and table_states is not None:
                 page = bytearray(PAGE)
                 for sb in range(512 * index, min(512 * (index + 1), g["NUM_SBS"])):
@@ -1301,6 +1330,154 @@ async def open_record_copies(dut):
         await bench.reset()
 
 
+EVERY_MEMBER = members_of([(d, p) for d in range(4) for p in range(2)])
+COLD_MEMBERS = members_of([(0, 0), (1, 0), (2, 1), (3, 1)])
+GC_MEMBERS = members_of([(1, 1), (2, 0)])
+
+
+def full_streams_scenario(bench, s0):
+    """The hot and cold streams have no room left for a mount pad (L + 2 > W - 2) and GC wrote nothing."""
+    journal = Journal(bench)
+    seq = iter(range(s0, s0 + 100))
+    lba = iter(range(1, 100))
+
+    def records(count):
+        return [map_record(next(seq), next(lba), 0, random.randrange(1, 1 << 31)) for _ in range(count)]
+
+    for wl in range(3, 6):
+        journal.write(0, 11, EVERY_MEMBER, wl, 0, records(2))
+    for wl in range(0, 7):
+        journal.write(1, 12, COLD_MEMBERS, wl, 0, records(1))
+    return journal
+
+
+@cocotb.test(timeout_time=200000, timeout_unit="us")
+async def fresh_superblock_for_full_stream(dut):
+    bench = await start(dut)
+    g = bench.g
+    # superblock 3 has three bad blocks, so its members are the other five
+    bad = {(3, 1, 0), (3, 2, 0), (3, 2, 1)}
+    fresh_members = members_of([(d, p) for d in range(4) for p in range(2) if (3, d, p) not in bad])
+    for case in ("fresh", "erase fails", "no free superblock"):
+        bench.nand = Nand()
+        checkpoint = scan_checkpoint()
+        checkpoint["streams"] = [(11, 3, 0, True, EVERY_MEMBER), (12, 0, 0, True, COLD_MEMBERS),
+                                 (13, 0, 0, True, GC_MEMBERS)]
+        roots, excluded = standard_roots()
+        place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+        # Superblocks 3 and 4 have empty bitmaps, so they are the two lowest free ones (design
+        # specification, Rebuild and Resume). Without them no superblock is free.
+        zero = ("bad blocks", "map") + (() if case == "no free superblock" else ("bitmap3", "bitmap4"))
+        expected_image, _ = place_image(bench, checkpoint, zero_parts=zero, table_states={}, bad_blocks=bad)
+        journal = full_streams_scenario(bench, checkpoint["s0"])
+        bench.erase_failures = {(1, 3)} if case == "erase fails" else set()
+        bench.events, bench.replays, bench.rebuilt, bench.seq_loads, bench.resumes = [], [], [], [], []
+        bench.root_requests, bench.reads, bench.erases, bench.programs = [], [], [], []
+        await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+        await ClockCycles(dut.clk, 20, rising=False)
+        if case == "erase fails":
+            assert "fail" in bench.events and bench.fail_cause == FATAL_NO_OPEN_PLACE, (case, bench.events)
+            assert bench.erases[-1] == (1, 0b10, 3) and not bench.root_requests, (case, bench.erases)
+            await bench.reset()
+            continue
+        if case == "no free superblock":
+            assert "fail" in bench.events and bench.fail_cause == FATAL_NO_OPEN_PLACE, (case, bench.events)
+            assert not bench.erases and not bench.root_requests, (case, bench.erases)
+            await bench.reset()
+            continue
+
+        assert "done" in bench.events, f"{case}: mount failed with cause {getattr(bench, 'fail_cause', None)}"
+        kept = {record >> 96: record for record in journal.kept}
+        operations, _ = reference_replay(kept.values(), {})
+        assert bench.replays == operations, "replay operations differ"
+        # the erases cover the good blocks of each fresh superblock, and only GC gets mount pads
+        assert bench.erases == [(0, 0b11, 3), (1, 0b10, 3), (3, 0b11, 3)] + [(die, 0b11, 4) for die in range(4)], (
+            bench.erases)
+        assert {field(program["header"], 97, 88) for program in bench.programs} == {13}, "pad outside GC stream"
+        assert bench.resumes == [[(1, 3, 0), (1, 4, 0), (1, 13, 1)]], bench.resumes
+        states = {sb: (count, state, protected) for sb, count, state, protected, _ in bench.rebuilt}
+        assert states[3] == (0, SB_OPEN, 1) and states[4] == (0, SB_OPEN, 1), states
+        assert states[11][1:] == (SB_CLOSED, 1) and states[12][1:] == (SB_CLOSED, 1), states
+        assert states[13][1:] == (SB_OPEN, 1), states
+        for sb, (count, state, _) in states.items():
+            if sb not in (0, 1, 3, 4, 5, 9, 11, 12, 13):
+                assert count == bitmap_count(g, expected_image, sb) and state == (SB_CLOSED if count else SB_FREE)
+        # the mount root records each fresh superblock at word line 0 with its good blocks
+        staged = bench.root_requests[0][1]
+        for stream, position in ((0, (3, 0, 0, True, fresh_members)), (1, (4, 0, 0, True, EVERY_MEMBER)),
+                                 (2, (13, 1, 0, True, GC_MEMBERS))):
+            first = 22 + 24 * stream
+            got = [int.from_bytes(staged[(first + k) * ENTRY:(first + k + 1) * ENTRY], "little") for k in range(3)]
+            assert got == position_entries(*position), (stream, [hex(value) for value in got])
+        await bench.reset()
+
+
+def resume_chain_scenario(bench, s0):
+    """The hot stream continued in superblock 11 at one mount and in superblock 6, which no OPEN record
+    names, at the next."""
+    journal = Journal(bench)
+    seq = iter(range(s0, s0 + 100))
+    lba = iter(range(1, 100))
+
+    def records(count):
+        return [map_record(next(seq), next(lba), 0, random.randrange(1, 1 << 31)) for _ in range(count)]
+
+    for wl in (3, 4):
+        for die in range(4):
+            journal.write(0, 11, EVERY_MEMBER, wl, die, records(1))
+    journal.write(0, 11, EVERY_MEMBER, 5, 0, records(2))
+    journal.write(0, 6, SIX_MEMBERS, 0, 0, records(2))
+    journal.write(0, 6, SIX_MEMBERS, 0, 1, records(2))
+    journal.write(0, 6, SIX_MEMBERS, 1, 0, records(3))
+    return journal
+
+
+SIX_MEMBERS = members_of([(0, 0), (1, 0)])
+
+
+@cocotb.test(timeout_time=100000, timeout_unit="us")
+async def chains_from_resume_positions(dut):
+    bench = await start(dut)
+    checkpoint = scan_checkpoint()
+    checkpoint["streams"] = [(11, 3, 0, True, EVERY_MEMBER), (12, 0, 0, True, COLD_MEMBERS),
+                             (13, 0, 0, True, GC_MEMBERS)]
+    # the first resume position lies in the root position's chain, the second starts a chain of its own
+    checkpoint["resume"] = {0: [(11, 5, 0, True, EVERY_MEMBER), (6, 0, 0, True, SIX_MEMBERS)]}
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks", "map"), table_states={})
+    s0 = checkpoint["s0"]
+    journal = resume_chain_scenario(bench, s0)
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    # a chain scanned twice would release its records twice and fail with FATAL_SEQ_REPEATED
+    assert "done" in bench.events, f"mount failed with cause {getattr(bench, 'fail_cause', None)}"
+    kept = {record >> 96: record for record in journal.kept}
+    image = bench.ram.mem.read(SORT_PAGE * PAGE, 32 * ENTRY)
+    for index in range(32):
+        value = int.from_bytes(image[index * ENTRY:(index + 1) * ENTRY], "little")
+        if s0 + index in kept:
+            assert value == kept[s0 + index], f"sort entry {index} is {value:#x}"
+        else:
+            assert value >> 95 & 1 or value >> 96 != s0 + index, f"sort entry {index} not a hole"
+    operations, _ = reference_replay(kept.values(), {})
+    assert bench.replays == operations, "replay operations differ"
+    first_reads = [(block, page) for _, _, block, page, _, addr in bench.reads if addr == SUMMARY_PAGE * PAGE
+                   and block == 6]
+    assert first_reads and first_reads[0] == (6, 2), f"chain of superblock 6 starts at {first_reads[:1]}"
+    # the hot stream resumes where its last chain ended, superblock 6 written up to word line 1
+    assert bench.resumes == [[(1, 6, 3), (1, 12, 1), (1, 13, 1)]], bench.resumes
+    states = {sb: (state, protected) for sb, _, state, protected, _ in bench.rebuilt}
+    assert states[6] == (SB_OPEN, 1) and states[11] == (SB_CLOSED, 1), states
+    # the mount root keeps both resume positions and adds the third
+    staged = bench.root_requests[0][1]
+    for index, position in enumerate([(11, 5, 0, True, EVERY_MEMBER), (6, 0, 0, True, SIX_MEMBERS),
+                                      (6, 3, 0, True, SIX_MEMBERS)]):
+        first = 22 + 3 * index
+        got = [int.from_bytes(staged[(first + k) * ENTRY:(first + k + 1) * ENTRY], "little") for k in range(3)]
+        assert got == position_entries(*position), (index, [hex(value) for value in got])
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
@@ -1336,5 +1513,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 16, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 18, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
