@@ -1106,7 +1106,8 @@ second entry and bits 255:128 in the third.
        (``wl``, ``die``) not yet confirmed at S0, with the superblock's member mask at its open
    * - 22 to 93
      - Resume positions, 8 per stream. Position *j* of stream *s* starts at entry 22 + 3 x (8\ *s* + *j*).
-       Each names a superblock and the word line where the stream continued after a mount, in mount order.
+       Each names a fresh superblock where the stream continued after a mount, at word line 0, in mount
+       order.
    * - 94
      - Exclusion mask of the root superblock that holds this root: bit *d* of bits 63:0 is set when die *d*
        is excluded. Bits 127:64 are 0.

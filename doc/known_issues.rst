@@ -101,7 +101,8 @@ Not yet built
        and the GC engine's checkpoint requests and the tracker's protections have no consumer
        or source.
    * - Mount: a checkpoint instead of a ninth resume position
-     - not built; such a mount fails with ``FATAL_ROOT_WRITE``
+     - not built; such a mount fails with ``FATAL_ROOT_WRITE``. A stream needs a ninth only after
+       eight mounts without a checkpoint between them that each gave it a fresh superblock
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - Records that set no slot in a failed die word line (trims, poisons, RETIRE and OPEN

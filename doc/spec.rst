@@ -2725,11 +2725,15 @@ slot beat of the highest member position. Every other position is padding with o
 
 Mount then commits a root and waits for its program before it reports mounted. The root copies
 the checkpoint superblocks, S0 and stream positions of the root it mounted from, keeps that
-root's resume positions, and adds one resume position per stream: the superblock and word line
-where the stream continues, whether in place or in a fresh superblock. A stream holds at most
-eight resume positions, and a mount that would need a ninth takes a checkpoint instead, which
-starts with none. Each mount therefore costs one word line per stream, and a stream opens a fresh
-superblock only when its current one is nearly full.
+root's resume positions, and adds one resume position for each stream that continues in a fresh
+superblock: that superblock at word line 0. A stream that continues in place needs none, because
+the chains of the positions already in the root reach its superblock again, and its mount pad
+keeps the scan of that superblock going past the word lines written before the cut. A stream
+holds at most eight resume positions, so a ninth is needed only after eight mounts without a
+checkpoint between them that each found the stream's superblock nearly full. A mount that would
+need a ninth takes a checkpoint instead, which starts with none. Each mount therefore costs at
+most one word line per stream, and a stream opens a fresh superblock only when its current one is
+nearly full.
 
 Mount builds the root's body in ``SCRATCH_ROOT_STAGING``. It copies every entry of the mounted
 root except entry 94 and writes the header with ``root_seq`` 0. The new position of a stream

@@ -230,7 +230,7 @@ module dcf_mount_resume
       (state_r == RESUME_ERASE && i_die_ready_bits[die_r] && !i_die_open[die_r]);
   assign die_take = o_die_valid && i_die_ready;
 
-  // root body: a copy of the mounted root with one more resume position per stream
+  // root body: a copy of the mounted root with one more resume position per fresh superblock
   assign entry_position = position_entry_t'(i_dram_r.data);
 
   always_comb begin
@@ -461,10 +461,10 @@ module dcf_mount_resume
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
             state_r <= RESUME_COPY_WRITE;
-            // the first free resume position of each stream takes the new one
+            // the first free resume position of a stream with a fresh superblock takes it
             if (entry_r >= RESUME_FIRST &&
                 entry_r < EXCLUDED && copy_field_r == '0 &&
-                !placed_r[copy_stream_r] && !entry_position.valid) begin
+                !placed_r[copy_stream_r] && !entry_position.valid && i_fresh[copy_stream_r]) begin
               placing_r[copy_stream_r] <= 1'b1;
             end
           end
@@ -498,7 +498,7 @@ module dcf_mount_resume
 
         // a stream with every resume position in use cannot record this mount
         RESUME_CHECK: begin
-          if (placed_r != '1 || error_r) begin
+          if (placed_r != i_fresh || error_r) begin
             state_r <= RESUME_FAIL;
             cause_r <= FATAL_ROOT_WRITE;
           end else if (pending_r == '0 && !i_dram_b_valid) begin

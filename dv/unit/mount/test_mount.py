@@ -810,13 +810,10 @@ def scan_scenario(bench, s0):
     resume = [(1, 14, 3), (1, 12, 3), (1, 13, 1)]
     # Mount pads (design specification, Resume) as (stream, sb, wl, die, planes, previous dropped): die 1 of
     # superblock 14 has a retired block and gets none.
-    gc_members = members_of([(1, 1), (2, 0)])
     pads = [(0, 14, 2, 0, 0b11, 0), (0, 14, 2, 2, 0b11, 0), (0, 14, 2, 3, 0b01, 0),
             (1, 12, 2, 0, 0b01, 0), (1, 12, 2, 1, 0b01, 1), (1, 12, 2, 2, 0b10, 0), (1, 12, 2, 3, 0b10, 0),
             (2, 13, 0, 1, 0b10, 0), (2, 13, 0, 2, 0b01, 0)]
-    members = [successor_members, cold_members, gc_members]
-    return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1, "pads": pads,
-                     "members": members}
+    return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1, "pads": pads}
 
 
 MAPPED_PPA = 0x0123_4567
@@ -963,16 +960,12 @@ async def scan_chains_tails_and_sort_area(dut):
             assert field(slot, 43, 12) == 0
     assert seen == outcome["pads"], seen
 
-    # the mount root: a copy of the mounted root with one resume position per stream and root_seq left 0
+    # the mount root: a copy of the mounted root with root_seq left 0, and no resume position because
+    # every stream continues in place
     assert len(bench.root_requests) == 1, "one mount root request"
     staged = bench.root_requests[0][1]
     mounted_root = bytearray(root_slot(33, g, checkpoint, 0b0010))
     mounted_root[10:14] = bytes(4)
-    for stream, ((_, sb, wl), members) in enumerate(zip(outcome["resume"], outcome["members"])):
-        entries = position_entries(sb, wl, 0, True, members)
-        first = 22 + 3 * 8 * stream
-        for offset, value in enumerate(entries):
-            mounted_root[(first + offset) * ENTRY:(first + offset + 1) * ENTRY] = value.to_bytes(ENTRY, "little")
     mounted_root[94 * ENTRY:95 * ENTRY] = staging_fill[94 * ENTRY:95 * ENTRY]
     for entry in range(256):
         got = staged[entry * ENTRY:(entry + 1) * ENTRY]
@@ -1402,10 +1395,11 @@ async def fresh_superblock_for_full_stream(dut):
         for sb, (count, state, _) in states.items():
             if sb not in (0, 1, 3, 4, 5, 9, 11, 12, 13):
                 assert count == bitmap_count(g, expected_image, sb) and state == (SB_CLOSED if count else SB_FREE)
-        # the mount root records each fresh superblock at word line 0 with its good blocks
+        # the mount root records each fresh superblock at word line 0 with its good blocks, and nothing
+        # for the GC stream, which continues in place
         staged = bench.root_requests[0][1]
         for stream, position in ((0, (3, 0, 0, True, fresh_members)), (1, (4, 0, 0, True, EVERY_MEMBER)),
-                                 (2, (13, 1, 0, True, GC_MEMBERS))):
+                                 (2, (0, 0, 0, False, 0))):
             first = 22 + 24 * stream
             got = [int.from_bytes(staged[(first + k) * ENTRY:(first + k + 1) * ENTRY], "little") for k in range(3)]
             assert got == position_entries(*position), (stream, [hex(value) for value in got])
@@ -1469,13 +1463,39 @@ async def chains_from_resume_positions(dut):
     assert bench.resumes == [[(1, 6, 3), (1, 12, 1), (1, 13, 1)]], bench.resumes
     states = {sb: (state, protected) for sb, _, state, protected, _ in bench.rebuilt}
     assert states[6] == (SB_OPEN, 1) and states[11] == (SB_CLOSED, 1), states
-    # the mount root keeps both resume positions and adds the third
+    # the mount root keeps both resume positions and adds none, because the stream continues in place
     staged = bench.root_requests[0][1]
     for index, position in enumerate([(11, 5, 0, True, EVERY_MEMBER), (6, 0, 0, True, SIX_MEMBERS),
-                                      (6, 3, 0, True, SIX_MEMBERS)]):
+                                      (0, 0, 0, False, 0)]):
         first = 22 + 3 * index
         got = [int.from_bytes(staged[(first + k) * ENTRY:(first + k + 1) * ENTRY], "little") for k in range(3)]
         assert got == position_entries(*position), (index, [hex(value) for value in got])
+
+
+@cocotb.test(timeout_time=100000, timeout_unit="us")
+async def ninth_resume_position(dut):
+    bench = await start(dut)
+    checkpoint = scan_checkpoint()
+    checkpoint["streams"] = [(11, 3, 0, True, EVERY_MEMBER), (12, 0, 0, True, COLD_MEMBERS),
+                             (13, 0, 0, True, GC_MEMBERS)]
+    # Seven positions lie in the root position's chain and the eighth starts the chain of superblock 6,
+    # which the hot stream has written up to word line 5, so it needs a fresh superblock and a ninth
+    # position.
+    checkpoint["resume"] = {0: [(11, 4, 0, True, EVERY_MEMBER)] * 7 + [(6, 0, 0, True, SIX_MEMBERS)]}
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks", "map", "bitmap3"), table_states={})
+    journal = Journal(bench)
+    seq = iter(range(checkpoint["s0"], checkpoint["s0"] + 100))
+    journal.write(0, 11, EVERY_MEMBER, 3, 0, [map_record(next(seq), 1, 0, FIRST_PPA)])
+    for wl in range(6):
+        journal.write(0, 6, SIX_MEMBERS, wl, 0, [map_record(next(seq), 2 + wl, 0, FIRST_PPA + 1 + wl)])
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    assert "fail" in bench.events and bench.fail_cause == FATAL_ROOT_WRITE, (bench.events,
+                                                                             getattr(bench, "fail_cause", None))
+    assert not bench.root_requests, "mount root requested without a free resume position"
+    assert (0, 0b11, 3) in bench.erases, "the hot stream did not get fresh superblock 3"
 
 
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
@@ -1513,5 +1533,5 @@ def test_mount(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 18, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 19, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
