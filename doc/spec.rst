@@ -2694,7 +2694,8 @@ dropped records included, or at S0 if there was none, and the durable sequence s
 
 Mount sends the valid tracker one ``sb_report_t`` per superblock, in increasing superblock number,
 with the count, the state, the protected flag and zero generation and close epoch. The popcount
-covers the words of pages 0 to 3W-1 of the configured dies. The table counts and states are read
+covers the words of pages 0 to 3W-1 of the configured dies, one burst per page, and the bursts are
+issued back to back without waiting for their data. The table counts and states are read
 from the superblock table that the image loaded into scratch, one 16-byte word for each two
 superblocks. Mount then loads the sequence counter.
 

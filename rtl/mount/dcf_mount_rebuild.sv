@@ -62,6 +62,8 @@ module dcf_mount_rebuild
   logic                              error_r;
   logic           [        SB_W-1:0] sb_r;
   logic           [      PAGE_W-1:0] page_r;
+  logic           [      PAGE_W-1:0] returned_r;
+  logic                              issued_r;
   logic                              sent_r;
   logic           [     COUNT_W-1:0] count_r;
   logic                              quarantine_r;
@@ -170,7 +172,7 @@ module dcf_mount_rebuild
       o_dram_ar_valid = !sent_r && !sb_r[0];
       o_dram_ar.addr  = page_address(i_table_page) + AXI_ADDR_W'({sb_r[SB_W-1:1], 4'h0});
     end else if (state_r == REBUILD_PAGE) begin
-      o_dram_ar_valid = !sent_r;
+      o_dram_ar_valid = !issued_r;
       o_dram_ar.addr = page_address(i_bitmap_page) + (AXI_ADDR_W'(sb_r) << SB_BYTES_W) +
           (AXI_ADDR_W'(page_r) << PAGE_BYTES_W);
       o_dram_ar.len = AXI_LEN_W'(DIE_GROUPS - 1);
@@ -191,6 +193,8 @@ module dcf_mount_rebuild
       error_r <= 1'b0;
       sb_r <= '0;
       page_r <= '0;
+      returned_r <= '0;
+      issued_r <= 1'b0;
       sent_r <= 1'b0;
       count_r <= '0;
       quarantine_r <= 1'b0;
@@ -211,7 +215,7 @@ module dcf_mount_rebuild
       if (half_valid_r) begin
         count_r <= count_r + COUNT_W'(low_count_r) + COUNT_W'(high_count_r);
       end
-      if (o_dram_ar_valid && i_dram_ar_ready) begin
+      if (state_r == REBUILD_TABLE && o_dram_ar_valid && i_dram_ar_ready) begin
         sent_r <= 1'b1;
       end
       if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
@@ -234,6 +238,8 @@ module dcf_mount_rebuild
 
         REBUILD_TABLE: begin
           page_r <= '0;
+          returned_r <= '0;
+          issued_r <= 1'b0;
           if ((sent_r && i_dram_r_valid) || sb_r[0]) begin
             sent_r <= 1'b0;
             quarantine_r <= table_state == SB_QUARANTINE;
@@ -250,11 +256,15 @@ module dcf_mount_rebuild
           end
         end
 
+        // Page reads follow one another without waiting for data, which returns in order on one ID.
         REBUILD_PAGE: begin
-          if (sent_r && i_dram_r_valid && i_dram_r.last) begin
-            sent_r <= 1'b0;
-            page_r <= page_r + 1'b1;
-            if (page_r == LAST_PAGE) begin
+          if (o_dram_ar_valid && i_dram_ar_ready) begin
+            page_r   <= page_r + 1'b1;
+            issued_r <= page_r == LAST_PAGE;
+          end
+          if (i_dram_r_valid && i_dram_r.last) begin
+            returned_r <= returned_r + 1'b1;
+            if (returned_r == LAST_PAGE) begin
               state_r  <= REBUILD_SETTLE;
               settle_r <= '0;
             end

@@ -165,6 +165,8 @@ class Bench:
         self.cycle = 0
         self.reads = []
         self.dram_reads = []
+        self.reads_open = []
+        self.overlapped_bitmap_reads = 0
         self.pending = []
         self.events = []
         self.cursors = []
@@ -250,6 +252,7 @@ class Bench:
             if not int(dut.rst_n.value):
                 assert not int(dut.die_valid.value), "die command in reset"
                 assert not int(dut.axi_arvalid.value), "DRAM read in reset"
+                self.reads_open = []
                 accepted = True
                 continue
             if int(dut.die_valid.value):
@@ -262,6 +265,12 @@ class Bench:
                     f"read at {addr:#x} of {length} beats"
                 )
                 self.dram_reads.append((addr, length))
+                if self.is_bitmap(addr) and any(self.is_bitmap(older) for older in self.reads_open):
+                    self.overlapped_bitmap_reads += 1
+                self.reads_open.append(addr)
+            if int(dut.axi_rvalid.value) and int(dut.axi_rready.value) and int(dut.axi_rlast.value) and self.reads_open:
+                # one ID, so bursts complete in the order they were issued
+                self.reads_open.pop(0)
             if int(dut.mount_root_valid.value) and int(dut.mount_root_ready.value):
                 page = self.ram.mem.read(STAGING_PAGE * PAGE, PAGE)
                 self.root_requests.append((self.cycle, page))
@@ -295,6 +304,9 @@ class Bench:
                 value = int(dut.resume.value)
                 self.resumes.append([(field(value, 21 * s + 20, 21 * s + 20), field(value, 21 * s + 9, 21 * s),
                                       field(value, 21 * s + 19, 21 * s + 10)) for s in range(3)])
+
+    def is_bitmap(self, addr):
+        return BITMAP_PAGE * PAGE <= addr < BITMAP_PAGE * PAGE + self.g["NUM_SBS"] * 256 * 1024
 
     def take_command(self, ready_bits):
         dut = self.dut
@@ -923,6 +935,7 @@ async def scan_chains_tails_and_sort_area(dut):
     bitmap_reads = {(addr - BITMAP_PAGE * PAGE) // (256 * 1024) for addr, _ in bench.dram_reads
                     if BITMAP_PAGE * PAGE <= addr < BITMAP_PAGE * PAGE + g["NUM_SBS"] * 256 * 1024}
     assert bitmap_reads == recounted, f"bitmaps of {sorted(bitmap_reads)} read, {sorted(recounted)} expected"
+    assert bench.overlapped_bitmap_reads, "each bitmap page read waited for the one before"
     states = []
     for sb in range(g["NUM_SBS"]):
         count = bitmap_count(g, expected_image, sb)
