@@ -183,8 +183,8 @@ module dcf_mount_rebuild
   assign table_record = sb_r[0] ? odd_record_r : i_dram_r.data[TABLE_STATE_LSB+:TABLE_USED_W];
   assign table_state = sb_state_e'(table_record[2:0]);
 
-  // Only replay and a GC walk change a bitmap after the image's table was written, so every other
-  // superblock keeps the count that the table holds for it.
+  // Replay repeats every bitmap change made after the image's table was written, except the orphan
+  // clears of a walk, so every other superblock keeps the count that the table holds for it.
   assign recount = i_touched[sb_r] || table_state == SB_COLLECTING;
 
   always_ff @(posedge i_clk) begin

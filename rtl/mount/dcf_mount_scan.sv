@@ -513,9 +513,8 @@ module dcf_mount_scan
           end
         end
 
-        // each stream's chain from the root's position, once for control records and once in full
-        // The chain from the root's position comes first, then one from each resume position that no
-        // earlier chain reached.
+        // Each stream's chains are scanned once for control records and once in full, first the one
+        // from the root's position, then one from each resume position that no earlier chain reached.
         SCAN_STREAM: begin
           position_r <= '0;
           position_beat_r <= '0;
