@@ -9,9 +9,19 @@ REPO = Path(__file__).resolve().parents[2]
 TOP_FILE_LIST = REPO / "rtl" / "top.f"
 SHELL = REPO / "dv" / "top" / "dcf_tb_top.sv"
 WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
+UNIT_SHELLS = REPO / "dv" / "unit"
 
 # compile jobs per build, so that two geometries building side by side under pytest -n 2 take four cores
 BUILD_JOBS = 2
+
+# -O1 compiles the whole design several times faster than the default -Os
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1"]
+
+
+def list_files(name):
+    """The files of rtl/<name>, skipping blank and comment lines."""
+    lines = (REPO / "rtl" / name).read_text().splitlines()
+    return [REPO / line.strip() for line in lines if line.strip() and not line.strip().startswith("//")]
 
 
 def top_sources(file_list=TOP_FILE_LIST):
@@ -67,8 +77,7 @@ def build_top(geometry):
             sources=files,
             hdl_toplevel="dcf_tb_top",
             parameters=parameters,
-            # -O1 compiles the whole design several times faster than the default -Os
-            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1"],
+            build_args=BUILD_ARGS,
             build_dir=build_dir,
         )
     return runner, build_dir, parameters
@@ -100,3 +109,43 @@ def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), extra_en
         elif num_failed:
             failures.append(f"{num_failed} of {num_tests} cocotb tests failed for {run_name} seed {seed}")
     assert not failures, "; ".join(failures)
+
+
+def run_unit(top, test_module, build_name, lists=(), extra=(), parameters=None, seed=1, extra_env=None,
+             testcase=None, expected=None):
+    """Builds top from the package, the common RTL, the given file lists and extra files (absolute or
+    relative to the repository) under build/<build_name>, and runs test_module on it.
+
+    expected is the number of cocotb tests that must run; without it at least one must.
+    """
+    sources = [VerilatorControlFile(WAIVERS), REPO / "rtl" / "dcf_pkg.sv"]
+    for name in ("common.f", *lists):
+        sources += list_files(name)
+    sources += [REPO / path for path in extra]
+    build_dir = REPO / "build" / build_name
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=[UNIT_SHELLS],
+        hdl_toplevel=top,
+        parameters=parameters or {},
+        build_args=BUILD_ARGS,
+        build_dir=build_dir,
+    )
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=top,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=extra_env or {},
+    )
+    num_tests, num_failed = get_results(results)
+    if expected is None:
+        assert num_tests > 0, f"no cocotb test ran for {build_name}"
+    else:
+        assert num_tests == expected, f"{num_tests} cocotb tests ran for {build_name}, expected {expected}"
+    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {build_name}"

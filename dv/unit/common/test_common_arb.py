@@ -5,7 +5,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common_sim import run
+from tb.runner import run_unit
 
 
 class RoundRobin:
@@ -121,9 +121,9 @@ async def reset_under_traffic(dut):
 
 @pytest.mark.parametrize("size", [1, 4, 5, 16])
 def test_rr_arb(size):
-    run(
+    run_unit(
         top="dcf_rr_arb",
         test_module="test_common_arb",
-        build_name=f"rr_arb_{size}",
+        build_name=f"unit_common/rr_arb_{size}",
         parameters={"N": size},
     )

@@ -6,7 +6,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common_sim import run
+from tb.runner import run_unit
 
 
 class Producer:
@@ -110,9 +110,9 @@ async def reset_under_traffic(dut):
 
 @pytest.mark.parametrize("depth,width", [(4, 16), (5, 8), (1, 12), (16, 33)])
 def test_fifo(depth, width):
-    run(
+    run_unit(
         top="dcf_fifo",
         test_module="test_common_fifo",
-        build_name=f"fifo_{depth}x{width}",
+        build_name=f"unit_common/fifo_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
     )

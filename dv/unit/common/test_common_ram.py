@@ -5,7 +5,7 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from common_sim import run
+from tb.runner import run_unit
 
 CYCLES = 4000
 
@@ -197,10 +197,10 @@ R1W_SHAPES = [(64, 64), (20, 46)]
 
 @pytest.mark.parametrize("depth,width", SP_SHAPES)
 def test_ram_sp(depth, width):
-    run(
+    run_unit(
         top="dcf_ram_sp",
         test_module="test_common_ram",
-        build_name=f"ram_sp_{depth}x{width}",
+        build_name=f"unit_common/ram_sp_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
         testcase=["sp_random_access", "sp_write_in_reset"],
     )
@@ -208,10 +208,10 @@ def test_ram_sp(depth, width):
 
 @pytest.mark.parametrize("depth,width", R1W_SHAPES)
 def test_ram_1r1w(depth, width):
-    run(
+    run_unit(
         top="dcf_ram_1r1w",
         test_module="test_common_ram",
-        build_name=f"ram_1r1w_{depth}x{width}",
+        build_name=f"unit_common/ram_1r1w_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
         testcase=["r1w_random_access", "r1w_write_in_reset"],
     )

@@ -1,7 +1,7 @@
 import cocotb
 import pytest
 
-from common_sim import run
+from tb.runner import run_unit
 from test_common_fifo import run_traffic
 
 
@@ -31,9 +31,9 @@ async def reset_under_traffic(dut):
 
 @pytest.mark.parametrize("depth,width", [(2, 8), (5, 12), (16, 33), (64, 72)])
 def test_ram_fifo(depth, width):
-    run(
+    run_unit(
         top="dcf_ram_fifo",
         test_module="test_common_ram_fifo",
-        build_name=f"ram_fifo_{depth}x{width}",
+        build_name=f"unit_common/ram_fifo_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
     )

@@ -5,7 +5,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import Timer
 
-from common_sim import run
+from tb.runner import run_unit
 
 DATA_BITS = 32
 CHECK_BITS = 7
@@ -94,9 +94,9 @@ async def every_double_error(dut):
 
 def test_secded():
     here = Path(__file__).resolve().parent
-    run(
+    run_unit(
         top="tb_dcf_secded",
         test_module="test_common_secded",
-        build_name="secded",
-        extra_sources=[here / "tb_dcf_secded.sv"],
+        build_name="unit_common/secded",
+        extra=[here / "tb_dcf_secded.sv"],
     )

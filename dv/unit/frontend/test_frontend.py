@@ -1,13 +1,9 @@
-from pathlib import Path
-
 import cocotb
-from cocotb_tools.runner import get_results, get_runner
 
 from frontend_env import (DUPLICATE_TAG, FLUSH, LBA_RANGE, NOT_READY, READ, TRIM, WRITE,
                           ZERO_LENGTH, Knobs, start)
+from tb.runner import run_unit
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_DIR = REPO / "build" / "unit_frontend"
 NUM_LBAS = 1000
 
 
@@ -316,31 +312,5 @@ async def stalled_retain_holds_result(dut):
 
 
 def test_frontend():
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for name in ("common.f", "frontend.f"):
-        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines()
-                    if line.strip() and not line.startswith("//")]
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="dcf_cmd_frontend",
-        parameters={"NUM_LBAS": NUM_LBAS},
-        # -O1 compiles the 256-entry tables several times faster than the default -Os
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1",
-                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
-        build_dir=BUILD_DIR,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_frontend",
-        hdl_toplevel="dcf_cmd_frontend",
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR,
-        seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-    )
-
-    # a run that collected no test must not pass
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 12, f"expected 12 cocotb tests, {num_tests} ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    run_unit("dcf_cmd_frontend", "test_frontend", "unit_frontend", ["frontend.f"], parameters={"NUM_LBAS": NUM_LBAS},
+             expected=12)

@@ -7,7 +7,6 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
-from cocotb_tools.runner import get_results, get_runner
 
 from victim_model import (
     BUCKETS,
@@ -25,9 +24,8 @@ from victim_model import (
     capacity,
     threshold,
 )
+from tb.runner import run_unit
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_ROOT = REPO / "build" / "unit_gc"
 
 OP_COUNT, OP_STATE, OP_CLOSE, OP_PROTECT, OP_UNPROTECT, OP_OPEN = 1, 2, 3, 4, 5, 6
 LATENCY = 4
@@ -630,40 +628,9 @@ async def reset_in_traffic(dut):
 
 
 def run(name, parameters):
-    build_dir = BUILD_ROOT / name
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for list_name in ("common.f", "gc.f"):
-        lines = (REPO / "rtl" / list_name).read_text().splitlines()
-        sources += [REPO / line.strip() for line in lines if line.strip()]
-    sources.append(Path(__file__).with_name("tb_victim_select.sv"))
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_victim_select",
-        parameters=parameters,
-        build_args=[
-            "--assert",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            str(REPO / "rtl" / "lint" / "verilator.vlt"),
-        ],
-        build_dir=build_dir,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_victim_select",
-        hdl_toplevel="tb_victim_select",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        extra_env={"VICTIM_GEOMETRY": json.dumps(parameters)},
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+5"],
-        seed=5,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 9, f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    shell = Path(__file__).with_name("tb_victim_select.sv")
+    run_unit("tb_victim_select", "test_victim_select", f"unit_gc/{name}", ["gc.f"], [shell], parameters, seed=5,
+             extra_env={"VICTIM_GEOMETRY": json.dumps(parameters)}, expected=9)
 
 
 def test_victim_select_reduced():

@@ -3,14 +3,12 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
-from cocotb_tools.runner import get_results, get_runner
 from cocotbext.axi import AxiResp
 
 from map_env import (CAS, CLIENTS, LINE_ENTRIES, LOOKUP, POISON, PPA_MASK, TRIM, UPDATE, WAYS, Harness,
                      lba_of, line_in_set)
+from tb.runner import run_unit
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_DIR = REPO / "build" / "unit_map"
 SEED = 11
 
 
@@ -614,37 +612,9 @@ async def test_random_traffic_long_stalls(dut):
     assert int(dut.seq_next.value) == harness.next_seq
 
 
-def pytest_sources():
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for name in ("common.f", "map.f"):
-        lines = (REPO / "rtl" / name).read_text().splitlines()
-        sources += [REPO / line.strip() for line in lines if line.strip()]
-    sources.append(Path(__file__).with_name("tb_map_cache.sv"))
-    return sources
-
-
 def test_map_cache():
-    runner = get_runner("verilator")
-    runner.build(
-        sources=pytest_sources(),
-        hdl_toplevel="tb_map_cache",
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
-        build_dir=BUILD_DIR,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_map_cache",
-        hdl_toplevel="tb_map_cache",
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR,
-        test_args=[],
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-        seed=SEED,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == EXPECTED_TESTS, f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    shell = Path(__file__).with_name("tb_map_cache.sv")
+    run_unit("tb_map_cache", "test_map_cache", "unit_map", ["map.f"], [shell], seed=SEED, expected=EXPECTED_TESTS)
 
 
 EXPECTED_TESTS = 19

@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from port_sim import run
+from tb.runner import run_unit
 
 CLIENTS = 7
 NUM_DIES = 8
@@ -672,10 +672,12 @@ async def statistics_across_reset(dut):
 
 
 def test_die_port():
-    run(
+    run_unit(
         "dcf_die_port",
         "test_die_port",
-        "die_port",
-        {"NUM_DIES": NUM_DIES},
-        expected_tests=9,
+        "unit_port/die_port",
+        lists=["port.f"],
+        parameters={"NUM_DIES": NUM_DIES},
+        seed=3,
+        expected=9,
     )

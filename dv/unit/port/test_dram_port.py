@@ -1,6 +1,7 @@
 import itertools
 import random
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -8,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
 
-from port_sim import run
+from tb.runner import run_unit
 
 PORTS = 8
 CMD_W = 47
@@ -432,10 +433,14 @@ async def error_responses_reported(dut):
         )
 
 
+SHELL = Path(__file__).with_name("tb_dram_port.sv")
+
+
 def test_dram_port():
-    run("tb_dram_port", "test_dram_port", "dram_port", {}, expected_tests=5, extra=("tb_dram_port.sv",))
+    run_unit("tb_dram_port", "test_dram_port", "unit_port/dram_port", ["port.f"], [SHELL], seed=3, expected=5)
 
 
 def test_dram_port_small_tables():
     parameters = {"READS_TRACKED": 4, "WRITES_TRACKED": 3}
-    run("tb_dram_port", "test_dram_port", "dram_port_small", parameters, expected_tests=5, extra=("tb_dram_port.sv",))
+    run_unit("tb_dram_port", "test_dram_port", "unit_port/dram_port_small", ["port.f"], [SHELL], parameters, seed=3,
+             expected=5)

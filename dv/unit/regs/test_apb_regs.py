@@ -8,11 +8,11 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
-from cocotb_tools.runner import get_results, get_runner
 from cocotbext.apb import ApbBus, ApbMaster
 
+from tb.runner import run_unit
+
 REPO = Path(__file__).resolve().parents[3]
-BUILD_DIR = REPO / "build" / "unit_regs"
 SEED = 11
 HEADER = REPO / "include" / "dcf_regs.h"
 
@@ -1075,43 +1075,15 @@ async def interrupts(dut):
 
 
 def test_apb_regs():
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for name in ("common.f", "regs.f"):
-        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines() if line.strip()]
-    sources.append(Path(__file__).with_name("tb_apb_regs.sv"))
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_apb_regs",
-        parameters={
-            "NUM_DIES": NUM_DIES,
-            "NUM_PLANES": NUM_PLANES,
-            "NUM_SBS": NUM_SBS,
-            "NUM_WLS": NUM_WLS,
-            "NUM_LBAS": NUM_LBAS,
-        },
-        build_args=[
-            "--assert",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            str(REPO / "rtl" / "lint" / "verilator.vlt"),
-        ],
-        build_dir=BUILD_DIR,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_apb_regs",
-        hdl_toplevel="tb_apb_regs",
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-        seed=SEED,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 11, f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    parameters = {
+        "NUM_DIES": NUM_DIES,
+        "NUM_PLANES": NUM_PLANES,
+        "NUM_SBS": NUM_SBS,
+        "NUM_WLS": NUM_WLS,
+        "NUM_LBAS": NUM_LBAS,
+    }
+    shell = Path(__file__).with_name("tb_apb_regs.sv")
+    run_unit("tb_apb_regs", "test_apb_regs", "unit_regs", ["regs.f"], [shell], parameters, seed=SEED, expected=11)
 
 
 def test_header_current(tmp_path):
