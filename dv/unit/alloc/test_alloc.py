@@ -1,14 +1,10 @@
-from pathlib import Path
-
 import cocotb
 import pytest
-from cocotb_tools.runner import get_results, get_runner
 
 import alloc_model as m
 from alloc_env import Config, start
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_ROOT = REPO / "build" / "unit_alloc"
+from tb.runner import run_unit
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -371,31 +367,5 @@ GEOMETRIES = {
 
 @pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
 def test_write_alloc(geometry):
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for name in ("common.f", "alloc.f"):
-        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines()
-                    if line.strip()]
-    build_dir = BUILD_ROOT / geometry
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="dcf_write_alloc",
-        parameters=GEOMETRIES[geometry],
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
-        build_dir=build_dir,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_alloc",
-        hdl_toplevel="dcf_write_alloc",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-    )
-
-    # a run that collected no test must not pass
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 18, f"expected 18 cocotb tests, ran {num_tests}"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    run_unit("dcf_write_alloc", "test_alloc", f"unit_alloc/{geometry}", ["alloc.f"], parameters=GEOMETRIES[geometry],
+             expected=18)

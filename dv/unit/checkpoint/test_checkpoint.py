@@ -6,12 +6,10 @@ import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
-from cocotb_tools.runner import get_results, get_runner
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_ROOT = REPO / "build" / "unit_checkpoint"
+from tb.runner import run_unit
 SEED = 11
 
 # one image superblock at full membership in "wide", three in "narrow"
@@ -858,37 +856,6 @@ async def triggers(dut):
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_checkpoint(name):
     parameters = GEOMETRIES[name]
-    build_dir = BUILD_ROOT / name
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for list_name in ("common.f", "port.f", "checkpoint.f"):
-        lines = (REPO / "rtl" / list_name).read_text().splitlines()
-        sources += [REPO / line.strip() for line in lines if line.strip()]
-    sources.append(Path(__file__).with_name("tb_checkpoint.sv"))
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_checkpoint",
-        parameters=parameters,
-        build_args=[
-            "--assert",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            str(REPO / "rtl" / "lint" / "verilator.vlt"),
-        ],
-        build_dir=build_dir,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_checkpoint",
-        hdl_toplevel="tb_checkpoint",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        extra_env={key: str(value) for key, value in parameters.items()},
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-        seed=SEED,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 9, f"{num_tests} cocotb tests ran for {name}"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
+    shell = Path(__file__).with_name("tb_checkpoint.sv")
+    run_unit("tb_checkpoint", "test_checkpoint", f"unit_checkpoint/{name}", ["port.f", "checkpoint.f"], [shell],
+             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=9)

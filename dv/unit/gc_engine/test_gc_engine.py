@@ -6,7 +6,6 @@ from pathlib import Path
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly
-from cocotb_tools.runner import get_results, get_runner
 
 from gc_env import BBT_PAGE, BITMAP_PAGE, POISON, Bench
 from gc_model import (
@@ -28,8 +27,7 @@ from gc_model import (
     ppa_fields,
 )
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_ROOT = REPO / "build" / "unit_gc_engine"
+from tb.runner import run_unit
 
 REDUCED = {"NUM_DIES": 12, "NUM_PLANES": 2, "NUM_SBS": 32, "NUM_WLS": 3, "NUM_LBAS": 6000}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4, "NUM_SBS": 1024, "NUM_WLS": 682, "NUM_LBAS": 1_875_000_000}
@@ -438,41 +436,9 @@ async def full_size_walk(dut):
 
 
 def run(name, parameters, tests):
-    build_dir = BUILD_ROOT / name
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for list_name in ("common.f", "gc.f"):
-        lines = (REPO / "rtl" / list_name).read_text().splitlines()
-        sources += [REPO / line.strip() for line in lines if line.strip()]
-    sources.append(Path(__file__).with_name("tb_gc_engine.sv"))
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_gc_engine",
-        parameters=parameters,
-        build_args=[
-            "--assert",
-            "--x-assign",
-            "unique",
-            "--x-initial",
-            "unique",
-            str(REPO / "rtl" / "lint" / "verilator.vlt"),
-        ],
-        build_dir=build_dir,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_gc_engine",
-        hdl_toplevel="tb_gc_engine",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        testcase=tests,
-        extra_env={"GC_GEOMETRY": json.dumps(parameters)},
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        seed=7,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == len(tests), f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    shell = Path(__file__).with_name("tb_gc_engine.sv")
+    run_unit("tb_gc_engine", "test_gc_engine", f"unit_gc_engine/{name}", ["gc.f"], [shell], parameters, seed=7,
+             extra_env={"GC_GEOMETRY": json.dumps(parameters)}, testcase=tests, expected=len(tests))
 
 
 def test_gc_engine_reduced():

@@ -1,10 +1,7 @@
 import json
 import os
-from pathlib import Path
-
 import cocotb
 from cocotb.clock import Clock
-from cocotb_tools.runner import get_results, get_runner
 
 from health_env import BBT_BASE, COUNT_BASE, POISON_CREDITS, SUMMARY_ADDRESS, UNIT_FRONTEND, Bench, summary_slot
 from health_model import (
@@ -28,8 +25,7 @@ from health_model import (
     summary_positions,
 )
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_ROOT = REPO / "build" / "unit_health"
+from tb.runner import run_unit
 
 REDUCED = {"NUM_DIES": 8, "NUM_PLANES": 2}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4}
@@ -524,34 +520,8 @@ async def reset_in_traffic(dut):
 
 
 def run(name, parameters, tests):
-    build_dir = BUILD_ROOT / name
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for list_name in ("common.f", "health.f"):
-        lines = (REPO / "rtl" / list_name).read_text().splitlines()
-        sources += [REPO / line.strip() for line in lines if line.strip()]
-    runner.build(
-        sources=sources,
-        hdl_toplevel="dcf_health",
-        parameters=parameters,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    str(REPO / "rtl" / "lint" / "verilator.vlt")],
-        build_dir=build_dir,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_health",
-        hdl_toplevel="dcf_health",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        testcase=tests,
-        extra_env={"HEALTH_GEOMETRY": json.dumps(parameters)},
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+5"],
-        seed=5,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == len(tests), f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    run_unit("dcf_health", "test_health", f"unit_health/{name}", ["health.f"], parameters=parameters, seed=5,
+             extra_env={"HEALTH_GEOMETRY": json.dumps(parameters)}, testcase=tests, expected=len(tests))
 
 
 def test_health_reduced():

@@ -1,13 +1,11 @@
 from pathlib import Path
 
 import cocotb
-from cocotb_tools.runner import get_results, get_runner
 
 from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, older,
                          record_seq, start)
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_DIR = REPO / "build" / "unit_journal"
+from tb.runner import run_unit
 
 
 async def wait_for(env, condition, limit, what):
@@ -226,28 +224,6 @@ async def reset_in_traffic(dut):
 
 
 def test_journal():
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for name in ("common.f", "journal.f"):
-        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines() if line.strip()]
-    sources += [REPO / "rtl" / "port" / "dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_journal",
-        parameters={"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", str(REPO / "rtl" / "lint" / "verilator.vlt")],
-        build_dir=BUILD_DIR,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_journal",
-        hdl_toplevel="tb_journal",
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR,
-        test_args=[],
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        seed=7,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    extra = ["rtl/port/dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
+    parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS}
+    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=8)

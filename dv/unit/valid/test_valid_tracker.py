@@ -5,12 +5,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
-from cocotb_tools.runner import get_results, get_runner
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
 
-REPO = Path(__file__).resolve().parents[3]
-BUILD_DIR = REPO / "build" / "unit_valid"
+from tb.runner import run_unit
 
 NUM_DIES = 4
 NUM_PLANES = 4
@@ -1485,28 +1483,6 @@ async def gate_random(dut):
 
 
 def test_valid_tracker():
-    runner = get_runner("verilator")
-    sources = [REPO / "rtl" / "dcf_pkg.sv"]
-    for name in ("common.f", "valid.f"):
-        sources += [REPO / line.strip() for line in (REPO / "rtl" / name).read_text().splitlines() if line.strip()]
-    sources.append(Path(__file__).with_name("tb_valid_tracker.sv"))
-    runner.build(
-        sources=sources,
-        hdl_toplevel="tb_valid_tracker",
-        parameters={"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", str(REPO / "rtl" / "lint" / "verilator.vlt")],
-        build_dir=BUILD_DIR,
-        always=True,
-    )
-    results = runner.test(
-        test_module="test_valid_tracker",
-        hdl_toplevel="tb_valid_tracker",
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR,
-        test_args=[],
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        seed=7,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests == 12, f"{num_tests} cocotb tests ran"
-    assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
+    parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS}
+    shell = Path(__file__).with_name("tb_valid_tracker.sv")
+    run_unit("tb_valid_tracker", "test_valid_tracker", "unit_valid", ["valid.f"], [shell], parameters, seed=7, expected=12)
