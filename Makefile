@@ -3,7 +3,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-PYTEST_FLAGS ?= -q -n $(JOBS)
+# the durations of the longest tests are printed, for the costs in dv/conftest.py
+PYTEST_FLAGS ?= -q -n $(JOBS) --durations=40
 RUMUR ?= rumur
 CC := cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
@@ -80,8 +81,12 @@ lint-package.%:
 	$(VERILATOR) --lint-only --quiet -Wall $(VERILATOR_WAIVERS) rtl/$*.sv
 	$(SLANG) -q -f $(SLANG_WAIVERS) -f $(SLANG_PKG_WAIVERS) rtl/$*.sv
 
+# The longest tests run first (dv/conftest.py), and the workers that take them wait for the builds
+# of the full-size and write-amplification top levels, so those builds get more compile jobs.
+TOP_BUILD_JOBS ?= 4
+
 test:
-	$(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+	DCF_TOP_BUILD_JOBS=$(TOP_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
 
 elab:
 	@$(PARALLEL) $(addprefix elab.,$(BUILDS))

@@ -41,11 +41,36 @@ Deviations
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
    * - CI takes well over the thirty minutes aimed at.
-     - The top level builds at four geometries (reduced, map-cache, write-amplification and full
-       size, about 4 to 7 minutes each), the full-size read-rate runs take 5 to 15 minutes each,
-       and the write-amplification run alone takes more than 15 minutes. No compile cache is used.
-       On an 8-core machine ``make test`` took 60 minutes and ``.ci/run`` took 84 minutes in
-       all, its mutant step included.
+     - On an 8-core machine ``make test`` took 60 minutes and ``.ci/run`` took 84 minutes in all,
+       its mutant step included. Simulation dominates, and the top level most of all. A
+       reduced-geometry case of ``test_top_basic`` runs about 50,000 cycles in 61 s of processor
+       time, about half of it in the testbench's Python (the per-cycle signal exchange leads) and
+       half in the model, and there are 80 top-level cases. The write-amplification run alone takes
+       16 to 28 minutes and the full-size read-rate runs 5 to 15 minutes each, so the
+       write-amplification run with its build sets a floor of about 20 to 30 minutes. No two of the
+       four top-level geometries can share a build: the map-error cases need 65,536 LBAs so that a
+       cache set holds more lines than ways, more than the reduced geometry's 18,432 slots, and the
+       write-amplification and full sizes are the test plan's.
+
+       A top-level build (reduced geometry, 28 MB of C++ in 45 files) takes 28 s in Verilator and
+       286 s of compiler time at -O1, and 263 s with the start-up code at -O0 as now. At -O0
+       throughout it takes 139 s, but the basic case then simulates in 329 s of processor time
+       instead of 61 s. Every build also compiled Verilator's run-time library (32 s, against 2 s
+       for the design of the round-robin arbiter). It is now compiled once and copied, and a small
+       unit test takes 15 s instead of 65 s. Under pytest -n 2, builds included, the longest unit
+       tests took 800 s per geometry (write allocator), 580 s (front end), 467 s (mount), 346 s
+       (victim selection at full size) and 327 s (map cache), and the 18 tests of the common RTL
+       took 22 to 28 s each instead of 100 to 160 s. The lint, elaboration and formal steps take 85
+       s, 190 s and 85 s of processor time. Each of the 54 mutants runs a unit test file, 7 of them
+       the write allocator's. Tests and mutants now start longest first. These figures were taken
+       on the shared build machine at a load average of about 35, where a wall time is two to four
+       times that of a quiet machine, and the whole CI run was not repeated.
+
+       The 25 checkpoint and cut cases that now stop after format or at their first mount will take
+       longer once they pass. Each runs up to 20,000 cycles of traffic per cut or checkpoint and
+       then a mount with a read-back check. At the basic case's 800 cycles per second of processor
+       time, 50,000 to 200,000 cycles each would add 25 to 100 minutes of processor time, or about
+       3 to 12 minutes of CI on 8 cores.
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.

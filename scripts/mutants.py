@@ -24,6 +24,21 @@ NOTICE = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mut
           "# a test, listed in the known issues; it is reported but does not fail the run.\n")
 MAX_WAIVED = 2
 
+# wall minutes of the longer unit test files on a loaded 8-core machine, every geometry included
+TEST_MINUTES = {
+    "dv/unit/alloc/test_alloc.py": 27,
+    "dv/unit/gc/test_victim_select.py": 11,
+    "dv/unit/frontend/test_frontend.py": 10,
+    "dv/unit/mount/test_mount.py": 8,
+    "dv/unit/checkpoint/test_checkpoint.py": 6,
+    "dv/unit/gc_engine/test_gc_engine.py": 6,
+    "dv/unit/map/test_map_cache.py": 6,
+    "dv/unit/health/test_health.py": 5,
+    "dv/unit/mount/test_format.py": 5,
+    "dv/unit/valid/test_valid_tracker.py": 3,
+    "dv/unit/journal/test_journal.py": 3,
+}
+
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
     ("eq", r" == ", " != "),
@@ -153,7 +168,8 @@ def run_one(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    env = dict(os.environ, DCF_MUTANT=row["id"])
+    # every copy shares the Verilator run-time objects of this tree, which no mutant changes
+    env = dict(os.environ, DCF_MUTANT=row["id"], DCF_RUNTIME_CACHE=str(ROOT / "build" / "verilator_runtime"))
 
     # the run gets its own process group, so a time-out also stops the simulator that pytest started
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-s", "-p", "no:cacheprovider", row["test"]]
@@ -193,8 +209,11 @@ def run(args):
         sys.exit(f"{len(waived)} mutants waived, at most {MAX_WAIVED} allowed")
     WORK.mkdir(parents=True, exist_ok=True)
     failures = 0
+
+    # longest tests first, so that no long run starts last
+    order = sorted(rows, key=lambda row: -TEST_MINUTES.get(row["test"], 1))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, seconds in pool.map(timed, rows):
+        for row, outcome, seconds in pool.map(timed, order):
             verdict = outcome
             if outcome == "survived" and row["waiver"]:
                 verdict = "survived, waived"
@@ -218,7 +237,7 @@ def main():
                          help="TEST, or PATTERN=TEST for files whose path contains PATTERN")
     drawing.add_argument("--seed", type=int, default=1)
     running = commands.add_parser("run")
-    running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    running.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     running.add_argument("--unit", action="append")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)

@@ -1,9 +1,14 @@
 import fcntl
+import hashlib
+import os
 import re
+import shutil
+import subprocess
+import tempfile
 from pathlib import Path
 
 import cocotb_tools.runner
-from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
+from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results
 
 REPO = Path(__file__).resolve().parents[2]
 TOP_FILE_LIST = REPO / "rtl" / "top.f"
@@ -11,11 +16,57 @@ SHELL = REPO / "dv" / "top" / "dcf_tb_top.sv"
 WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
 UNIT_SHELLS = REPO / "dv" / "unit"
 
-# compile jobs per build, so that two geometries building side by side under pytest -n 2 take four cores
+# compile jobs per build, so that two geometries building side by side under pytest -n 2 take four
+# cores; make test raises it for the top level, whose first tests wait for the builds
 BUILD_JOBS = 2
+TOP_BUILD_JOBS = int(os.environ.get("DCF_TOP_BUILD_JOBS", BUILD_JOBS))
 
-# -O1 compiles the whole design several times faster than the default -Os
-BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", "-O1"]
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+
+# The model is compiled at -O1, in less than half the time of Verilator's default -Os. Code that
+# runs only at start-up (constructors, VPI tables, initial blocks) is compiled at -O0, in less than
+# half the time of -O1. The model itself at -O0 simulates five times slower.
+OPTIMIZATION = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Every build compiles the same Verilator run-time library, about 30 s of compiler time, which is
+# most of a small unit's build. The objects are kept once per Verilator version and settings, and
+# a build that finds them copies them in and tells make not to remake them.
+RUNTIME_OBJECTS = ["verilated.o", "verilated_vpi.o", "verilated_threads.o", "verilated_dpi.o"]
+RUNTIME_CACHE = Path(os.environ.get("DCF_RUNTIME_CACHE", REPO / "build" / "verilator_runtime"))
+
+
+class Simulator(Verilator):
+    def _runtime_dir(self):
+        version = subprocess.run([self.executable, "--version"], capture_output=True, text=True).stdout
+        settings = repr((version, OPTIMIZATION, self.waves, [arg.value for arg in self._build_args]))
+        return RUNTIME_CACHE / hashlib.sha1(settings.encode()).hexdigest()[:16]
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        cached = self._runtime_dir()
+        kept = []
+        if all((cached / name).exists() for name in RUNTIME_OBJECTS):
+            for name in RUNTIME_OBJECTS:
+                shutil.copyfile(cached / name, self.build_dir / name)
+                kept += ["-o", name]
+        return [verilate, make + OPTIMIZATION + kept]
+
+    def build(self, *args, **kwargs):
+        super().build(*args, **kwargs)
+        cached = self._runtime_dir()
+        if cached.exists() or not all((self.build_dir / name).exists() for name in RUNTIME_OBJECTS):
+            return
+
+        # copied under a private name and renamed, so that builds running side by side never see
+        # a partial set
+        RUNTIME_CACHE.mkdir(parents=True, exist_ok=True)
+        staging = Path(tempfile.mkdtemp(dir=RUNTIME_CACHE))
+        for name in RUNTIME_OBJECTS:
+            shutil.copyfile(self.build_dir / name, staging / name)
+        try:
+            staging.rename(cached)
+        except OSError:
+            shutil.rmtree(staging, ignore_errors=True)
 
 
 def list_files(name):
@@ -66,8 +117,8 @@ def build_top(geometry):
     shape = "_".join(str(value) for value in parameters.values())
     build_dir = REPO / "build" / f"top_v2_{shape}"
     build_dir.mkdir(parents=True, exist_ok=True)
-    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    runner = get_runner("verilator")
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = TOP_BUILD_JOBS
+    runner = Simulator()
 
     # pytest workers share one build per geometry, so the build is serialized and later ones find it
     # current; builds of different geometries lock different files and run side by side
@@ -124,7 +175,7 @@ def run_unit(top, test_module, build_name, lists=(), extra=(), parameters=None, 
     sources += [REPO / path for path in extra]
     build_dir = REPO / "build" / build_name
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
-    runner = get_runner("verilator")
+    runner = Simulator()
     runner.build(
         sources=sources,
         includes=[UNIT_SHELLS],
