@@ -159,11 +159,35 @@ input and output delays of the SDC, which is stricter than what the unit sees in
      - ``i_aw_valid[1]`` to ``o_aw_ready[2]``, 9 levels
 
 Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
-the 1,200 ps that the input and output delays leave.
+the 1,200 ps that the input and output delays leave. The DRAM port's figures predate its error
+reports (id and burst address of every error response), which have since been added, and the
+port has not been synthesized again.
 
-The other units have no figures. The run of ``dcf_cmd_frontend`` was stopped after 13 minutes,
-before technology mapping, and the runs of ``dcf_write_alloc`` and ``dcf_journal`` were stopped in
-ABC to keep to the time available. ``dcf_health`` was not run.
+The other units have no figures. Their runs were limited to 40 minutes each, on a build machine
+at a load average of about 35, where one Yosys process had a quarter to a half of a core.
+
+.. list-table:: Unit runs stopped at the limit
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - state when stopped
+   * - ``dcf_write_alloc``
+     - Technology mapping (ABC) began within 19 minutes. ABC had mapped the holding table
+       (``dcf_holding``, about 10 minutes of the run) and the six flop arrays of the stream
+       tables, and was on the first stream (``dcf_stream``).
+   * - ``dcf_cmd_frontend``
+     - Technology mapping began only after 34 minutes, 13.9 minutes of processor time, with
+       Yosys at 2.6 GB against 0.7 GB for the write allocator. ABC began with the conflict check
+       (``dcf_cmd_conflict``) and had not finished it after 8 minutes. An earlier run had been
+       stopped after 13 minutes, before technology mapping.
+
+The logs give no time per pass, so the step that holds up the front end before mapping is not
+known. Its large parts are the conflict check, which compares a command's range with all 256
+table entries and the retiring command's range with all of them again (1,024 compares of 31-bit
+LBAs), and the flop tables: the 256-entry command table and the read tracker's 256 PPAs, whose
+die fields are all read in every cycle. The holding table of the write allocator keeps its 96
+entries in flops and searches them in parallel.
 
 The full-size ``dcf_top`` has no figures either. Its run (``make synth``, units kept as modules)
 passed the memory check, and the RAM wrappers placed 138 macros in the elaborated design (20 of
