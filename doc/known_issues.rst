@@ -60,10 +60,6 @@ Deviations
        W-2, which the block meets early. The idle cold and GC streams then hold two superblocks
        each for the whole run, and GC starts with a smaller free pool. This is the cause of the
        write amplification miss below.
-   * - The checkpoint unit takes a stream position's member mask from the bad-block table when
-       the checkpoint starts, not from the superblock's open.
-     - A block retired after the open is then missing from the root's mask, and mount would not
-       scan that die.
    * - The erase gate takes the map cache's next sequence number at entry as the bound that its
        clearing records must pass, not the newest clearing record's own number.
      - Valid-tracker operations carry no sequence number. The bound is never below the true one,

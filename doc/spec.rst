@@ -510,6 +510,9 @@ Write allocator
    * - member mask
      - DRAM
      - read from the bad-block table as DRAM client allocator, ``id[4:2]`` = 6
+   * - ``stream_sb``, ``stream_members``
+     - to registers and checkpoint unit
+     - levels, the current superblock of each stream and the member mask it was opened with
    * - ``dwl_open``
      - to journal
      - {stream, die, sb, wl} when a die word line is started, with ``records`` set when the die
@@ -611,9 +614,9 @@ Checkpoint unit
    * - ``i_seq_next``
      - from map cache
      - S0 at the start and the barrier target after the image
-   * - ``i_stream_sb``
+   * - ``i_stream_sb``, ``i_stream_members``
      - from allocator
-     - the current superblock of each stream
+     - the current superblock of each stream and the member mask it was opened with
    * - ``i_dwl_open_valid``, ``i_dwl_open``, ``i_dwl_done_valid``, ``i_dwl_done``
      - allocator to journal
      - the ``dwl_open`` and ``dwl_done`` transfers, watched to place the stream positions
@@ -2417,8 +2420,12 @@ of the same superblock and nothing else. The position is chosen as follows:
   line 0 of the current superblock;
 - otherwise the superblock of the newest start, as above.
 
-The member mask of a position is taken from the bad-block table when the checkpoint starts, so a
-block retired after the superblock opened is missing from it.
+The member mask of a position is the mask its superblock was opened with, the one its OPEN
+records carry. The allocator keeps that mask for each stream's current superblock and skips a
+failed die without changing it. The checkpoint unit copies it when the first die word line of a
+superblock starts and keeps it for the current and the previous superblock of each stream. A block
+retired after the open therefore stays in the mask, and mount still reads the word lines that die
+programmed before its failure.
 
 Image programs
 --------------

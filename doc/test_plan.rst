@@ -566,6 +566,9 @@ Not yet written:
      - format on a fresh NAND model, cut at once, mount finds the first root; format with
        ``PRECLEARED`` on a zeroed DRAM; format of a used NAND model whose root superblock 1 holds
        roots with higher root sequences, then cut and mount, which must find the new root
+   * - ``test_retired_after_open_checkpoint_cut``
+     - writes on every die of the hot superblock, a program failure that retires a block of
+       die 1 in it, a checkpoint, a cut and mount; the LBAs written earlier on die 1 read back
 
 Reset
 -----

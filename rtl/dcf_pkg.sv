@@ -732,6 +732,7 @@ package dcf_pkg;
   localparam int CHECKPOINT_SBS = 4;
   localparam int RESUME_POSITIONS = 8;
   localparam int MEMBER_MASK_W = MAX_DIES * MAX_PLANES;
+  typedef logic [MEMBER_MASK_W-1:0] member_mask_t;
 
   // scratch pages, offsets from SCRATCH_BASE in 4 KiB pages
   localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_ROOT = DRAM_PAGE_W'(12'h1fc);

@@ -649,6 +649,8 @@ module dcf_top
       .i_seq_next           (seq_next),
       .o_running            (alloc_running),
       .o_stream_sb          (stream_sb),
+      // checkpoint unit, not yet wired
+      .o_stream_members     (),
       .o_successor_wait     (successor_wait),
       .i_write_valid        (write_block_valid),
       .o_write_ready        (write_block_ready),

@@ -15,6 +15,7 @@ module dcf_stream
     output logic                                              o_take,
     output logic                                              o_running,
     output logic            [       SB_W-1:0]                 o_current_sb,
+    output logic            [   NUM_DIES-1:0][MAX_PLANES-1:0] o_current_members,
     output logic                                              o_successor_wait,
     input  logic                                              i_assign_valid,
     output logic                                              o_assign_ready,
@@ -165,6 +166,7 @@ module dcf_stream
   logic                                        current_index_r;
   logic      [       SB_W-1:0]                 sb_r               [       2];
   logic      [   NUM_DIES-1:0][MAX_PLANES-1:0] mask_r;
+  logic      [   NUM_DIES-1:0]                 skipped_r;
   logic      [      DIE_W-1:0]                 cursor_die_r;
   logic      [DIE_INDEX_W-1:0]                 cursor_index;
   logic      [       WL_W-1:0]                 cursor_wl_r;
@@ -277,7 +279,8 @@ module dcf_stream
   // open records
   logic      [  MASK_BITS-1:0]                 held_bits;
 
-  assign die_good = good_dies(mask_r);
+  // The mask stays as opened, because checkpoints record it. A failed die is skipped instead.
+  assign die_good = good_dies(mask_r) & ~skipped_r;
   assign cursor_index = DIE_INDEX_W'(cursor_die_r);
 
   // records of the filling die word line and the summary slots they need
@@ -448,9 +451,14 @@ module dcf_stream
           cursor_wl_r  <= cursor_wl_r + 1'b1;
         end
       end
-      if (status_fail && die_index_r[status_die] == current_index_r) begin
-        mask_r[status_die] <= '0;
-      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || switch_now) begin
+      skipped_r <= '0;
+    end else if (status_fail && die_index_r[status_die] == current_index_r) begin
+      skipped_r[status_die] <= 1'b1;
     end
   end
 
@@ -883,6 +891,7 @@ module dcf_stream
   assign o_successor_wait = (running_r && !cursor_open_r && !sb_end_r && near_end && !i_held_valid) ||
       (grant_wait_r && !cursor_open_r);
   assign o_current_sb = sb_r[current_index_r];
+  assign o_current_members = mask_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

@@ -13,6 +13,7 @@ module dcf_write_alloc
     input  logic             [       SEQ_W-1:0]                 i_seq_next,
     output logic                                                o_running,
     output logic             [     STREAMS-1:0][      SB_W-1:0] o_stream_sb,
+    output member_mask_t     [     STREAMS-1:0]                 o_stream_members,
     output logic             [     STREAMS-1:0]                 o_successor_wait,
     input  logic                                                i_write_valid,
     output logic                                                o_write_ready,
@@ -136,6 +137,7 @@ module dcf_write_alloc
   logic            [        STREAMS-1:0]                                  held_valid;
   logic            [        STREAMS-1:0][       SB_W-1:0]                 held_sb;
   logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] held_mask;
+  logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] stream_members;
   logic            [        STREAMS-1:0]                                  take;
   logic            [        STREAMS-1:0]                                  running;
   logic            [        STREAMS-1:0]                                  assign_valid;
@@ -406,6 +408,7 @@ module dcf_write_alloc
         .o_take(take[stream]),
         .o_running(running[stream]),
         .o_current_sb(o_stream_sb[stream]),
+        .o_current_members(stream_members[stream]),
         .o_successor_wait(o_successor_wait[stream]),
         .i_assign_valid(assign_valid[stream]),
         .o_assign_ready(assign_ready[stream]),
@@ -500,6 +503,7 @@ module dcf_write_alloc
     assign grant_valid[stream] = i_pool_grant_valid && stream_e'(grant_stream) == STREAM;
     assign r_valid[stream] = i_dram_r_valid && stream_e'(i_dram_r.tag[STREAM_W-1:0]) == STREAM;
     assign pool_taken[stream] = pool_fire && pool_pick == STREAM;
+    assign o_stream_members[stream] = member_mask_t'(stream_members[stream]);
   end
 
   assign o_running = &running;

@@ -22,6 +22,7 @@ module dcf_checkpoint
     input  logic                                         i_span_ok,
     input  logic             [      SEQ_W-1:0]           i_seq_next,
     input  logic             [    STREAMS-1:0][SB_W-1:0] i_stream_sb,
+    input  member_mask_t     [    STREAMS-1:0]           i_stream_members,
     input  logic                                         i_dwl_open_valid,
     input  dwl_t                                         i_dwl_open,
     input  logic                                         i_dwl_done_valid,
@@ -102,7 +103,6 @@ module dcf_checkpoint
   localparam logic [QUEUE_ADDR_W-1:0] QUEUE_LAST = QUEUE_ADDR_W'(NUM_SBS - 1);
   localparam int OUT_W = 8;
   localparam logic [SB_W:0] QUEUE_FULL = (SB_W + 1)'(NUM_SBS);
-  localparam logic [STREAMS-1:0] LAST_POSITION = STREAMS'(STREAMS - 1);
   localparam int SB_INDEX_W = 3;
   localparam logic [SB_INDEX_W-1:0] MAX_TAKEN = SB_INDEX_W'(CHECKPOINT_SBS);
   localparam logic [WL_W-1:0] LAST_WL = WL_W'(NUM_WLS - 1);
@@ -168,7 +168,6 @@ module dcf_checkpoint
     ST_RSB_ERASE,
     ST_RSB_WAIT,
     ST_CAPTURE,
-    ST_POSITION_MASK,
     ST_CLEAN,
     ST_DRAIN,
     ST_TABLE,
@@ -209,7 +208,6 @@ module dcf_checkpoint
   // the checkpoint being taken
   logic             [         SEQ_W-1:0]                    s0_r;
   root_position_t   [       STREAMS-1:0]                    positions_r;
-  logic             [       STREAMS-1:0]                    position_index_r;
   logic             [    SB_INDEX_W-1:0]                    taken_r;
   logic             [CHECKPOINT_SBS-1:0][         SB_W-1:0] sbs_r;
   logic             [CHECKPOINT_SBS-1:0][MEMBER_MASK_W-1:0] sb_members_r;
@@ -261,6 +259,8 @@ module dcf_checkpoint
   logic             [       STREAMS-1:0][        DIE_W-1:0] current_die_r;
   logic             [       STREAMS-1:0][        OUT_W-1:0] current_out_r;
   logic             [       STREAMS-1:0][         SB_W-1:0] previous_sb_r;
+  logic             [       STREAMS-1:0][MEMBER_MASK_W-1:0] current_members_r;
+  logic             [       STREAMS-1:0][MEMBER_MASK_W-1:0] previous_members_r;
   logic             [       STREAMS-1:0][         WL_W-1:0] previous_wl_r;
   logic             [       STREAMS-1:0][        OUT_W-1:0] previous_out_r;
   root_position_t   [       STREAMS-1:0]                    position_now;
@@ -349,6 +349,8 @@ module dcf_checkpoint
       if (opened_new) begin
         previous_sb_r[stream] <= current_sb_r[stream];
         previous_wl_r[stream] <= current_wl_r[stream];
+        previous_members_r[stream] <= current_members_r[stream];
+        current_members_r[stream] <= i_stream_members[stream];
       end
       if (opened) begin
         current_sb_r[stream]  <= i_dwl_open.sb;
@@ -365,15 +367,19 @@ module dcf_checkpoint
       position_now[stream].valid = 1'b1;
       if (!seen_r[stream]) begin
         position_now[stream].sb = i_stream_sb[stream];
+        position_now[stream].members = i_stream_members[stream];
       end else if (previous_out_r[stream] != '0) begin
         position_now[stream].sb = previous_sb_r[stream];
         position_now[stream].wl = (previous_wl_r[stream] == '0) ? '0 : previous_wl_r[stream] - 1'b1;
+        position_now[stream].members = previous_members_r[stream];
       end else if (current_sb_r[stream] != i_stream_sb[stream] && current_out_r[stream] == '0) begin
         position_now[stream].sb = i_stream_sb[stream];
+        position_now[stream].members = i_stream_members[stream];
       end else begin
-        position_now[stream].sb  = current_sb_r[stream];
-        position_now[stream].wl  = (current_wl_r[stream] == '0) ? '0 : current_wl_r[stream] - 1'b1;
+        position_now[stream].sb = current_sb_r[stream];
+        position_now[stream].wl = (current_wl_r[stream] == '0) ? '0 : current_wl_r[stream] - 1'b1;
         position_now[stream].die = current_die_r[stream];
+        position_now[stream].members = current_members_r[stream];
       end
     end
   end
@@ -408,7 +414,6 @@ module dcf_checkpoint
       writeback_failed_r <= 1'b0;
       retire_count_r <= '0;
       retire_index_r <= '0;
-      position_index_r <= '0;
       cursor_r <= '0;
       committed_r <= '0;
     end else begin
@@ -486,21 +491,7 @@ module dcf_checkpoint
         ST_CAPTURE: begin
           s0_r <= fresh_r ? FRESH_S0 : i_seq_next;
           positions_r <= position_now;
-          position_index_r <= '0;
-          state_r <= ST_POSITION_MASK;
-        end
-        ST_POSITION_MASK: begin
-          issued_r <= 1'b1;
-          if (dram_done) begin
-            issued_r <= 1'b0;
-            positions_r[position_index_r].members <= MEMBERS & ~bad_members;
-            position_index_r <= position_index_r + 1'b1;
-            if (dram_error) begin
-              state_r <= ST_ABANDON;
-            end else if (position_index_r == LAST_POSITION) begin
-              state_r <= ST_CLEAN;
-            end
-          end
+          state_r <= ST_CLEAN;
         end
 
         // dirty map lines and bitmap writes reach DRAM
@@ -763,13 +754,11 @@ module dcf_checkpoint
   end
 
   always_comb begin
-    dram_valid = !issued_r && ((state_r inside {ST_RSB_MASK, ST_POSITION_MASK, ST_SB_MASK, ST_ROOT_PAGE,
+    dram_valid = !issued_r && ((state_r inside {ST_RSB_MASK, ST_SB_MASK, ST_ROOT_PAGE,
         ST_ROOT_SEQ, ST_ROOT_EXCLUDE}) || (state_r == ST_TABLE && table_write_r));
     dram_op = DRAM_MASK;
     dram_sb = SB_W'(target_sb_r);
-    if (state_r == ST_POSITION_MASK) begin
-      dram_sb = positions_r[position_index_r].sb;
-    end else if (state_r == ST_SB_MASK) begin
+    if (state_r == ST_SB_MASK) begin
       dram_sb = sbs_r[taken_r[1:0]-1'b1];
     end else if (state_r == ST_ROOT_PAGE) begin
       dram_op = DRAM_PAGE;
@@ -1024,6 +1013,14 @@ module dcf_checkpoint
 
   assert property (i_pool_grant_valid |-> state_r == ST_GRANT)
   else $error("pool grant that the checkpoint did not ask for");
+
+  // the member mask at open belongs to the superblock whose first die word line starts
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_members_check
+    assert property (i_dwl_open_valid && i_dwl_open.stream == stream_e'(stream) &&
+                     (!seen_r[stream] || i_dwl_open.sb != current_sb_r[stream]) |->
+                     i_dwl_open.sb == i_stream_sb[stream])
+    else $error("first die word line of a superblock that is not the stream's current one");
+  end
 
   assert property (queue_push |-> queue_count_r != QUEUE_FULL || queue_pop)
   else $error("protection queue overflow");

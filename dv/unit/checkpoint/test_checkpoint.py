@@ -157,6 +157,8 @@ class Bench:
         self.ram.write_if.log.setLevel("WARNING")
         self.ram.read_if.log.setLevel("WARNING")
         self.bad = {}
+        # member mask of each stream superblock as the allocator opened it
+        self.open_members = {}
         self.pool = []
         self.fail_programs = set()
         self.fail_erases = set()
@@ -473,17 +475,27 @@ class Bench:
             assert field(entry, 107, 102) == die, f"stream {stream} die"
             assert field(entry, 101, 101) == 1
             mask = entries[14 + 3 * stream] | (entries[15 + 3 * stream] << 128)
-            assert mask == members_of(g, self.bad.get(sb, set())), f"stream {stream} member mask"
+            expected = self.open_members.get(sb, members_of(g, self.bad.get(sb, set())))
+            assert mask == expected, f"stream {stream} member mask {mask:#x}, expected {expected:#x}"
         for index in range(22, 94):
             assert entries[index] == 0, f"root entry {index} of a checkpoint root is not zero"
         assert entries[EXCLUDE_ENTRY] == excluded, f"exclusion mask {entries[EXCLUDE_ENTRY]:#x}, expected {excluded:#x}"
         for index in range(95, 256):
             assert entries[index] == 0, f"root entry {index} is not zero"
 
+    def set_streams(self, streams_sb):
+        """Current superblock of each stream and its member mask, taken at its first open."""
+        members = 0
+        for stream, sb in enumerate(streams_sb):
+            self.open_members.setdefault(sb, members_of(self.g, self.bad.get(sb, set())))
+            members |= self.open_members[sb] << (256 * stream)
+        self.dut.stream_sb.value = streams_sb[0] | (streams_sb[1] << 10) | (streams_sb[2] << 20)
+        self.dut.stream_members.value = members
+
     async def format(self, pool, streams_sb=(2, 3, 4)):
         dut = self.dut
         dut.seq_next.value = 1
-        dut.stream_sb.value = streams_sb[0] | (streams_sb[1] << 10) | (streams_sb[2] << 20)
+        self.set_streams(streams_sb)
         self.pool = list(pool)
         self.fill_image_sources(fresh=True)
         await self.handshake("format_valid", "format_ready")
@@ -647,11 +659,12 @@ async def stream_positions_follow_unconfirmed_word_lines(dut):
     for die in range(g["NUM_DIES"]):
         await dwl("dwl_open", 1, die, 3, g["NUM_WLS"] - 1)
     await dwl("dwl_done", 1, 0, 3, g["NUM_WLS"] - 1)
+    bench.set_streams((2, 6, 4))
     await dwl("dwl_open", 1, 0, 6, 0)
     # GC: everything confirmed, then the stream moved to superblock 13 with nothing started
     await dwl("dwl_open", 2, 0, 4, 0)
     await dwl("dwl_done", 2, 0, 4, 0)
-    dut.stream_sb.value = 2 | (6 << 10) | (13 << 20)
+    bench.set_streams((2, 6, 13))
 
     bench.pool = [7, 8, 9, 10]
     target = root_target(g, bench.bad, unpack_cursor(int(dut.cursor_out.value)))
@@ -661,6 +674,56 @@ async def stream_positions_follow_unconfirmed_word_lines(dut):
     entries = bench.root_slot(*target)
     expected = [(2, 1, 1), (3, g["NUM_WLS"] - 2, 0), (13, 0, 0)]
     bench.check_root(entries, 2, 40, taken_superblocks(bench), False, expected,
+                     unpack_cursor(int(dut.cursor_out.value))["excluded"])
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def stream_positions_keep_members_at_open(dut):
+    bench = await formatted(dut)
+    g = bench.g
+    bench.reset_log()
+    dut.enable.value = 1
+    dut.seq_next.value = 90
+    last = g["NUM_WLS"] - 1
+
+    async def dwl(name, stream, die, sb, wl, ok=1):
+        await FallingEdge(dut.clk)
+        value = (stream << 26) | (die << 20) | (sb << 10) | wl
+        getattr(dut, name + "_valid").value = 1
+        getattr(dut, name).value = value if name == "dwl_open" else (value << 1) | ok
+        await FallingEdge(dut.clk)
+        getattr(dut, name + "_valid").value = 0
+
+    # hot: word line 0 confirmed on every die, word line 1 started on die 0
+    for die in range(g["NUM_DIES"]):
+        await dwl("dwl_open", 0, die, 2, 0)
+        await dwl("dwl_done", 0, die, 2, 0)
+    await dwl("dwl_open", 0, 0, 2, min(1, last))
+    # cold: superblock 3 waits for its last word line on every die while the stream moves to
+    # superblock 6, which opened without die 0 plane 0
+    for die in range(g["NUM_DIES"]):
+        await dwl("dwl_open", 1, die, 3, last)
+    bench.bad[6] = {(0, 0)}
+    bench.write_bad_blocks()
+    bench.set_streams((2, 6, 4))
+    await dwl("dwl_open", 1, 1, 6, 0)
+
+    # blocks of the last die retired after superblocks 2 and 3 opened, and die 1 of superblock 6
+    retired = {(g["NUM_DIES"] - 1, plane) for plane in range(g["NUM_PLANES"])}
+    bench.bad[2] = set(retired)
+    bench.bad[3] = bench.bad[3] | retired
+    bench.bad[6] = {(0, 0)} | {(1, plane) for plane in range(g["NUM_PLANES"])}
+    bench.write_bad_blocks()
+    assert bench.open_members[2] != members_of(g, bench.bad[2])
+
+    bench.pool = [7, 8, 9, 10]
+    target = root_target(g, bench.bad, unpack_cursor(int(dut.cursor_out.value)))
+    await bench.pulse("request")
+    assert await bench.wait_event(("done", "fail")) == "done"
+    await bench.idle()
+    entries = bench.root_slot(*target)
+    expected = [(2, 0, 0), (3, max(last - 1, 0), 0), (4, 0, 0)]
+    bench.check_root(entries, 2, 90, taken_superblocks(bench), False, expected,
                      unpack_cursor(int(dut.cursor_out.value))["excluded"])
 
 
@@ -680,7 +743,7 @@ async def root_retry_and_superblock_switch(dut):
     streams = [(2, 0, 0, 1, members_of(g, set())), (3, 0, 0, 1, members_of(g, set())),
                (4, 0, 0, 1, members_of(g, set()))]
     await bench.pulse("committed_load", pack_committed(300, [9], streams), "committed_in")
-    dut.stream_sb.value = 2 | (3 << 10) | (4 << 20)
+    bench.set_streams((2, 3, 4))
 
     bench.fail_programs = {(last - 1, 0, g["NUM_WLS"] - 1)}
     bench.pool = [6, 7, 8, 9]
@@ -890,5 +953,5 @@ def test_checkpoint(name):
         seed=SEED,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 9, f"{num_tests} cocotb tests ran for {name}"
+    assert num_tests == 10, f"{num_tests} cocotb tests ran for {name}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed for {name}"
