@@ -102,10 +102,6 @@ Not yet built
      - the scan has no input for them; this matters only once mount can open fresh superblocks
    * - Mount: a checkpoint instead of a ninth resume position
      - not built; such a mount fails with ``FATAL_ROOT_WRITE``
-   * - Records that set no slot in a failed die word line (trims, poisons, RETIRE and OPEN
-       records) are not journaled again.
-     - The journal frees the failed staging buffer when the durable hold ends without reading
-       them back, so a mount could miss them.
    * - A failed die word line that holds OPEN records stops its stream at the successor.
      - The successor's programs stay gated until those records are durable, and they are not
        journaled again.

@@ -1504,7 +1504,8 @@ The side queue therefore never overflows and the commit stage never waits for it
 in the side queue is not durable, so the durable sequence stays at or below the oldest of
 them. Records appear in a summary in the order they are placed. Records that set a slot are
 in sequence order and so are the others, but a record that waited for a place can follow
-newer records that set a slot.
+newer records that set a slot, and a record journaled again can follow newer records of any
+kind.
 The summary header is given in the interface specification (Summary slot).
 
 In-flight read query
@@ -2110,9 +2111,11 @@ When a die reports a program failure on a die word line of a stream superblock S
    and the handle is released at that program's success. The holding entry then leaves without a
    release of its own, so every handle is released exactly once.
 #. A failed slot whose LBA no longer maps to it is dead, and its handle is released at once.
-#. Every other record of that die word line (trims, poisons, RETIREs, OPENs, records already
-   journaled again once) is journaled again with its original sequence number. OPEN records go
-   back to S as in `Opening and closing`_, the others as in `Record routing`_.
+#. Every other record of that die word line that is not an OPEN record (trims, poisons, RETIREs,
+   records already journaled again once) is journaled again unchanged, so it keeps its original
+   sequence number, and goes as in `Record routing`_. The journal reads these records back from
+   the failed staging buffer (see `Records journaled again`_). A set of OPEN records in that die
+   word line is sent again by its stream as in `Opening and closing`_.
 #. A die word line holding re-drive destinations is padded and issued at once.
 
 A record whose slot failed is durable only when the record that next changes its LBA is durable.
@@ -2347,7 +2350,8 @@ Durable sequence
 A map record is durable when the die word line holding it has programmed successfully and, if
 it set a slot whose program failed, when the record that next changes its LBA is durable. If that
 later record is already durable when the failure is handled, the lost record is durable at once,
-because nothing later would resolve it. The
+because nothing later would resolve it. A record that sets no slot and was journaled again after
+a failure is durable when the die word line holding its copy has programmed. The
 durable sequence is the lowest sequence number whose record is not yet known to be durable, so
 every record numbered below it is durable. It only advances. Flushes and the erase gate compare
 against it.
@@ -2356,10 +2360,28 @@ The journal keeps this rule with a hold. When a program failure reaches it, the 
 buffer leaves the oldest-record tree and the hold takes the buffer's oldest sequence number, so
 the durable sequence stays at or below it. While the allocator asserts ``redrive_busy``, the hold
 bound follows the map cache's next sequence number. The hold ends, and every failed buffer is
-freed, once ``redrive_busy`` has been low for two cycles and every record numbered below the
-bound is durable. A re-driven copy's record and the record that changed a dead slot's LBA are
-numbered below the bound, so a barrier never passes a failed record before the data it lost is
-durable elsewhere. Several failures share one hold.
+freed, once ``redrive_busy`` has been low for two cycles, every failed buffer has been read back
+and its records placed again, and every record numbered below the bound is durable. A re-driven
+copy's record and the record that changed a dead slot's LBA are numbered below the bound, so a
+barrier never passes a failed record before the data it lost is durable elsewhere. Several
+failures share one hold.
+
+Records journaled again
+-----------------------
+
+The journal reads the records of a failed die word line back from its staging buffer in staging
+order, in bursts of up to eight records that stay within one summary slot (DRAM sub-ID 2). It
+keeps trims, poisons and RETIRE records, and drops records that set a slot and OPEN records. The
+kept records wait in a queue of 16 and take the places of `Record routing`_ ahead of the side
+queue and the RETIRE channel, unchanged. A burst is issued only while the queue has room for all
+its records, so read data is never held. One failed die word line is read back at a time, and a
+further failure report waits at the journal meanwhile, which holds back the program statuses
+behind it.
+
+The failed buffer is freed only when the hold ends, and the hold waits until the read-back has
+ended, the queue is empty and the oldest-record tree has seen every placed copy, 12 cycles after
+the last was placed. A read-back beat with a DRAM error response is dropped and raises the
+journal's DRAM error.
 
 Barriers
 --------

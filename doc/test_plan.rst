@@ -566,6 +566,9 @@ Not yet written:
      - format on a fresh NAND model, cut at once, mount finds the first root; format with
        ``PRECLEARED`` on a zeroed DRAM; format of a used NAND model whose root superblock 1 holds
        roots with higher root sequences, then cut and mount, which must find the new root
+   * - ``test_trim_in_failed_word_line_cut``
+     - a trim of a flushed LBA journaled in a hot die word line whose program then fails, a
+       flush that completes after the failure, a cut and mount; the LBA reads unmapped
    * - ``test_retired_after_open_checkpoint_cut``
      - writes on every die of the hot superblock, a program failure that retires a block of
        die 1 in it, a checkpoint, a cut and mount; the LBAs written earlier on die 1 read back

@@ -96,6 +96,13 @@ module dcf_journal
 );
 
   localparam int TREE_STAGES = BUFFER_W;
+  localparam int SETTLE_W = $clog2(TREE_STAGES + 4);
+
+  typedef enum logic [1:0] {
+    EXTRA_SIDE   = 2'd0,
+    EXTRA_RETIRE = 2'd1,
+    EXTRA_AGAIN  = 2'd2
+  } extra_source_e;
 
   typedef struct packed {
     control_record_t     record;
@@ -145,6 +152,11 @@ module dcf_journal
 
   // records that set no slot
   logic                                              divert;
+  extra_source_e                                     extra_source;
+  extra_source_e                                     extra_owner_r;
+  logic                                              reserved_side_r;
+  logic                                              reserved_again_r;
+  logic                                              place_again_r;
   logic                                              divert_valid_r;
   map_record_t                                       divert_record_r;
   logic                                              noslot_valid;
@@ -152,9 +164,7 @@ module dcf_journal
   logic                                              noslot_pop;
   logic                                              noslot_empty;
   stream_e                                           extra_stream;
-  logic                                              extra_from_map;
   logic                                              extra_lock_r;
-  logic                                              extra_owner_map_r;
   logic                                              retire_turn_r;
   logic                                              extra_fire;
   logic                                              reserved_valid_r;
@@ -199,6 +209,24 @@ module dcf_journal
   logic                                              span_ok_r;
 
   logic                                              writer_error;
+
+  // records of failed die word lines journaled again
+  logic                                              table_failed_valid;
+  logic                                              again_failed_ready;
+  logic                                              again_ar_valid;
+  dram_cmd_t                                         again_ar;
+  logic                                              again_r_ready;
+  logic                                              again_valid;
+  logic            [     RECORD_W-1:0]               again_head;
+  logic                                              again_map;
+  logic                                              again_pop;
+  logic                                              again_error;
+  logic                                              again_busy;
+  logic            [     SETTLE_W-1:0]               again_settle_r;
+  logic                                              header_ar_valid;
+  dram_cmd_t                                         header_ar;
+  logic                                              header_r_valid;
+  logic                                              header_r_ready;
 
   // hold over failed die word lines
   logic                                              hold_set;
@@ -334,8 +362,8 @@ module dcf_journal
       .o_leaf_seq           (leaf_seq),
       .o_open_durable_valid (o_open_durable_valid),
       .o_open_durable_stream(o_open_durable_stream),
-      .o_failed_valid       (o_failed_valid),
-      .i_failed_ready       (i_failed_ready),
+      .o_failed_valid       (table_failed_valid),
+      .i_failed_ready       (i_failed_ready && again_failed_ready),
       .o_failed_dwl         (o_failed_dwl),
       .o_failed_page        (o_failed_page),
       .o_failed_records     (o_failed_records),
@@ -384,16 +412,29 @@ module dcf_journal
   );
 
   // Side queue records and RETIREs go to the hot stream's filling die word line, or the GC
-  // stream's while the hot stream waits for a successor, and take turns when both wait. The
-  // target is followed while the request waits, because a request for a die word line that has
-  // been sealed can never be taken.
+  // stream's while the hot stream waits for a successor, and take turns when both wait. Records
+  // journaled again go first, because the hold over their failed die word line waits for them.
+  // The target is followed while the request waits, because a request for a die word line that
+  // has been sealed can never be taken.
   assign extra_stream = i_successor_wait[STREAM_HOT] ? STREAM_GC : STREAM_HOT;
-  assign extra_from_map = extra_lock_r ? extra_owner_map_r :
-      noslot_valid && !(retire_valid && retire_turn_r);
 
   always_comb begin
     logic candidate;
-    candidate = extra_from_map ? noslot_valid : retire_valid;
+    if (extra_lock_r) begin
+      extra_source = extra_owner_r;
+    end else if (again_valid) begin
+      extra_source = EXTRA_AGAIN;
+    end else if (noslot_valid && !(retire_valid && retire_turn_r)) begin
+      extra_source = EXTRA_SIDE;
+    end else begin
+      extra_source = EXTRA_RETIRE;
+    end
+    case (extra_source)
+      EXTRA_SIDE: candidate = noslot_valid;
+      EXTRA_AGAIN: candidate = again_valid;
+      EXTRA_RETIRE: candidate = retire_valid;
+      default: candidate = retire_valid;
+    endcase
     o_extra_valid = candidate && current_known[extra_stream] &&
         (!reserved_valid_r || take_reserved) && (extra_lock_r || !control_valid);
     o_extra.stream = extra_stream;
@@ -405,14 +446,16 @@ module dcf_journal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       extra_lock_r <= 1'b0;
-      extra_owner_map_r <= 1'b0;
+      extra_owner_r <= EXTRA_SIDE;
       retire_turn_r <= 1'b0;
       reserved_valid_r <= 1'b0;
     end else begin
-      extra_lock_r <= o_extra_valid && !i_extra_ready;
-      extra_owner_map_r <= extra_from_map;
+      extra_lock_r  <= o_extra_valid && !i_extra_ready;
+      extra_owner_r <= extra_source;
       if (extra_fire) begin
-        retire_turn_r <= extra_from_map;
+        if (extra_source != EXTRA_AGAIN) begin
+          retire_turn_r <= extra_source == EXTRA_SIDE;
+        end
         reserved_valid_r <= 1'b1;
       end else if (take_reserved) begin
         reserved_valid_r <= 1'b0;
@@ -422,9 +465,16 @@ module dcf_journal
 
   always_ff @(posedge i_clk) begin
     if (extra_fire) begin
-      reserved_map_r <= extra_from_map;
+      reserved_side_r <= extra_source == EXTRA_SIDE;
+      reserved_again_r <= extra_source == EXTRA_AGAIN;
+      reserved_map_r <= extra_source == EXTRA_SIDE || (extra_source == EXTRA_AGAIN && again_map);
       reserved_buffer_r <= current_buffer[extra_stream];
-      reserved_data_r <= extra_from_map ? RECORD_W'(noslot_head) : RECORD_W'(retire_head);
+      case (extra_source)
+        EXTRA_SIDE: reserved_data_r <= RECORD_W'(noslot_head);
+        EXTRA_AGAIN: reserved_data_r <= again_head;
+        EXTRA_RETIRE: reserved_data_r <= RECORD_W'(retire_head);
+        default: reserved_data_r <= RECORD_W'(retire_head);
+      endcase
     end
   end
 
@@ -438,8 +488,9 @@ module dcf_journal
   end
 
   assign record_pop  = take_slot || divert;
-  assign noslot_pop  = extra_fire && extra_from_map;
-  assign retire_pop  = extra_fire && !extra_from_map;
+  assign noslot_pop  = extra_fire && extra_source == EXTRA_SIDE;
+  assign retire_pop  = extra_fire && extra_source == EXTRA_RETIRE;
+  assign again_pop   = extra_fire && extra_source == EXTRA_AGAIN;
   assign control_pop = take_control;
 
   always_ff @(posedge i_clk) begin
@@ -454,7 +505,8 @@ module dcf_journal
     place_header_r <= take_header;
     place_open_r   <= take_control;
     place_direct_r <= take_slot;
-    place_side_r   <= take_reserved && reserved_map_r;
+    place_side_r   <= take_reserved && reserved_side_r;
+    place_again_r  <= take_reserved && reserved_again_r;
     place_beat_r   <= header_beat;
     if (take_reserved) begin
       place_map_r <= reserved_map_r;
@@ -499,11 +551,11 @@ module dcf_journal
       .o_beat_valid   (header_beat_valid),
       .i_beat_take    (take_header),
       .o_beat         (header_beat),
-      .o_dram_ar_valid(o_dram_ar_valid),
+      .o_dram_ar_valid(header_ar_valid),
       .i_dram_ar_ready(i_dram_ar_ready),
-      .o_dram_ar      (o_dram_ar),
-      .i_dram_r_valid (i_dram_r_valid),
-      .o_dram_r_ready (o_dram_r_ready),
+      .o_dram_ar      (header_ar),
+      .i_dram_r_valid (header_r_valid),
+      .o_dram_r_ready (header_r_ready),
       .i_dram_r       (i_dram_r),
       .o_error        (header_error),
       .o_idle         (header_idle)
@@ -533,7 +585,51 @@ module dcf_journal
       .o_idle         (writer_idle)
   );
 
-  assign o_dram_error = (writer_error || header_error) && i_rst_n;
+  // The failed report is taken only while the read-back is free, so the failed buffer stays put
+  // until its records are read.
+  assign o_failed_valid = table_failed_valid && again_failed_ready;
+
+  dcf_journal_again u_again (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_failed_valid  (table_failed_valid && i_failed_ready),
+      .o_failed_ready  (again_failed_ready),
+      .i_failed_page   (o_failed_page),
+      .i_failed_records(o_failed_records),
+      .o_dram_ar_valid (again_ar_valid),
+      .i_dram_ar_ready (i_dram_ar_ready && !header_ar_valid),
+      .o_dram_ar       (again_ar),
+      .i_dram_r_valid  (i_dram_r_valid && i_dram_r.tag == AGAIN_TAG),
+      .o_dram_r_ready  (again_r_ready),
+      .i_dram_r        (i_dram_r),
+      .o_head_valid    (again_valid),
+      .o_head          (again_head),
+      .o_head_map      (again_map),
+      .i_pop           (again_pop),
+      .o_error         (again_error),
+      .o_busy          (again_busy)
+  );
+
+  // header reads go first
+  assign o_dram_ar_valid = header_ar_valid || again_ar_valid;
+  assign o_dram_ar = header_ar_valid ? header_ar : again_ar;
+  assign header_r_valid = i_dram_r_valid && i_dram_r.tag == READ_TAG;
+  assign o_dram_r_ready = (i_dram_r.tag == AGAIN_TAG) ? again_r_ready : header_r_ready;
+
+  // A record journaled again is in the oldest-record tree only some cycles after it is placed,
+  // so the hold stays until the tree has seen it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      again_settle_r <= '0;
+    end else if (again_busy || table_failed_valid || (reserved_valid_r && reserved_again_r) ||
+                 (place_valid_r && place_again_r)) begin
+      again_settle_r <= SETTLE_W'(TREE_STAGES + 3);
+    end else if (again_settle_r != '0) begin
+      again_settle_r <= again_settle_r - 1'b1;
+    end
+  end
+
+  assign o_dram_error = (writer_error || header_error || again_error) && i_rst_n;
 
   // next record expected from the commit stage, counted when it is placed or queued aside
   always_ff @(posedge i_clk) begin
@@ -554,7 +650,7 @@ module dcf_journal
     if (noslot_valid) begin
       front_seq = noslot_head.seq;
     end
-    if (reserved_valid_r && reserved_map_r) begin
+    if (reserved_valid_r && reserved_side_r) begin
       front_seq = reserved_data_r[RECORD_W-1-:SEQ_W];
     end
     if (place_valid_r && place_side_r) begin
@@ -623,7 +719,7 @@ module dcf_journal
   end
 
   assign hold_resolved = hold_r && !hold_set && !i_redrive_busy && !redrive_busy_r &&
-      candidate_valid_r && !seq_older(
+      again_settle_r == '0 && !again_busy && !table_failed_valid && candidate_valid_r && !seq_older(
       candidate_r, hold_bound_r
   );
   assign hold_free = hold_resolved;
@@ -707,7 +803,7 @@ module dcf_journal
 
   assign o_idle = !table_busy && record_count == '0 && control_count == '0 && retire_count == '0 &&
       !divert_valid_r && noslot_empty && !reserved_valid_r && !place_valid_r && writer_idle &&
-      header_idle && !barrier_busy;
+      header_idle && !barrier_busy && !again_busy;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -744,6 +840,9 @@ module dcf_journal
   assert property (o_extra_valid && !i_extra_ready |=> o_extra_valid)
   else $error("extra record request dropped");
 
+  assert property (o_dram_r_ready |-> i_dram_r.tag inside {READ_TAG, AGAIN_TAG} || !i_dram_r_valid)
+  else $error("journal read data with an unknown tag");
+
   // records arrive in sequence order and leave the input queue in that order
   assert property (place_valid_r && place_direct_r && seq_known_r |->
       place_data_r[RECORD_W-1-:SEQ_W] == expected_r)
@@ -757,6 +856,11 @@ module dcf_journal
 
   assert property (noslot_valid && seq_known_r |-> !seq_older(noslot_head.seq, durable_r))
   else $error("durable sequence passed a record waiting for a place");
+
+  assert property (again_valid && again_map |-> !seq_older(
+      again_head[RECORD_W-1-:SEQ_W], durable_r
+  ))
+  else $error("durable sequence passed a record waiting to be journaled again");
 
   assert property (i_record_valid |-> !i_record.control)
   else $error("control record on the map record channel");

@@ -35,6 +35,7 @@ package dcf_journal_pkg;
   // dram sub ids
   localparam logic [DRAM_TAG_W-1:0] WRITE_TAG = DRAM_TAG_W'(0);
   localparam logic [DRAM_TAG_W-1:0] READ_TAG = DRAM_TAG_W'(1);
+  localparam logic [DRAM_TAG_W-1:0] AGAIN_TAG = DRAM_TAG_W'(2);
 
   typedef enum logic [2:0] {
     BUFFER_FREE    = 3'd0,

@@ -100,6 +100,7 @@ class Dwl:
     slot_records: list = field(default_factory=list)
     held_slots: list = field(default_factory=list)
     extra_records: list = field(default_factory=list)
+    again_records: list = field(default_factory=list)
     open_records: list = field(default_factory=list)
     padded: bool = False
     sealed: bool = False
@@ -158,7 +159,7 @@ class JournalEnv:
         self.traffic = True
         self.stats = {"records": 0, "trims": 0, "staged": 0, "programs": 0, "pads": 0, "extras": 0,
                       "gc_extras": 0, "flushes": 0, "multi_summary": 0, "open_records": 0,
-                      "open_durable": 0, "span_low_accepts": 0, "failed": 0, "stale_pads": 0,
+                      "open_durable": 0, "span_low_accepts": 0, "failed": 0, "stale_pads": 0, "again": 0,
                       "most_summaries": 0, "poisons": 0, "credit_returns": 0, "credit_waits": 0,
                       "fewest_trim_credits": TRIM_CREDITS}
         self.reset_state()
@@ -185,6 +186,7 @@ class JournalEnv:
         self.last_dut_durable = None
         self.side_order = deque()
         self.retire_waiting = deque()
+        self.again_waiting = deque()
         self.credits = {"trim": dict(taken=0, returned=0, left=0, due=0, pool=TRIM_CREDITS),
                         "poison": dict(taken=0, returned=0, left=0, due=0, pool=POISON_CREDITS)}
         self.hold_dwl = None
@@ -491,8 +493,9 @@ class JournalEnv:
             dwl = self.releases.popleft()
             self.mark_durable(dwl)
 
-        # Records that set no slot, from the side queue or the RETIRE channel. Which of the two goes
-        # first is the design's choice, so it is read from the design, and the record is not.
+        # Records that set no slot, from the side queue, the RETIRE channel or those journaled again
+        # after a failure. Which goes first is the design's choice, so it is read from the design,
+        # and the record is not.
         if value("extra_valid") and int(self.dut.extra_ready.value):
             word = value("extra")
             stream, die = word >> 6, word & 63
@@ -501,14 +504,19 @@ class JournalEnv:
             dwl = self.streams[stream].current
             assert dwl is not None and dwl.die == die and not dwl.sealed, \
                 f"{where}: extra record for {stream}/{die} with no filling die word line there"
-            queue = self.side_order if int(self.dut.u_dut.extra_from_map.value) else self.retire_waiting
+            source = int(self.dut.u_dut.extra_source.value)
+            queue = (self.side_order, self.retire_waiting, self.again_waiting)[source]
             assert queue, f"{where}: extra record with none waiting"
             record = queue.popleft()
             dwl.extra_records.append(record)
+            if source == 2:
+                dwl.again_records.append(record)
+                self.stats["again"] += 1
             if not is_control(record):
                 dwl.seqs.append(record_seq(record))
                 self.durable[record_seq(record)] = dwl
-                self.credits["poison" if is_poison(record) else "trim"]["left"] += 1
+                if source == 0:
+                    self.credits["poison" if is_poison(record) else "trim"]["left"] += 1
             dwl.reserved += 1
             dwl.extras += 1
             self.stats["extras"] += 1
@@ -555,6 +563,8 @@ class JournalEnv:
             assert value("failed_page") == dwl.page, f"{where}: failure report page"
             total = len(dwl.slot_records) + len(dwl.open_records) + dwl.extras
             assert value("failed_records") == total, f"{where}: failure report counts {value('failed_records')}"
+            # every record that set no slot of it is journaled again, in staging order
+            self.again_waiting.extend(dwl.extra_records)
             self.stats["failed"] += 1
 
         # barriers
@@ -604,7 +614,18 @@ class JournalEnv:
 
     def mark_durable(self, dwl):
         for seq in dwl.seqs:
-            self.durable[seq] = True
+            if self.durable.get(seq) is dwl:
+                self.durable[seq] = True
+        self.advance_durable()
+
+    def settle_failed(self, dwl):
+        """The re-drive of a failed die word line settled: its slot records count as durable, and
+        the records that set no slot wait for their copies."""
+        for record in dwl.slot_records:
+            self.durable[record_seq(record)] = True
+        self.advance_durable()
+
+    def advance_durable(self):
         while self.durable.get(self.model_durable) is True:
             del self.durable[self.model_durable]
             self.model_durable = (self.model_durable + 1) & SEQ_MASK
@@ -656,7 +677,8 @@ class JournalEnv:
         assert slot == dwl.slot_records, f"{where}: {dwl.key} slot records differ"
         assert opens == dwl.open_records, f"{where}: {dwl.key} OPEN records differ"
         assert others == dwl.extra_records, f"{where}: {dwl.key} holds other records than those granted"
-        for records in (slot, [record for record in others if not is_control(record)]):
+        others_in_order = [record for record in others if not is_control(record) and record not in dwl.again_records]
+        for records in (slot, others_in_order):
             seqs = [record_seq(record) for record in records]
             assert all(older(a, b) for a, b in zip(seqs, seqs[1:])), f"{where}: {dwl.key} records out of order"
 
@@ -683,7 +705,8 @@ class JournalEnv:
             if (not self.records and not self.flushes and not self.flush_pending and not self.programs and
                     not self.dones and self.model_durable == self.seq_next and
                     self.last_dut_durable == self.seq_next and not self.side_order and
-                    not self.retire_waiting and not any(pool["due"] for pool in self.credits.values())):
+                    not self.retire_waiting and not self.again_waiting and
+                    not any(pool["due"] for pool in self.credits.values())):
                 await self.step()
                 for name, pool in self.credits.items():
                     assert self.value(f"{name}_credit") == pool["pool"], \

@@ -3,8 +3,8 @@ from pathlib import Path
 import cocotb
 from cocotb_tools.runner import get_results, get_runner
 
-from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, older,
-                         record_seq, start)
+from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, is_control,
+                         older, record_seq, start)
 
 REPO = Path(__file__).resolve().parents[3]
 BUILD_DIR = REPO / "build" / "unit_journal"
@@ -202,10 +202,36 @@ async def failed_program_holds_its_records(dut):
     bound = env.seq_next
     env.hold_targets.append(bound)
     env.redrive_busy = False
-    env.mark_durable(failed)
+    env.settle_failed(failed)
     await wait_for(env, lambda: not older(env.last_dut_durable, bound), 20000, "the end of the hold")
     env.hold_targets.clear()
     await env.drain()
+    assert env.stats["flushes"] == 2, env.stats
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def failed_program_journals_its_trims_again(dut):
+    """Trims, poisons and RETIREs in a failed die word line are journaled again with their own
+    sequence numbers, and a flush waits until those copies are durable."""
+    env = await start(dut, Config(slot_rate=0.2, trim_rate=0.3, streams=(HOT,)), seed=83)
+    await env.run(300)
+    for index in range(3):
+        env.retire(index, index % NUM_PLANES, 200 + index)
+    env.redrive_busy = True
+    env.fail_stream = HOT
+    await wait_for(env, lambda: env.stats["failed"] == 1, 3000, "the failure report")
+    failed = [dwl for dwl in env.dwls if dwl.fail][0]
+    kept = list(failed.extra_records)
+    assert [record for record in kept if not is_control(record)], "no trim or poison in the failed word line"
+    flush = env.seq_next
+    env.flushes.append(flush)
+    env.redrive_busy = False
+    env.settle_failed(failed)
+    await env.drain()
+
+    # each copy sits in a later die word line of the stream, in the order of the failed one
+    copies = [record for dwl in env.dwls if dwl is not failed for record in dwl.again_records]
+    assert copies == kept, "records journaled again differ from those of the failed word line"
     assert env.stats["flushes"] == 2, env.stats
 
 
@@ -249,5 +275,5 @@ def test_journal():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 8, f"{num_tests} cocotb tests ran"
+    assert num_tests == 9, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
