@@ -23,10 +23,6 @@ Deviations
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
        cover is checked again.
-   * - A successor superblock is lost if the summary holding its OPEN records later becomes
-       uncorrectable.
-     - OPEN records are kept in one die word line of the predecessor, and no second copy is
-       written. Data in the successor, flushed data included, cannot be found by mount then.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
        that belong to no slot have no other place, or when mount opens a fresh superblock for a
        stream that cannot resume in its old one.
@@ -102,9 +98,12 @@ Not yet built
      - the scan has no input for them; this matters only once mount can open fresh superblocks
    * - Mount: a checkpoint instead of a ninth resume position
      - not built; such a mount fails with ``FATAL_ROOT_WRITE``
-   * - A failed die word line that holds OPEN records stops its stream at the successor.
-     - The successor's programs stay gated until those records are durable, and they are not
-       journaled again.
+   * - The fatal interrupt of a stream whose set of OPEN records failed with no die word line
+       left in its superblock
+     - not built; the successor's programs then stay gated and nothing is reported. A set on
+       word line W-2 always finds a place, because the stream waits at word line W-1 of that die
+       for its status, so only a second set on word line W-1 (a superblock with one member die)
+       can meet this
    * - The GC stream does not take a superblock from the reserve for a re-drive.
      - The free pool grants the GC stream only above ``RESERVE``, and the allocator sends no
        re-drive request. The top-level test of a failed last word line of a GC destination runs

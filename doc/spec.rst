@@ -1425,20 +1425,37 @@ a re-drive destination or for records that have no other place (see `Record rout
 checkpoint takes superblocks under the host rule.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2.
-The successor's member mask is journaled as four OPEN records (see the interface specification
-for their fields) in the first die word line that S assigns in word line W-2. The stream
-programs no slot of T until those four records are durable in S. If their die word line fails,
-they are journaled again in the next die word line that S assigns, still in S. If S has no die
-word line left to hold them, the stream stops and raises the fatal interrupt. When S has assigned
-its last die word line, S closes, and the stream continues at word line 0 of T.
+The successor's member mask is journaled twice in S, each time as a set of four OPEN records (see
+the interface specification for their fields), so that mount can still follow T when one of the
+two summaries cannot be read. The first set goes in the first die word line that S assigns in
+word line W-2, and the second in the next die word line that S assigns, which is on another die
+unless S has one member die. The stream programs no slot of T until both sets are durable in S.
+If the die word line of a set fails, the whole set is journaled again in the next die word line
+that S assigns, still in S. If S has no die word line left to hold it, the stream stops and
+raises the fatal interrupt. When S has assigned its last die word line, S closes, and the stream
+continues at word line 0 of T.
 
 A refresh of an open superblock closes it early: the stream pads its filling die word line,
-acquires a successor if it has none, journals the OPEN records in the next die word line it
-assigns in S, and moves to T once they are durable. The rest of S stays erased. The die word line
-holding those OPEN records takes no other slot and is sealed as soon as they are sent. If the
-OPEN records were already journaled, S ends once the padded die word line is sealed. The
-allocator marks the die word line that holds OPEN records on ``dwl_open`` (``records``), because
-after an early close it need not lie on word line W-2.
+acquires a successor if it has none, journals each set of OPEN records not yet sent in the next
+die word line it assigns in S, one set in each, and moves to T once both sets are durable. The
+rest of S stays erased. A die word line holding a set takes no other slot and is sealed as soon
+as the set is sent. If both sets were already journaled, S ends once the padded die word line is
+sealed. The allocator marks every die word line that holds a set on ``dwl_open`` (``records``),
+because it need not lie on word line W-2.
+
+Mount therefore finds the OPEN records naming T in the summaries of S as follows:
+
+- each set is four OPEN records of stream S with chunks 0, 1, 2 and 3 in this order in one die
+  word line, and other records of that die word line can lie between them;
+- the two sets are normally in the first two die word lines that S assigned from word line W-2
+  on, or from the early close on, in die word line order;
+- a die word line whose program failed may still read and show its set, and the set journaled
+  again follows in a later die word line of S;
+- every set naming T carries the same superblock and member mask, and only the ``seq`` field,
+  which mount ignores, can differ.
+
+Mount follows T once it has read all four chunks naming T, from any of the sets, and reading
+further sets naming T changes nothing.
 
 Host slot grants
 ----------------

@@ -569,6 +569,10 @@ Not yet written:
    * - ``test_trim_in_failed_word_line_cut``
      - a trim of a flushed LBA journaled in a hot die word line whose program then fails, a
        flush that completes after the failure, a cut and mount; the LBA reads unmapped
+   * - ``test_open_summary_lost``
+     - the stream moves to its successor and writes and flushes there, a cut, and the summary
+       holding one set of OPEN records made uncorrectable; mount follows the other set and
+       every flushed LBA in the successor reads back
    * - ``test_retired_after_open_checkpoint_cut``
      - writes on every die of the hot superblock, a program failure that retires a block of
        die 1 in it, a checkpoint, a cut and mount; the LBAs written earlier on die 1 read back

@@ -101,6 +101,7 @@ module dcf_stream
   localparam int FILL_W = 9;
   localparam logic [WL_W-1:0] LAST_WL = WL_W'(NUM_WLS - 1);
   localparam logic [WL_W-1:0] OPEN_RECORD_WL = WL_W'(NUM_WLS - 2);
+  localparam logic [1:0] OPEN_SETS = 2'd2;
   localparam logic [FILL_W-1:0] SUMMARY_RECORDS = FILL_W'(RECORDS_PER_SUMMARY);
   localparam logic [FILL_W-1:0] OPEN_RECORDS = FILL_W'(4);
   localparam int MASK_BITS = MAX_DIES * MAX_PLANES;
@@ -186,6 +187,11 @@ module dcf_stream
   logic      [            1:0]                 chunk_r;
   logic      [      SEQ_W-1:0]                 open_seq_r;
   logic                                        open_sent_r;
+  logic      [            1:0]                 open_sets_r;
+  logic      [   NUM_DIES-1:0]                 die_open_set_r;
+  logic                                        open_set_failed;
+  logic                                        set_durable_r;
+  logic                                        durable_done;
   logic                                        durable_pending_r;
   logic                                        gated_r;
   logic                                        closing_r;
@@ -292,11 +298,13 @@ module dcf_stream
 
   // cursor movement; the last two word lines need an erased successor
   assign near_end = (WL_W + 1)'(cursor_wl_r) + (WL_W + 1)'(2'd2) >= (WL_W + 1)'(unsigned'(NUM_WLS));
-  // An early close journals the OPEN records in the next die word line, wherever it lies.
-  assign open_due = (cursor_wl_r == OPEN_RECORD_WL || close_early_r) && !open_sent_r;
+  // The OPEN records go out twice, in the next two die word lines from word line W-2 or from an
+  // early close on, and a set whose die word line fails is sent again in the next one.
+  assign open_due = (cursor_wl_r >= OPEN_RECORD_WL || close_early_r) && open_sets_r != OPEN_SETS;
   assign open_possible = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
       die_state_r[cursor_index] == WL_IDLE && (!(near_end || close_early_r) || i_held_valid) &&
-      !(open_due && durable_pending_r) && !(close_early_r && open_sent_r);
+      !(open_due && durable_pending_r && !open_sent_r) &&
+      !(close_early_r && open_sets_r == OPEN_SETS);
 
   // A host stream assigns its die word line in the cycle it first offers the open, which is when
   // the pacing grant is checked and taken. The offer is then held until the journal takes it.
@@ -338,8 +346,9 @@ module dcf_stream
   assign seal_now = cursor_open_r && !sending_open_r &&
       (pad_pending_r || !room_data || (close_early_r && open_sent_r));
 
-  // an early close ends the superblock once the die word line with the OPEN records is sealed
-  assign close_done = close_early_r && open_sent_r && running_r && !cursor_open_r && !sb_end_r;
+  // an early close ends the superblock once both die word lines with OPEN records are sealed
+  assign close_done = close_early_r && open_sets_r == OPEN_SETS && running_r && !cursor_open_r &&
+      !sb_end_r;
   // A die whose failed slots cannot move to a full holding table is passed over, because the
   // re-drives that would free the table may need this stream.
   assign skip_now = running_r && !cursor_open_r && !sb_end_r &&
@@ -376,7 +385,7 @@ module dcf_stream
         sb_end_r <= 1'b0;
         open_sent_r <= 1'b0;
         closing_r <= running_r;
-        gated_r <= durable_pending_r && !i_durable;
+        gated_r <= durable_pending_r && !durable_done;
       end else if (advance && next_die == NO_DIE && (cursor_wl_r == LAST_WL || first_die == NO_DIE)) begin
         sb_end_r <= 1'b1;
       end else if (close_done) begin
@@ -394,7 +403,7 @@ module dcf_stream
         closing_r <= 1'b0;
       end
 
-      if (i_durable) begin
+      if (durable_done) begin
         durable_pending_r <= 1'b0;
         if (!switch_now) begin
           gated_r <= 1'b0;
@@ -451,6 +460,24 @@ module dcf_stream
           cursor_wl_r  <= cursor_wl_r + 1'b1;
         end
       end
+    end
+  end
+
+  // OPEN record sets of the successor, sent in S and durable
+  assign open_set_failed = status_fail && die_index_r[status_die] == current_index_r &&
+      die_open_set_r[status_die];
+  assign durable_done = i_durable && set_durable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || switch_now) begin
+      open_sets_r <= '0;
+    end else begin
+      open_sets_r <= open_sets_r + 2'(open_fire && open_due) - 2'(open_set_failed);
+    end
+    if (!i_rst_n) begin
+      set_durable_r <= 1'b0;
+    end else if (i_durable) begin
+      set_durable_r <= !set_durable_r;
     end
   end
 
@@ -612,6 +639,7 @@ module dcf_stream
     always_ff @(posedge i_clk) begin
       if (here_open) begin
         die_wl_r[die] <= cursor_wl_r;
+        die_open_set_r[die] <= open_due;
         die_index_r[die] <= current_index_r;
         die_sb_r[die] <= sb_r[current_index_r];
         die_planes_r[die] <= mask_r[die];
@@ -974,6 +1002,9 @@ module dcf_stream
                      inflight_r[1] <= INFLIGHT_W'(unsigned'(NUM_DIES)))
     else $error("more die word lines in flight than dies");
   end
+
+  assert property (open_set_failed |-> open_sets_r != '0)
+  else $error("failed OPEN record set that was never sent");
 
   assert property (i_durable |-> durable_pending_r)
   else $error("durable notice without open records");

@@ -23,6 +23,7 @@ class Config:
     pad_rate: float = 0.002
     gc_pad_rate: float = 0.0
     program_fail_rate: float = 0.0
+    open_fail_rate: float = 0.0
     erase_fail_rate: float = 0.0
     bad_plane_rate: float = 0.1
     bad_die_rate: float = 0.05
@@ -104,7 +105,11 @@ class Stream:
         self.open_records_left = 0
         self.open_record_sb = None
         self.open_record_seq = 0
-        self.open_dwl = None
+        # die word lines holding a set of OPEN records not yet confirmed, and the sets sent in the
+        # current superblock that did not fail
+        self.open_dwls = []
+        self.open_sets = 0
+        self.durable_sets = 0
         self.durable_sbs = set()
         self.close_early = False
         self.open_sent = False
@@ -138,8 +143,9 @@ class AllocEnv:
                       "double_takes": 0, "paced_opens": 0, "unpaced_opens": 0, "grant_waits": 0,
                       "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
                       "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
-                      "early_closes": 0, "gc_pads": 0}
+                      "early_closes": 0, "gc_pads": 0, "open_sets": 0, "open_set_failures": 0}
         self.traffic = True
+        self.open_failed_sbs = set()
         self.blocked_dies = set()
         self.hold_buffer = False
         self.hold_after_query = False
@@ -527,10 +533,14 @@ class AllocEnv:
             self.close = None
 
         if self.durable_now is not None:
-            self.durable_queue = [entry for entry in self.durable_queue if entry[1] != self.durable_now or
-                                  entry[0] > self.cycle]
+            due = [entry for entry in self.durable_queue if entry[1] == self.durable_now and entry[0] <= self.cycle]
+            self.durable_queue.remove(due[0])
+            # the successor is programmed only once both sets of its OPEN records are durable
             stream = self.streams[self.durable_now]
-            stream.durable_sbs.add(stream.open_record_sb)
+            stream.durable_sets += 1
+            if stream.durable_sets == 2:
+                stream.durable_sets = 0
+                stream.durable_sbs.add(stream.open_record_sb)
 
         self.check_map_request(where)
         self.check_done(where)
@@ -736,7 +746,7 @@ class AllocEnv:
             sb = stream.sbs[0]
             return sb, 0, self.good_dies(sb)[0], False
         last_die, last_wl, last_sb = stream.last_open
-        if stream.close_early and stream.open_sent:
+        if stream.close_early and stream.open_sets == 2:
             sb = stream.sbs[stream.position + 1]
             return sb, 0, self.good_dies(sb)[0], True
         after = [die for die in self.good_dies(last_sb) if die > last_die]
@@ -772,10 +782,10 @@ class AllocEnv:
         if switch:
             stream.close_early = False
             stream.open_sent = False
-        records_due = (wl == self.wls - 2 and (stream.last_open is None or stream.last_open[1] != wl or
-                                               stream.last_open[2] != sb))
-        if stream.close_early and not stream.open_sent:
-            records_due = True
+            stream.open_sets = 0
+        # two sets, in the first two die word lines from word line W-2 or from an early close on,
+        # and a set whose die word line failed again in the next one
+        records_due = (wl >= self.wls - 2 or stream.close_early) and stream.open_sets < 2
         assert self.value("o_dwl_open_records") == int(records_due), \
             f"{where}: {dwl.key} OPEN flag {self.value('o_dwl_open_records')}, expected {int(records_due)}"
         if records_due:
@@ -783,7 +793,9 @@ class AllocEnv:
             dwl.pad = stream.close_early
             stream.open_records_left = 4
             stream.open_record_seq = self.seq_driven
-            stream.open_dwl = dwl
+            stream.open_sets += 1
+            stream.open_dwls.append(dwl)
+            self.stats["open_sets"] += 1
             dwl.open_records = True
             dwl.records = m.OPEN_RECORDS
             stream.gated_sbs.add(stream.sbs[stream.position + 1])
@@ -815,12 +827,13 @@ class AllocEnv:
                 expected = queue.popleft()
                 assert notice == expected, f"{where}: {port} {notice}, expected {expected}"
                 stream = self.streams[notice["stream"]]
-                if port == "journal_done" and stream.open_dwl and notice["ok"] and \
-                        stream.open_dwl.key == (notice["stream"], notice["die"], notice["sb"],
-                                                notice["wl"]):
-                    stream.open_dwl = None
-                    self.durable_queue.append((self.cycle + self.rng.randint(1, 20),
-                                               notice["stream"]))
+                key = (notice["stream"], notice["die"], notice["sb"], notice["wl"])
+                holding = [dwl for dwl in stream.open_dwls if dwl.key == key]
+                if port == "journal_done" and holding:
+                    stream.open_dwls.remove(holding[0])
+                    if notice["ok"]:
+                        self.durable_queue.append((self.cycle + self.rng.randint(1, 20),
+                                                   notice["stream"]))
 
     # valid tracker side: pool and closes
     def check_pool(self, where):
@@ -1010,8 +1023,14 @@ class AllocEnv:
         command["index"] += 1
         if beat["last"]:
             failed = 0
-            # a failed die word line of OPEN records is not yet handled (the stream waits for them)
-            if self.rng.random() < self.cfg.program_fail_rate and not dwl.open_records:
+            # At most one set of OPEN records fails per superblock, so the stream always has a die
+            # word line left for the set sent again.
+            rate = self.cfg.program_fail_rate
+            if dwl.open_records:
+                rate = 0.0 if dwl.sb in self.open_failed_sbs else self.cfg.open_fail_rate
+            if self.rng.random() < rate:
+                if dwl.open_records:
+                    self.open_failed_sbs.add(dwl.sb)
                 failed = dwl.planes & self.rng.randrange(1, 16) or dwl.planes
             result = m.DIE_PROGRAM_FAIL if failed else m.DIE_OK
             status = m.pack(m.DIE_STATUS, {"unit": m.UNIT_ALLOC,
@@ -1069,6 +1088,9 @@ class AllocEnv:
             stream = self.streams[dwl.stream]
             if stream.last_open and stream.last_open[2] == dwl.sb:
                 self.sb_mask[dwl.sb][dwl.die] = 0
+                if dwl.open_records:
+                    stream.open_sets -= 1
+                    self.stats["open_set_failures"] += 1
             self.stats["program_fail"] += 1
         else:
             assert not self.value("o_program_fail_valid"), f"{where}: program failure reported"

@@ -73,6 +73,20 @@ async def redrive_copy_fails_again(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def open_records_sent_twice_and_again_after_failure(dut):
+    # every successor's OPEN records go out in two die word lines, and a set whose die word line
+    # fails is sent again in the next one before the successor is programmed
+    config = Config(program_fail_rate=0.02, open_fail_rate=0.5, cold_rate=0.2)
+    env = await start(dut, config, seed=17)
+    await env.run(9000)
+    await env.drain(8000)
+    env.check_end(failures_allowed=True)
+    stats = env.stats
+    assert stats["switches"] >= 3 and stats["open_set_failures"] >= 2, stats
+    assert stats["open_sets"] >= 2 * stats["switches"], stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def refresh_closes_open_superblock(dut):
     # a refresh of an open superblock pads it, sends the OPEN records in the next die word line
     # and moves the stream to its successor
@@ -397,5 +411,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 18, f"expected 18 cocotb tests, ran {num_tests}"
+    assert num_tests == 19, f"expected 19 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
