@@ -5,9 +5,10 @@ Design review
 Before design work the plan was reviewed by reviewers who had only the requirements and the plan
 and who had to show a failing case for every fault they reported. That review gave fifteen findings
 (DR-1 to DR-15). A second reading of the plan against the requirements, with no simulation, gave six
-more cases (R2-1 to R2-6). The plan was fixed for each of them. The fixes are rules of the design
-specification, and the section named in the fix column holds the rule. Each row names the test of
-the test plan that covers it, and says "not yet written" until that test exists.
+more cases (R2-1 to R2-6), and a later review of recovery three (R3-1 to R3-3). The plan was
+fixed for each of them. The fixes are rules of the design specification, and the section named in
+the fix column holds the rule. Each row names the test of the test plan that covers it, and says
+"not yet written" until that test exists.
 
 First review
 ============
@@ -245,3 +246,49 @@ Second review
        front-end unit testbench met. (Writes)
      - unit level: ``dv/unit/frontend/test_frontend.py`` sends handles under the rule in every
        test, with the port assertion on; top level: ``test_handle_order`` not yet written
+
+Review of recovery
+==================
+
+A review of recovery, made once the checkpoint unit and the mount sequencer were built, found
+three more cases in which a power cut loses flushed data (R3-1 to R3-3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test
+   * - R3-1
+     - A trim of LBA A is journaled in die word line D of the hot stream, D's program fails, and a
+       flush completes after the failure. The journal freed D's staging buffer without journaling
+       the trim again, so after a cut mount maps A to its old data. A failed die word line with
+       OPEN records also left the successor gated for good.
+     - data loss
+     - The journal reads a failed die word line back and journals its trims, poisons and RETIREs
+       again, unchanged, and the durable hold waits for the copies. A set of OPEN records is sent
+       again by its stream. (Program failure, Records journaled again, Opening and closing)
+     - unit level: ``failed_program_journals_its_trims_again`` (journal) and
+       ``open_records_sent_twice_and_again_after_failure`` (allocator); top level:
+       ``test_trim_in_failed_word_line_cut`` not yet written
+   * - R3-2
+     - The summary holding a successor's OPEN records reads uncorrectable at mount. Mount skips
+       it, cannot follow the successor and loses the flushed data written there.
+     - data loss
+     - Each successor's OPEN records are journaled twice, in two die word lines that are normally
+       on two dies, and the successor is programmed only once both are durable. (Opening and
+       closing)
+     - unit level: ``open_records_sent_twice_and_again_after_failure`` (allocator); top level:
+       ``test_open_summary_lost`` not yet written
+   * - R3-3
+     - A block of die d is retired after its superblock opened, and a checkpoint commits. The
+       root's stream position took its mask from the bad-block table at the checkpoint's start,
+       so mount skips die d and loses the flushed data in its earlier word lines.
+     - data loss
+     - A stream position carries the member mask its superblock was opened with. (Stream
+       positions)
+     - unit level: ``stream_positions_keep_members_at_open`` (checkpoint); top level:
+       ``test_retired_after_open_checkpoint_cut`` not yet written
