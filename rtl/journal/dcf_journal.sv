@@ -224,6 +224,9 @@ module dcf_journal
   logic                                              again_busy;
   logic            [     SETTLE_W-1:0]               again_settle_r;
   logic                                              header_ar_valid;
+  logic                                              ar_again;
+  logic                                              ar_lock_r;
+  logic                                              ar_lock_again_r;
   dram_cmd_t                                         header_ar;
   logic                                              header_r_valid;
   logic                                              header_r_ready;
@@ -552,7 +555,7 @@ module dcf_journal
       .i_beat_take    (take_header),
       .o_beat         (header_beat),
       .o_dram_ar_valid(header_ar_valid),
-      .i_dram_ar_ready(i_dram_ar_ready),
+      .i_dram_ar_ready(i_dram_ar_ready && !ar_again),
       .o_dram_ar      (header_ar),
       .i_dram_r_valid (header_r_valid),
       .o_dram_r_ready (header_r_ready),
@@ -597,7 +600,7 @@ module dcf_journal
       .i_failed_page   (o_failed_page),
       .i_failed_records(o_failed_records),
       .o_dram_ar_valid (again_ar_valid),
-      .i_dram_ar_ready (i_dram_ar_ready && !header_ar_valid),
+      .i_dram_ar_ready (i_dram_ar_ready && ar_again),
       .o_dram_ar       (again_ar),
       .i_dram_r_valid  (i_dram_r_valid && i_dram_r.tag == AGAIN_TAG),
       .o_dram_r_ready  (again_r_ready),
@@ -610,9 +613,21 @@ module dcf_journal
       .o_busy          (again_busy)
   );
 
-  // header reads go first
-  assign o_dram_ar_valid = header_ar_valid || again_ar_valid;
-  assign o_dram_ar = header_ar_valid ? header_ar : again_ar;
+  // Header reads go first, but a read already offered stays offered until it is taken.
+  assign ar_again = ar_lock_r ? ar_lock_again_r : !header_ar_valid;
+  assign o_dram_ar_valid = ar_again ? again_ar_valid : header_ar_valid;
+  assign o_dram_ar = ar_again ? again_ar : header_ar;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_lock_r <= 1'b0;
+      ar_lock_again_r <= 1'b0;
+    end else begin
+      ar_lock_r <= o_dram_ar_valid && !i_dram_ar_ready;
+      ar_lock_again_r <= ar_again;
+    end
+  end
+
   assign header_r_valid = i_dram_r_valid && i_dram_r.tag == READ_TAG;
   assign o_dram_r_ready = (i_dram_r.tag == AGAIN_TAG) ? again_r_ready : header_r_ready;
 
@@ -842,6 +857,9 @@ module dcf_journal
 
   assert property (o_dram_r_ready |-> i_dram_r.tag inside {READ_TAG, AGAIN_TAG} || !i_dram_r_valid)
   else $error("journal read data with an unknown tag");
+
+  assert property (o_dram_ar_valid && !i_dram_ar_ready |=> o_dram_ar_valid && $stable(o_dram_ar))
+  else $error("journal read address changed while stalled");
 
   // records arrive in sequence order and leave the input queue in that order
   assert property (place_valid_r && place_direct_r && seq_known_r |->
