@@ -28,6 +28,10 @@ Deviations
        stream that cannot resume in its old one.
      - Both cases need a superblock to make progress. The write amplification run, which checks
        the pool against RESERVE, has no program failure and no cut.
+   * - The reference model journals one set of OPEN records per successor, not two.
+     - The model was written before the second set. It counts four records fewer in the die word
+       line of the second set, which can change the summary slots there and so its write
+       amplification figure. The effect has not been measured.
    * - Utilization buckets use the nominal capacity of the build, not each superblock's own.
      - This avoids a divider or a per-superblock reciprocal. A superblock with retired blocks is
        rated as emptier than it is and may be chosen somewhat early.
@@ -216,6 +220,17 @@ Weaknesses found and not yet fixed
        reject were added after the model and are checked only by the unit testbench.
    * - The journal reads back the first record of each summary slot to fill its header.
      - This costs one DRAM round trip per seal and no storage.
+   * - The journal reads back one failed die word line at a time, with one burst of up to eight
+       records in flight.
+     - A second failure report waits meanwhile and holds the program statuses behind it at the
+       journal, for about one DRAM round trip per eight records of the die word line.
+   * - A read-back beat with a DRAM error response loses its record.
+     - The journal raises its DRAM error and does not read the beat again, so a trim, poison or
+       RETIRE in it is not journaled again.
+   * - The journal's release input frees a failed staging buffer whether or not its read-back
+       has ended.
+     - Nothing drives it (``dcf_top`` ties it off), and the hold frees failed buffers only after
+       their read-back.
    * - Outputs are not checked at the first clock edge of the power-up reset.
      - The flops still hold their random initial state at that edge. Every valid and ready
        output is gated with the reset, and the check runs from the first edge of every later
