@@ -23,15 +23,15 @@ Deviations
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
        cover is checked again.
-   * - A successor superblock is lost if the summary holding its OPEN records later becomes
-       uncorrectable.
-     - OPEN records are kept in one die word line of the predecessor, and no second copy is
-       written. Data in the successor, flushed data included, cannot be found by mount then.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
        that belong to no slot have no other place, or when mount opens a fresh superblock for a
        stream that cannot resume in its old one.
      - Both cases need a superblock to make progress. The write amplification run, which checks
        the pool against RESERVE, has no program failure and no cut.
+   * - The reference model journals one set of OPEN records per successor, not two.
+     - The model was written before the second set. It counts four records fewer in the die word
+       line of the second set, which can change the summary slots there and so its write
+       amplification figure. The effect has not been measured.
    * - Utilization buckets use the nominal capacity of the build, not each superblock's own.
      - This avoids a divider or a per-superblock reciprocal. A superblock with retired blocks is
        rated as emptier than it is and may be chosen somewhat early.
@@ -85,10 +85,6 @@ Deviations
        W-2, which the block meets early. The idle cold and GC streams then hold two superblocks
        each for the whole run, and GC starts with a smaller free pool. This is the cause of the
        write amplification miss below.
-   * - The checkpoint unit takes a stream position's member mask from the bad-block table when
-       the checkpoint starts, not from the superblock's open.
-     - A block retired after the open is then missing from the root's mask, and mount would not
-       scan that die.
    * - The erase gate takes the map cache's next sequence number at entry as the bound that its
        clearing records must pass, not the newest clearing record's own number.
      - Valid-tracker operations carry no sequence number. The bound is never below the true one,
@@ -130,13 +126,12 @@ Not yet built
        eight mounts without a checkpoint between them that each gave it a fresh superblock
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
-   * - Records that set no slot in a failed die word line (trims, poisons, RETIRE and OPEN
-       records) are not journaled again.
-     - The journal frees the failed staging buffer when the durable hold ends without reading
-       them back, so a mount could miss them.
-   * - A failed die word line that holds OPEN records stops its stream at the successor.
-     - The successor's programs stay gated until those records are durable, and they are not
-       journaled again.
+   * - The fatal interrupt of a stream whose set of OPEN records failed with no die word line
+       left in its superblock
+     - not built; the successor's programs then stay gated and nothing is reported. A set on
+       word line W-2 always finds a place, because the stream waits at word line W-1 of that die
+       for its status, so only a second set on word line W-1 (a superblock with one member die)
+       can meet this
    * - The GC stream does not take a superblock from the reserve for a re-drive.
      - The free pool grants the GC stream only above ``RESERVE``, and the allocator sends no
        re-drive request. The top-level test of a failed last word line of a GC destination runs
@@ -249,6 +244,17 @@ Weaknesses found and not yet fixed
        reject were added after the model and are checked only by the unit testbench.
    * - The journal reads back the first record of each summary slot to fill its header.
      - This costs one DRAM round trip per seal and no storage.
+   * - The journal reads back one failed die word line at a time, with one burst of up to eight
+       records in flight.
+     - A second failure report waits meanwhile and holds the program statuses behind it at the
+       journal, for about one DRAM round trip per eight records of the die word line.
+   * - A read-back beat with a DRAM error response loses its record.
+     - The journal raises its DRAM error and does not read the beat again, so a trim, poison or
+       RETIRE in it is not journaled again.
+   * - The journal's release input frees a failed staging buffer whether or not its read-back
+       has ended.
+     - Nothing drives it (``dcf_top`` ties it off), and the hold frees failed buffers only after
+       their read-back.
    * - Outputs are not checked at the first clock edge of the power-up reset.
      - The flops still hold their random initial state at that edge. Every valid and ready
        output is gated with the reset, and the check runs from the first edge of every later

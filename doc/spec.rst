@@ -510,6 +510,9 @@ Write allocator
    * - member mask
      - DRAM
      - read from the bad-block table as DRAM client allocator, ``id[4:2]`` = 6
+   * - ``stream_sb``, ``stream_members``
+     - to registers and checkpoint unit
+     - levels, the current superblock of each stream and the member mask it was opened with
    * - ``dwl_open``
      - to journal
      - {stream, die, sb, wl} when a die word line is started, with ``records`` set when the die
@@ -611,9 +614,9 @@ Checkpoint unit
    * - ``i_seq_next``
      - from map cache
      - S0 at the start and the barrier target after the image
-   * - ``i_stream_sb``
+   * - ``i_stream_sb``, ``i_stream_members``
      - from allocator
-     - the current superblock of each stream
+     - the current superblock of each stream and the member mask it was opened with
    * - ``i_dwl_open_valid``, ``i_dwl_open``, ``i_dwl_done_valid``, ``i_dwl_done``
      - allocator to journal
      - the ``dwl_open`` and ``dwl_done`` transfers, watched to place the stream positions
@@ -1424,20 +1427,37 @@ a re-drive destination or for records that have no other place (see `Record rout
 checkpoint takes superblocks under the host rule.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2.
-The successor's member mask is journaled as four OPEN records (see the interface specification
-for their fields) in the first die word line that S assigns in word line W-2. The stream
-programs no slot of T until those four records are durable in S. If their die word line fails,
-they are journaled again in the next die word line that S assigns, still in S. If S has no die
-word line left to hold them, the stream stops and raises the fatal interrupt. When S has assigned
-its last die word line, S closes, and the stream continues at word line 0 of T.
+The successor's member mask is journaled twice in S, each time as a set of four OPEN records (see
+the interface specification for their fields), so that mount can still follow T when one of the
+two summaries cannot be read. The first set goes in the first die word line that S assigns in
+word line W-2, and the second in the next die word line that S assigns, which is on another die
+unless S has one member die. The stream programs no slot of T until both sets are durable in S.
+If the die word line of a set fails, the whole set is journaled again in the next die word line
+that S assigns, still in S. If S has no die word line left to hold it, the stream stops and
+raises the fatal interrupt. When S has assigned its last die word line, S closes, and the stream
+continues at word line 0 of T.
 
 A refresh of an open superblock closes it early: the stream pads its filling die word line,
-acquires a successor if it has none, journals the OPEN records in the next die word line it
-assigns in S, and moves to T once they are durable. The rest of S stays erased. The die word line
-holding those OPEN records takes no other slot and is sealed as soon as they are sent. If the
-OPEN records were already journaled, S ends once the padded die word line is sealed. The
-allocator marks the die word line that holds OPEN records on ``dwl_open`` (``records``), because
-after an early close it need not lie on word line W-2.
+acquires a successor if it has none, journals each set of OPEN records not yet sent in the next
+die word line it assigns in S, one set in each, and moves to T once both sets are durable. The
+rest of S stays erased. A die word line holding a set takes no other slot and is sealed as soon
+as the set is sent. If both sets were already journaled, S ends once the padded die word line is
+sealed. The allocator marks every die word line that holds a set on ``dwl_open`` (``records``),
+because it need not lie on word line W-2.
+
+Mount therefore finds the OPEN records naming T in the summaries of S as follows:
+
+- each set is four OPEN records of stream S with chunks 0, 1, 2 and 3 in this order in one die
+  word line, and other records of that die word line can lie between them;
+- the two sets are normally in the first two die word lines that S assigned from word line W-2
+  on, or from the early close on, in die word line order;
+- a die word line whose program failed may still read and show its set, and the set journaled
+  again follows in a later die word line of S;
+- every set naming T carries the same superblock and member mask, and only the ``seq`` field,
+  which mount ignores, can differ.
+
+Mount follows T once it has read all four chunks naming T, from any of the sets, and reading
+further sets naming T changes nothing.
 
 Host slot grants
 ----------------
@@ -1503,7 +1523,8 @@ The side queue therefore never overflows and the commit stage never waits for it
 in the side queue is not durable, so the durable sequence stays at or below the oldest of
 them. Records appear in a summary in the order they are placed. Records that set a slot are
 in sequence order and so are the others, but a record that waited for a place can follow
-newer records that set a slot.
+newer records that set a slot, and a record journaled again can follow newer records of any
+kind.
 The summary header is given in the interface specification (Summary slot).
 
 In-flight read query
@@ -2109,9 +2130,11 @@ When a die reports a program failure on a die word line of a stream superblock S
    and the handle is released at that program's success. The holding entry then leaves without a
    release of its own, so every handle is released exactly once.
 #. A failed slot whose LBA no longer maps to it is dead, and its handle is released at once.
-#. Every other record of that die word line (trims, poisons, RETIREs, OPENs, records already
-   journaled again once) is journaled again with its original sequence number. OPEN records go
-   back to S as in `Opening and closing`_, the others as in `Record routing`_.
+#. Every other record of that die word line that is not an OPEN record (trims, poisons, RETIREs,
+   records already journaled again once) is journaled again unchanged, so it keeps its original
+   sequence number, and goes as in `Record routing`_. The journal reads these records back from
+   the failed staging buffer (see `Records journaled again`_). A set of OPEN records in that die
+   word line is sent again by its stream as in `Opening and closing`_.
 #. A die word line holding re-drive destinations is padded and issued at once.
 
 A record whose slot failed is durable only when the record that next changes its LBA is durable.
@@ -2346,7 +2369,8 @@ Durable sequence
 A map record is durable when the die word line holding it has programmed successfully and, if
 it set a slot whose program failed, when the record that next changes its LBA is durable. If that
 later record is already durable when the failure is handled, the lost record is durable at once,
-because nothing later would resolve it. The
+because nothing later would resolve it. A record that sets no slot and was journaled again after
+a failure is durable when the die word line holding its copy has programmed. The
 durable sequence is the lowest sequence number whose record is not yet known to be durable, so
 every record numbered below it is durable. It only advances. Flushes and the erase gate compare
 against it.
@@ -2355,10 +2379,28 @@ The journal keeps this rule with a hold. When a program failure reaches it, the 
 buffer leaves the oldest-record tree and the hold takes the buffer's oldest sequence number, so
 the durable sequence stays at or below it. While the allocator asserts ``redrive_busy``, the hold
 bound follows the map cache's next sequence number. The hold ends, and every failed buffer is
-freed, once ``redrive_busy`` has been low for two cycles and every record numbered below the
-bound is durable. A re-driven copy's record and the record that changed a dead slot's LBA are
-numbered below the bound, so a barrier never passes a failed record before the data it lost is
-durable elsewhere. Several failures share one hold.
+freed, once ``redrive_busy`` has been low for two cycles, every failed buffer has been read back
+and its records placed again, and every record numbered below the bound is durable. A re-driven
+copy's record and the record that changed a dead slot's LBA are numbered below the bound, so a
+barrier never passes a failed record before the data it lost is durable elsewhere. Several
+failures share one hold.
+
+Records journaled again
+-----------------------
+
+The journal reads the records of a failed die word line back from its staging buffer in staging
+order, in bursts of up to eight records that stay within one summary slot (DRAM sub-ID 2). It
+keeps trims, poisons and RETIRE records, and drops records that set a slot and OPEN records. The
+kept records wait in a queue of 16 and take the places of `Record routing`_ ahead of the side
+queue and the RETIRE channel, unchanged. A burst is issued only while the queue has room for all
+its records, so read data is never held. One failed die word line is read back at a time, and a
+further failure report waits at the journal meanwhile, which holds back the program statuses
+behind it.
+
+The failed buffer is freed only when the hold ends, and the hold waits until the read-back has
+ended, the queue is empty and the oldest-record tree has seen every placed copy, 12 cycles after
+the last was placed. A read-back beat with a DRAM error response is dropped and raises the
+journal's DRAM error.
 
 Barriers
 --------
@@ -2419,8 +2461,12 @@ of the same superblock and nothing else. The position is chosen as follows:
   line 0 of the current superblock;
 - otherwise the superblock of the newest start, as above.
 
-The member mask of a position is taken from the bad-block table when the checkpoint starts, so a
-block retired after the superblock opened is missing from it.
+The member mask of a position is the mask its superblock was opened with, the one its OPEN
+records carry. The allocator keeps that mask for each stream's current superblock and skips a
+failed die without changing it. The checkpoint unit copies it when the first die word line of a
+superblock starts and keeps it for the current and the previous superblock of each stream. A block
+retired after the open therefore stays in the mask, and mount still reads the word lines that die
+programmed before its failure.
 
 Image programs
 --------------

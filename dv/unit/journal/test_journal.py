@@ -2,8 +2,8 @@ from pathlib import Path
 
 import cocotb
 
-from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, older,
-                         record_seq, start)
+from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, is_control,
+                         older, record_seq, start)
 
 from tb.runner import run_unit
 
@@ -200,10 +200,36 @@ async def failed_program_holds_its_records(dut):
     bound = env.seq_next
     env.hold_targets.append(bound)
     env.redrive_busy = False
-    env.mark_durable(failed)
+    env.settle_failed(failed)
     await wait_for(env, lambda: not older(env.last_dut_durable, bound), 20000, "the end of the hold")
     env.hold_targets.clear()
     await env.drain()
+    assert env.stats["flushes"] == 2, env.stats
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def failed_program_journals_its_trims_again(dut):
+    """Trims, poisons and RETIREs in a failed die word line are journaled again with their own
+    sequence numbers, and a flush waits until those copies are durable."""
+    env = await start(dut, Config(slot_rate=0.2, trim_rate=0.3, streams=(HOT,)), seed=83)
+    await env.run(300)
+    for index in range(3):
+        env.retire(index, index % NUM_PLANES, 200 + index)
+    env.redrive_busy = True
+    env.fail_stream = HOT
+    await wait_for(env, lambda: env.stats["failed"] == 1, 3000, "the failure report")
+    failed = [dwl for dwl in env.dwls if dwl.fail][0]
+    kept = list(failed.extra_records)
+    assert [record for record in kept if not is_control(record)], "no trim or poison in the failed word line"
+    flush = env.seq_next
+    env.flushes.append(flush)
+    env.redrive_busy = False
+    env.settle_failed(failed)
+    await env.drain()
+
+    # each copy sits in a later die word line of the stream, in the order of the failed one
+    copies = [record for dwl in env.dwls if dwl is not failed for record in dwl.again_records]
+    assert copies == kept, "records journaled again differ from those of the failed word line"
     assert env.stats["flushes"] == 2, env.stats
 
 
@@ -226,4 +252,4 @@ async def reset_in_traffic(dut):
 def test_journal():
     extra = ["rtl/port/dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
     parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS}
-    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=8)
+    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=9)
