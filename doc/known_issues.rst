@@ -121,9 +121,6 @@ Not yet built
      - the holding table exists, but the erase gate has no input for it; the durable hold keeps
        the gate's clearing records from becoming durable until the re-driven copies have
        programmed
-   * - Health manager: a failed poison of a lost GC slot does not clear the victim bit
-     - there is no path from the health manager to the tracker's victim clear, so such a victim
-       ends quarantined; the GC walk end also does not wait for a lost slot's poison
    * - Register inputs without a source: ``ERR_SUMMARY_LOST``, ``SUMMARY_LOST``,
        ``CHECKPOINT_DONE``, ``CHECKPOINT_FAIL``, mount done and fail
      - the mount sequencer and checkpoint unit are not wired, so the inputs are tied low
@@ -205,19 +202,15 @@ Weaknesses found and not yet fixed
    * - A GC victim request waits while the victim selector's event queue holds entries.
      - A request is accepted only with the queue empty and the list engine idle, so list events
        arriving at one per 4 cycles or faster hold it back for as long as they last.
-   * - The GC engine reads the victim bitmap directly from DRAM, not through the tracker's
-       coalescing buffer.
-     - A closed victim takes no set, and a set still buffered at close only leaves the victim
-       quarantined, so no slot is lost, but the victim is not erased.
    * - A refresh starts once its superblock is ``CLOSED``, without a separate wait for the map
        updates of its slots.
      - ``CLOSED`` is set only after the last die word line is confirmed, and no unit reports
        outstanding map updates per superblock.
-   * - A GC candidate that reaches the erase gate between the GC engine's read and its
-       ``COLLECTING`` update is still walked.
-     - The tracker refuses the update, but the engine does not learn of it. Found by reading the
-       code, not by a test. The walk's compare-and-swaps can then only fail, and its clears meet
-       unset bits, so no valid slot is lost, but the reads may reach a reopened superblock.
+   * - The valid tracker applies ``COLLECTING`` to a superblock in any state but ``GATED``.
+     - A GC candidate that passed the gate and reached ``FREE`` or ``OPEN`` between the engine's
+       read and its update would be marked and walked. The window is a few cycles against a gate
+       that waits for durable records and a drained read epoch, and no test reaches it. The
+       tracker should take ``COLLECTING`` only from ``CLOSED``.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.

@@ -699,6 +699,10 @@ Valid tracker
    * - ``victim_clear``
      - from GC engine
      - {ppa}, clear after a failed relocation or poison
+   * - drain
+     - GC engine
+     - {sb} in, and a registered busy flag back while a set of that superblock is in the input
+       registers, a buffered word or a write whose response has not returned
    * - replay operations
      - from mount
      - the replay clears and set
@@ -757,7 +761,10 @@ GC engine
      - {sb} out, ``sb_report_t`` back
    * - superblock events
      - from valid tracker
-     - ``sb_report_t`` of every change, no backpressure
+     - ``sb_report_t`` of every change with its ``sb_op_t``, no backpressure
+   * - drain
+     - valid tracker
+     - {sb} of the victim out, busy back while a set of it is buffered
    * - ``sb_update``
      - to valid tracker
      - state ``COLLECTING`` at selection, ``GATED`` or ``QUARANTINE`` at the walk end
@@ -792,6 +799,9 @@ GC engine
    * - lost slot
      - to health manager
      - {ppa} of an uncorrectable or erased victim slot
+   * - lost slot answer
+     - from health manager
+     - one pulse per lost slot in hand-over order, with a flag that asks for a clear
    * - quarantine
      - to registers
      - {sb} of a quarantined victim
@@ -1826,8 +1836,20 @@ selector. It then reads the candidate's count, state, protection and erase gener
 valid tracker. A GC candidate is taken only if it is still ``CLOSED``, unprotected and has a
 nonzero count. Otherwise the engine waits RETRY_CYCLES cycles before it asks the selector again,
 so that the selector can act on the change that made its answer stale. The engine sets the
-victim's state to ``COLLECTING``, which also takes it off the selector's lists, and starts the
-walk with a read of the victim's member mask from the bad-block table.
+victim's state to ``COLLECTING``, which also takes it off the selector's lists.
+
+A candidate can reach the erase gate between the engine's read and the tracker's application of
+``COLLECTING``, when its count reaches zero. The tracker then refuses the update (a ``GATED``
+superblock leaves only by the gate), and the engine learns of it from the tracker's event for its
+own update, the state change to ``COLLECTING`` of the victim, whose new state is not
+``COLLECTING``. The engine drops the candidate without a read and waits RETRY_CYCLES cycles as for
+a stale candidate. No walk starts before that event has arrived.
+
+Sets still in the valid tracker's coalescing buffer are not in DRAM yet. Before the walk starts,
+the engine names the victim on the drain port and waits until the tracker reports no set of that
+superblock in its input registers, in a buffered word or in a write whose response has not
+returned. Clears are not waited for. The walk then starts with a read of the victim's member mask
+from the bad-block table.
 
 Victim walk
 -----------
@@ -1862,23 +1884,27 @@ answered, because the answer has no backpressure and a failed one needs a clear.
 An uncorrectable or erased read of a victim slot is reported on the lost-slot port. The slot's
 LBA is then found in the summary slots of its die word line, by the record whose new entry names
 the slot, and the health manager poisons that LBA by compare-and-swap (expected = victim PPA,
-new = victim PPA with the poison flag). A failed poison clears the bit as above. If the summary
-is unreadable or holds no such record, the victim is quarantined and reported, and the walk goes
-on.
+new = victim PPA with the poison flag). The health manager answers every lost slot, in the order
+they were handed over, with a pulse that says whether the bit must be cleared. A successful
+poison clears the bit through its own valid-tracker operation. A failed poison (the LBA was
+written, trimmed or poisoned meanwhile) asks for a clear, which the engine sends to the tracker
+ahead of its other clears. If the summary is unreadable or holds no such record, the bit stays
+set, so the victim is quarantined and reported, and the walk goes on. The engine holds at most
+as many lost slots unanswered or uncleared as the health manager's lost-slot queue takes
+(LOST_DEPTH).
 
-The bitmap is read directly from DRAM (DRAM client GC, sub-ID 0), not through the valid
-tracker's coalescing buffer. A closed victim takes no set, so a clear still in the buffer only
+The bitmap is read directly from DRAM (DRAM client GC, sub-ID 0), after the drain described
+under `Choosing a victim`_. A closed victim takes no set, so a clear still in the buffer only
 makes the engine read a slot whose compare-and-swap then fails and whose bit it clears again,
-which changes no count. A set still in the buffer when the victim closed would leave a valid slot
-unread, and the victim would end quarantined instead of erased.
+which changes no count.
 
 Walk end
 --------
 
 The walk ends when every bitmap word has been split, every read has returned all its statuses,
-every relocation has been answered and every clear has been taken by the tracker. The engine
-follows the victim's count through the tracker's results (its own reads and every change, which
-leave the tracker in one stream and so in order). A count of zero is final, because a closed
+every relocation and every lost slot has been answered and every clear has been taken by the
+tracker. The engine follows the victim's count through the tracker's results (its own reads and
+every change, which leave the tracker in one stream and so in order). A count of zero is final, because a closed
 victim takes no set, so a victim whose count has reached zero goes to the gate at once. Otherwise
 the engine waits until the tracker is idle, reads the count again, and sends the victim to the
 gate if it is zero and to ``QUARANTINE`` with a report if it is not. Both are state updates to
@@ -2072,8 +2098,9 @@ the DRAM client.
      - DRAM client health
      - sub-ID 0 for failure updates, 1 for read counts, 2 for member masks and summary reads
    * - lost report
-     - to registers
-     - ``lost_report_t`` {ppa, outcome}, a pulse
+     - to registers and GC engine
+     - ``lost_report_t`` {ppa, outcome}, a pulse, and ``lost_done_clear`` high with it for
+       outcome ``STALE``
    * - media error
      - to registers
      - ``media_error_t`` of every failure, uncorrectable host read and lost slot, a pulse

@@ -336,6 +336,10 @@ module dcf_top
   logic                                                                   lost_valid;
   logic                                                                   lost_ready;
   ppa_t                                                                   lost;
+  logic                                                                   lost_done_valid;
+  logic                                                                   lost_done_clear;
+  logic                                                                   drain_busy;
+  logic             [                           SB_W-1:0]                 drain_sb;
   logic                                                                   refresh_valid;
   logic                                                                   refresh_ready;
   refresh_req_t                                                           refresh;
@@ -909,6 +913,7 @@ module dcf_top
       .i_sb_report_valid   (sb_report_valid[READER_GC]),
       .i_sb_report         (sb_report),
       .i_sb_event_valid    (sb_event_valid),
+      .i_sb_event_op       (sb_event_op),
       .i_sb_event          (sb_event),
       .o_sb_update_valid   (sb_update_valid),
       .i_sb_update_ready   (sb_update_ready),
@@ -917,6 +922,8 @@ module dcf_top
       .i_victim_clear_ready(victim_clear_ready),
       .o_victim_clear      (victim_clear),
       .i_tracker_idle      (tracker_idle),
+      .o_drain_sb          (drain_sb),
+      .i_drain_busy        (drain_busy),
       .o_reloc_valid       (reloc_valid),
       .i_reloc_ready       (reloc_ready),
       .o_reloc             (reloc),
@@ -946,6 +953,8 @@ module dcf_top
       .o_lost_valid        (lost_valid),
       .i_lost_ready        (lost_ready),
       .o_lost              (lost),
+      .i_lost_done_valid   (lost_done_valid),
+      .i_lost_done_clear   (lost_done_clear),
       // counted for the registers, which keep no list of superblocks
       .o_quarantine_valid  (quarantine_valid),
       .i_quarantine_ready  (1'b1),
@@ -1027,6 +1036,8 @@ module dcf_top
       .i_dram_b_valid       (dram_b_valid[PORT_VALID]),
       .o_dram_b_ready       (dram_b_ready[PORT_VALID]),
       .i_dram_b             (dram_b),
+      .i_drain_sb           (drain_sb),
+      .o_drain_busy         (drain_busy),
       .o_idle               (tracker_idle),
       .o_dram_error         ()
   );
@@ -1150,8 +1161,9 @@ module dcf_top
       .o_dram_b_ready        (dram_b_ready[PORT_HEALTH]),
       .i_dram_b              (dram_b),
       // no statistics or interrupt block yet
-      .o_lost_report_valid   (),
+      .o_lost_report_valid   (lost_done_valid),
       .o_lost_report         (),
+      .o_lost_done_clear     (lost_done_clear),
       .o_media_error_valid   (media_error_valid),
       .o_media_error         (media_error),
       .o_count_dropped       (),

@@ -45,7 +45,8 @@ module dcf_gc_progress_formal
     VICTIM_DRAIN      = 4'd8,
     VICTIM_COUNT      = 4'd9,
     VICTIM_COUNT_WAIT = 4'd10,
-    VICTIM_FINISH     = 4'd11
+    VICTIM_FINISH     = 4'd11,
+    VICTIM_CONFIRM    = 4'd12
   } victim_state_e;
 
   logic                               init_r = 1'b1;
@@ -58,6 +59,13 @@ module dcf_gc_progress_formal
   logic                               die_valid;
   logic                               status_ready;
   logic                               reloc_valid;
+  logic                               sb_update_valid;
+  sb_update_t                         sb_update;
+  logic                               mark_event_r;
+  sb_op_t                             mark_op;
+  sb_report_t                         mark_report;
+  logic                               lost_valid;
+  logic                               lost_done_r;
   logic                               collecting;
   victim_state_e                      state;
   logic                               walk_start;
@@ -117,15 +125,18 @@ module dcf_gc_progress_formal
       .o_sb_read_sb        (sb_read_sb),
       .i_sb_report_valid   (i_sb_report_valid),
       .i_sb_report         (i_sb_report),
-      .i_sb_event_valid    (1'b0),
-      .i_sb_event          ('0),
-      .o_sb_update_valid   (),
+      .i_sb_event_valid    (mark_event_r),
+      .i_sb_event_op       (mark_op),
+      .i_sb_event          (mark_report),
+      .o_sb_update_valid   (sb_update_valid),
       .i_sb_update_ready   (1'b1),
-      .o_sb_update         (),
+      .o_sb_update         (sb_update),
       .o_victim_clear_valid(),
       .i_victim_clear_ready(1'b1),
       .o_victim_clear      (),
       .i_tracker_idle      (1'b1),
+      .o_drain_sb          (),
+      .i_drain_busy        (1'b0),
       .o_reloc_valid       (reloc_valid),
       .i_reloc_ready       (1'b1),
       .o_reloc             (),
@@ -151,9 +162,11 @@ module dcf_gc_progress_formal
       .i_dram_r_valid      (i_dram_r_valid),
       .o_dram_r_ready      (dram_r_ready),
       .i_dram_r            (i_dram_r),
-      .o_lost_valid        (),
+      .o_lost_valid        (lost_valid),
       .i_lost_ready        (1'b1),
       .o_lost              (),
+      .i_lost_done_valid   (lost_done_r),
+      .i_lost_done_clear   (1'b0),
       .o_quarantine_valid  (),
       .i_quarantine_ready  (1'b1),
       .o_quarantine_sb     (),
@@ -164,6 +177,28 @@ module dcf_gc_progress_formal
   );
 
   assign state = victim_state_e'(u_engine.state_r);
+
+  // the tracker's event for the COLLECTING update a cycle later, and each lost slot answered a
+  // cycle after its hand-over
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_event_r <= 1'b0;
+      lost_done_r  <= 1'b0;
+    end else begin
+      mark_event_r <= sb_update_valid && sb_update.state == SB_COLLECTING;
+      lost_done_r  <= lost_valid;
+    end
+  end
+
+  always_comb begin
+    mark_op = '0;
+    mark_op.kind = SB_OP_STATE;
+    mark_op.state = SB_COLLECTING;
+    mark_op.sb = u_engine.victim_sb_r;
+    mark_report = '0;
+    mark_report.sb = u_engine.victim_sb_r;
+    mark_report.info.state = SB_COLLECTING;
+  end
   assign walk_start = u_engine.walk_start;
   assign issue_slots = u_engine.issue_slots;
 

@@ -120,5 +120,6 @@ bind dcf_gc_engine dcf_gc_progress_sva u_gc_progress_sva (
                         (o_quarantine_valid && !i_quarantine_ready) ||
                         (u_walk.head_valid != '0 && u_walk.issue_request == '0 && credit_ok) ||
                         (u_walk.offer_valid_r && !o_die_valid && credit_ok) ||
-                        (state_r == VICTIM_DRAIN && !i_tracker_idle))
+                        (state_r == VICTIM_DRAIN && !i_tracker_idle) ||
+                        state_r == VICTIM_CONFIRM || u_move.lost_open_valid)
 );

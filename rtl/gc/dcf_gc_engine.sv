@@ -37,6 +37,10 @@ module dcf_gc_engine
     input  logic                                                i_sb_report_valid,
     input  sb_report_t                                          i_sb_report,
     input  logic                                                i_sb_event_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the kind and state of an update tell its own event
+    input  sb_op_t                                              i_sb_event_op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sb_report_t                                          i_sb_event,
     output logic                                                o_sb_update_valid,
     input  logic                                                i_sb_update_ready,
@@ -45,6 +49,8 @@ module dcf_gc_engine
     input  logic                                                i_victim_clear_ready,
     output ppa_t                                                o_victim_clear,
     input  logic                                                i_tracker_idle,
+    output logic             [        SB_W-1:0]                 o_drain_sb,
+    input  logic                                                i_drain_busy,
     output logic                                                o_reloc_valid,
     input  logic                                                i_reloc_ready,
     output relocation_t                                         o_reloc,
@@ -74,6 +80,8 @@ module dcf_gc_engine
     output logic                                                o_lost_valid,
     input  logic                                                i_lost_ready,
     output ppa_t                                                o_lost,
+    input  logic                                                i_lost_done_valid,
+    input  logic                                                i_lost_done_clear,
     output logic                                                o_quarantine_valid,
     input  logic                                                i_quarantine_ready,
     output logic             [        SB_W-1:0]                 o_quarantine_sb,
@@ -105,7 +113,8 @@ module dcf_gc_engine
     VICTIM_DRAIN      = 4'd8,
     VICTIM_COUNT      = 4'd9,
     VICTIM_COUNT_WAIT = 4'd10,
-    VICTIM_FINISH     = 4'd11
+    VICTIM_FINISH     = 4'd11,
+    VICTIM_CONFIRM    = 4'd12
   } victim_state_e;
 
   // victim sequence
@@ -136,6 +145,9 @@ module dcf_gc_engine
   logic                                refresh_defer;
   logic                                no_victim_answer;
   logic                                collecting;
+  logic                                mark_event;
+  logic                                mark_refused;
+  logic                                marked_r;
 
   // refresh queue
   refresh_req_t                        refresh_r        [REFRESH_DEPTH];
@@ -199,9 +211,16 @@ module dcf_gc_engine
   // victim sequence
   assign report = i_sb_report.info;
   assign refresh_head = refresh_r[refresh_head_r];
-  assign collecting = state_r inside {VICTIM_MARK, VICTIM_WALK, VICTIM_SETTLE, VICTIM_DRAIN,
-                                      VICTIM_COUNT, VICTIM_COUNT_WAIT, VICTIM_FINISH};
+  assign collecting = state_r inside {VICTIM_MARK, VICTIM_CONFIRM, VICTIM_WALK, VICTIM_SETTLE,
+                                      VICTIM_DRAIN, VICTIM_COUNT, VICTIM_COUNT_WAIT, VICTIM_FINISH};
   assign no_victim_answer = state_r == VICTIM_CHOICE && i_victim_valid && !i_victim_found;
+
+  // The tracker refuses COLLECTING for a superblock that reached the gate after the candidate
+  // read, and its own event for the update is the only one that says so.
+  assign mark_event = state_r == VICTIM_CONFIRM && i_sb_event_valid &&
+      i_sb_event.sb == victim_sb_r && i_sb_event_op.kind == SB_OP_STATE &&
+      i_sb_event_op.state == SB_COLLECTING;
+  assign mark_refused = mark_event && i_sb_event.info.state != SB_COLLECTING;
 
   // A refresh waits for an open superblock to close, and any other state or a newer erase
   // generation makes it stale.
@@ -250,6 +269,13 @@ module dcf_gc_engine
       end
       VICTIM_MARK: begin
         if (i_sb_update_ready) begin
+          state_nxt = VICTIM_CONFIRM;
+        end
+      end
+      VICTIM_CONFIRM: begin
+        if (mark_refused) begin
+          state_nxt = VICTIM_IDLE;
+        end else if ((marked_r || mark_event) && !i_drain_busy) begin
           state_nxt = VICTIM_WALK;
         end
       end
@@ -341,7 +367,18 @@ module dcf_gc_engine
     end
   end
 
-  assign walk_start = state_r == VICTIM_MARK && i_sb_update_ready;
+  assign walk_start = state_r == VICTIM_CONFIRM && state_nxt == VICTIM_WALK;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != VICTIM_CONFIRM) begin
+      marked_r <= 1'b0;
+    end else if (mark_event) begin
+      marked_r <= 1'b1;
+    end
+  end
+
+  // sets still buffered for the victim reach DRAM before its bitmap is read
+  assign o_drain_sb = victim_sb_r;
 
   // retries after an empty choice, a stale candidate or a refresh of an open superblock
   always_ff @(posedge i_clk) begin
@@ -357,7 +394,7 @@ module dcf_gc_engine
       end else if (!i_no_victim) begin
         hold_r <= 1'b0;
       end
-      if (no_victim_answer ||
+      if (no_victim_answer || mark_refused ||
           (state_r == VICTIM_INFO_WAIT && i_sb_report_valid && !refresh_victim_r && !candidate_ok)) begin
         select_wait_r <= RETRY;
       end else if (select_wait_r != '0) begin
@@ -584,7 +621,9 @@ module dcf_gc_engine
       .o_buffer            (o_buffer),
       .o_lost_valid        (o_lost_valid),
       .i_lost_ready        (i_lost_ready),
-      .o_lost              (o_lost)
+      .o_lost              (o_lost),
+      .i_lost_done_valid   (i_lost_done_valid),
+      .i_lost_done_clear   (i_lost_done_clear)
   );
 
   assign o_dram_error = walk_dram_error;

@@ -4,7 +4,8 @@ module dcf_gc_move
 #(
     parameter int NUM_LBAS = MAX_LBAS,
     parameter int STATUS_DEPTH = 32,
-    parameter int CLEAR_DEPTH = 16
+    parameter int CLEAR_DEPTH = 16,
+    parameter int LOST_DEPTH = 4
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -34,11 +35,15 @@ module dcf_gc_move
     output buffer_msg_t                           o_buffer,
     output logic                                  o_lost_valid,
     input  logic                                  i_lost_ready,
-    output ppa_t                                  o_lost
+    output ppa_t                                  o_lost,
+    input  logic                                  i_lost_done_valid,
+    input  logic                                  i_lost_done_clear
 );
 
   localparam int STATUS_COUNT_W = $clog2(STATUS_DEPTH + 1);
   localparam int CLEAR_COUNT_W = $clog2(CLEAR_DEPTH + 1);
+  localparam int LOST_COUNT_W = $clog2(LOST_DEPTH + 1);
+  localparam logic [LOST_COUNT_W:0] LOST_LIMIT = (LOST_COUNT_W + 1)'(LOST_DEPTH);
   localparam int MOVE_W = $bits(move_t);
   localparam logic [STATUS_COUNT_W-1:0] CREDIT_LIMIT =
       STATUS_COUNT_W'(STATUS_DEPTH - SLOTS_PER_PAGE);
@@ -80,7 +85,20 @@ module dcf_gc_move
   logic                             clear_push;
   ppa_t                             clear_ppa;
   logic                             clear_valid;
+  ppa_t                             clear_head;
   logic                             clear_ready;
+
+  // lost slots awaiting their poison, and the clears of failed poisons
+  logic                             lost_room_r;
+  logic                             lost_open_valid;
+  ppa_t                             lost_open_head;
+  logic        [  LOST_COUNT_W-1:0] lost_open_count;
+  logic                             lost_clear_push;
+  logic                             lost_clear_valid;
+  ppa_t                             lost_clear_head;
+  logic        [  LOST_COUNT_W-1:0] lost_clear_count;
+  logic                             lost_clear_take;
+  logic                             main_clear_take;
 
   // Every slot of a read is reserved in the status buffer at issue, because statuses come back
   // on a channel that other units share and must never wait.
@@ -157,7 +175,7 @@ module dcf_gc_move
         MOVE_RELOCATE: reloc_load = (!reloc_valid_r || i_reloc_ready) && clear_room_r;
         MOVE_ORPHAN:
         release_load = (!release_valid_r || i_buffer_ready) && clear_room_r && !done_clear;
-        MOVE_LOST: lost_load = !lost_valid_r || i_lost_ready;
+        MOVE_LOST: lost_load = (!lost_valid_r || i_lost_ready) && lost_room_r;
         default: lost_load = 1'b0;
       endcase
     end
@@ -233,15 +251,64 @@ module dcf_gc_move
       .o_ready(clear_ready),
       .i_data (clear_ppa),
       .o_valid(clear_valid),
-      .i_ready(i_victim_clear_ready),
-      .o_data (o_victim_clear),
+      .i_ready(main_clear_take),
+      .o_data (clear_head),
       .o_count(clear_count)
   );
 
-  assign o_victim_clear_valid = clear_valid;
+  // Lost slots are answered by the health manager in the order they were handed over, with no
+  // backpressure. A place in both queues below is held for each from its hand-over on.
+  /* verilator lint_off PINCONNECTEMPTY */
+  dcf_fifo #(
+      .WIDTH($bits(ppa_t)),
+      .DEPTH(LOST_DEPTH)
+  ) u_lost_open (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lost_load),
+      .o_ready(),
+      .i_data (head.victim),
+      .o_valid(lost_open_valid),
+      .i_ready(i_lost_done_valid),
+      .o_data (lost_open_head),
+      .o_count(lost_open_count)
+  );
+
+  assign lost_clear_push = i_lost_done_valid && i_lost_done_clear;
+
+  dcf_fifo #(
+      .WIDTH($bits(ppa_t)),
+      .DEPTH(LOST_DEPTH)
+  ) u_lost_clears (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lost_clear_push),
+      .o_ready(),
+      .i_data (lost_open_head),
+      .o_valid(lost_clear_valid),
+      .i_ready(lost_clear_take),
+      .o_data (lost_clear_head),
+      .o_count(lost_clear_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_room_r <= 1'b0;
+    end else begin
+      lost_room_r <= (LOST_COUNT_W + 1)'(lost_open_count) + (LOST_COUNT_W + 1)'(lost_clear_count) +
+          (LOST_COUNT_W + 1)'(lost_load) < LOST_LIMIT;
+    end
+  end
+
+  // failed poisons first, as they are few
+  assign o_victim_clear_valid = clear_valid || lost_clear_valid;
+  assign o_victim_clear = lost_clear_valid ? lost_clear_head : clear_head;
+  assign lost_clear_take = lost_clear_valid && i_victim_clear_ready;
+  assign main_clear_take = clear_valid && !lost_clear_valid && i_victim_clear_ready;
 
   assign o_busy = reserved_r != '0 || reloc_valid_r || release_valid_r || lost_valid_r ||
-      in_flight_r != '0 || clear_valid;
+      in_flight_r != '0 || clear_valid || lost_open_valid || lost_clear_valid;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -268,6 +335,12 @@ module dcf_gc_move
   assert property (!(done_clear && release_load))
   else $error("two victim clears in one cycle");
 
+  assert property (i_lost_done_valid |-> lost_open_valid)
+  else $error("poison answer with no lost slot handed over");
+
+  assert property (int'(lost_open_count) + int'(lost_clear_count) <= LOST_DEPTH)
+  else $error("more lost slots held than the queues have places");
+
   assert property (o_reloc_valid && !i_reloc_ready |=> o_reloc_valid && $stable(o_reloc))
   else $error("relocation changed while stalled");
 
@@ -284,6 +357,8 @@ module dcf_gc_move
   cover property (done_clear && head_valid && head.kind == MOVE_ORPHAN);
   cover property (head_valid && head.kind == MOVE_RELOCATE && !clear_room_r);
   cover property (o_reloc_valid && !i_reloc_ready);
+  cover property (lost_clear_valid && clear_valid);
+  cover property (head_valid && head.kind == MOVE_LOST && !lost_room_r);
 `endif
 
 endmodule

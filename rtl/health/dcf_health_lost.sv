@@ -37,6 +37,7 @@ module dcf_health_lost
     input  logic                           i_cas_done_changed,
     output logic                           o_report_valid,
     output lost_report_t                   o_report,
+    output logic                           o_done_clear,
     output logic                           o_media_error_valid,
     output media_error_t                   o_media_error,
     output logic                           o_dram_error,
@@ -311,6 +312,7 @@ module dcf_health_lost
 
   assign o_report_valid = i_rst_n && step_r == STEP_REPORT;
   assign o_report = '{ppa: victim_r, outcome: outcome_r};
+  assign o_done_clear = outcome_r == LOST_STALE;
 
   always_comb begin
     o_media_error = '0;

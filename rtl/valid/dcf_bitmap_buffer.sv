@@ -29,6 +29,8 @@ module dcf_bitmap_buffer
     input  logic                            i_count_ready,
     output logic        [         SB_W-1:0] o_count_sb,
     output logic signed [COUNT_DELTA_W-1:0] o_count_delta,
+    input  logic        [         SB_W-1:0] i_drain_sb,
+    output logic                            o_drain_busy,
     output logic                            o_idle,
     output logic                            o_error
 );
@@ -112,6 +114,11 @@ module dcf_bitmap_buffer
   logic        [$clog2(WORDS + 1)-1:0] writes_outstanding;
   logic        [            WORDS-1:0] written;
   logic                                b_take;
+
+  // sets of one superblock not yet in DRAM
+  logic        [            WORDS-1:0] drain_sets_r;
+  logic        [            WORDS-1:0] drain_match;
+  logic                                drain_busy_r;
 
   // count updates
   logic        [            POP_W-1:0] set_flips;
@@ -432,6 +439,42 @@ module dcf_bitmap_buffer
   assign o_count_valid = count_valid_r;
   assign o_count_sb = count_sb_r;
   assign o_count_delta = count_delta_r;
+
+  // A set still buffered for the drain superblock keeps it busy, in the input register, in an
+  // entry, or in a write whose response has not returned. Clears are left out, so a closed
+  // superblock that only loses slots drains at once.
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < WORDS; entry++) begin
+      if (!i_rst_n) begin
+        drain_sets_r[entry] <= 1'b0;
+      end else if (write_load && dirty_grant[entry]) begin
+        drain_sets_r[entry] <= (data_r[entry] & ~base_r[entry]) != '0;
+      end else if (written[entry]) begin
+        drain_sets_r[entry] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < WORDS; entry++) begin
+      drain_match[entry] = state_r[entry] != WORD_FREE &&
+          word_r[entry][BITMAP_WORD_W-1-:SB_W] == i_drain_sb &&
+          (drain_sets_r[entry] ||
+           (state_r[entry] inside {WORD_FETCH, WORD_READING} ? (data_r[entry] & touched_r[entry]) :
+                                                               (data_r[entry] & ~base_r[entry])) != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_busy_r <= 1'b0;
+    end else begin
+      drain_busy_r <= drain_match != '0 ||
+          (bit_valid_r && bit_value_r && bit_word_r[BITMAP_WORD_W-1-:SB_W] == i_drain_sb);
+    end
+  end
+
+  assign o_drain_busy = drain_busy_r;
 
   // status
   always_comb begin

@@ -70,6 +70,8 @@ module dcf_valid_tracker
     input  logic                                    i_dram_b_valid,
     output logic                                    o_dram_b_ready,
     input  dram_bresp_t                             i_dram_b,
+    input  logic        [       SB_W-1:0]           i_drain_sb,
+    output logic                                    o_drain_busy,
     output logic                                    o_idle,
     output logic                                    o_dram_error
 );
@@ -109,6 +111,7 @@ module dcf_valid_tracker
   logic        [           SB_W-1:0] count_sb;
   logic signed [  COUNT_DELTA_W-1:0] count_delta;
   logic                              buffer_idle;
+  logic                              buffer_drain_busy;
 
   // format
   sb_state_e                         format_state;
@@ -252,6 +255,8 @@ module dcf_valid_tracker
       .i_count_ready(count_ready),
       .o_count_sb   (count_sb),
       .o_count_delta(count_delta),
+      .i_drain_sb   (i_drain_sb),
+      .o_drain_busy (buffer_drain_busy),
       .o_idle       (buffer_idle),
       .o_error      (o_dram_error)
   );
@@ -468,6 +473,7 @@ module dcf_valid_tracker
   assign o_sb_event_epoch_end = epoch_end_write_r;
 
   assign o_idle = buffer_idle && !map_bit_valid && !victim_pending_r;
+  assign o_drain_busy = buffer_drain_busy || (set_pending_r && set_ppa_r.block == i_drain_sb);
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

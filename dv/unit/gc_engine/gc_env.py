@@ -35,6 +35,9 @@ RELOC = [("lba", 31), ("victim", 31), ("handle", 16)]
 DONE = [("victim", 31), ("lba", 31), ("success", 1)]
 REPORT = [("sb", 10), ("count", 22), ("state", 3), ("protected", 1), ("generation", 8), ("epoch", 8)]
 UPDATE = [("kind", 2), ("sb", 10), ("state", 3)]
+SB_OP = [("kind", 3), ("sb", 10), ("delta", 9), ("state", 3), ("epoch", 8), ("reader", 2)]
+OP_COUNT = 1
+OP_STATE = 2
 REFRESH = [("sb", 10), ("generation", 8)]
 BUFFER = [("op", 1), ("handle", 16)]
 CMD = [("tag", 5), ("addr", 34), ("len", 8)]
@@ -121,6 +124,19 @@ class Bench:
         self.results = []
         self.read_wait = None
         self.update_wait = None
+        # sets held back in the coalescing buffer, and superblocks that reach the gate in a chosen
+        # cycle after their candidate read
+        self.slow_sets = 0
+        self.gate_after_report = {}
+        self.reports_at = {}
+        self.refused = []
+        self.drain_sb = None
+
+        # health manager answers to lost slots, in hand-over order; summary_lba names the LBA
+        # that a readable summary gives for a lost slot
+        self.summary_lba = {}
+        self.lost_answers = []
+        self.lost_delay = (20, 120)
 
         # allocator, map and host
         self.moves = []
@@ -240,6 +256,7 @@ class Bench:
         # a reset also clears the neighbours' queues, as the die side and DRAM reset with the block
         self.bit_ops_flush()
         self.sb_ops, self.results, self.moves, self.dones = [], [], [], []
+        self.lost_answers = []
         self.expect = {}
         self.reads, self.bursts, self.choice_due = [], [], None
         self.read_wait = self.update_wait = None
@@ -259,7 +276,8 @@ class Bench:
                      "i_sb_read_ready", "i_sb_report_valid", "i_sb_event_valid", "i_sb_update_ready",
                      "i_victim_clear_ready", "i_reloc_ready", "i_reloc_done_valid", "i_grant_take_valid",
                      "i_buffer_ready", "i_dies_ready", "i_die_ready", "i_status_valid", "i_dram_ar_ready",
-                     "i_dram_r_valid", "i_lost_ready", "i_quarantine_ready"):
+                     "i_dram_r_valid", "i_lost_ready", "i_quarantine_ready", "i_drain_busy",
+                     "i_lost_done_valid", "i_lost_done_clear"):
             getattr(dut, name).value = 0
         dut.i_tracker_idle.value = 1
         dut.i_no_victim.value = 1
@@ -353,28 +371,48 @@ class Bench:
         if self.bit_ops and self.bit_ops[0][0] <= now:
             _, value, on, _ = self.bit_ops.pop(0)
             if self.set_bit(value, on):
-                self.event(ppa_fields(value)[2])
+                self.count_event(ppa_fields(value)[2])
+                if on and self.walk is not None and ppa_fields(value)[2] == self.walk["sb"]:
+                    self.walk["start"].add(value)
         if self.sb_ops and self.sb_ops[0][0] <= now:
             _, kind, sb, state = self.sb_ops.pop(0)
             if kind == "read":
-                self.results.append(("report", sb, self.info(sb)))
+                self.results.append(("report", sb, self.info(sb), None))
             else:
-                self.sbs[sb].state = state
-                self.event(sb)
+                self.apply_update(sb, state)
         dut.i_sb_report_valid.value = 0
         dut.i_sb_event_valid.value = 0
         if self.results:
-            kind, sb, info = self.results.pop(0)
+            kind, sb, info, op = self.results.pop(0)
             word = pack(REPORT, sb=sb, **info)
             if kind == "report":
                 dut.i_sb_report_valid.value = 1
                 dut.i_sb_report.value = word
                 self.last_info = info
                 self.last_info_free = self.free
+                self.reports_at[sb] = now
             else:
                 dut.i_sb_event_valid.value = 1
                 dut.i_sb_event.value = word
+                dut.i_sb_event_op.value = pack(SB_OP, sb=sb, **op)
+
+        # superblocks emptied by host overwrites in a chosen cycle after their candidate read
+        for sb, offset in list(self.gate_after_report.items()):
+            if sb in self.reports_at and now == self.reports_at[sb] + offset:
+                del self.gate_after_report[sb]
+                self.empty_now(sb)
+
         dut.i_tracker_idle.value = int(not self.bit_ops and not self.tracker_busy)
+        dut.i_drain_busy.value = int(any(on and ppa_fields(value)[2] == self.drain_sb
+                                         for _, value, on, _ in self.bit_ops))
+
+        # health manager answers, one a cycle at most
+        dut.i_lost_done_valid.value = 0
+        dut.i_lost_done_clear.value = 0
+        if self.lost_answers and self.lost_answers[0][0] <= now:
+            _, value = self.lost_answers.pop(0)
+            dut.i_lost_done_valid.value = 1
+            dut.i_lost_done_clear.value = int(self.poison(value))
         dut.i_sb_read_ready.value = int(self.chance())
         dut.i_sb_update_ready.value = int(self.chance())
         dut.i_victim_clear_ready.value = int(self.chance())
@@ -440,8 +478,51 @@ class Bench:
         return {"count": self.counts[sb], "state": state.state, "protected": int(state.protected),
                 "generation": state.generation}
 
-    def event(self, sb):
-        self.results.append(("event", sb, self.info(sb)))
+    def event(self, sb, op):
+        self.results.append(("event", sb, self.info(sb), op))
+
+    def count_event(self, sb):
+        # the tracker sends a closed superblock whose count reaches zero to the gate
+        if self.counts[sb] == 0 and self.sbs[sb].state == CLOSED:
+            self.sbs[sb].state = GATED
+        self.event(sb, {"kind": OP_COUNT})
+
+    def apply_update(self, sb, state):
+        """A state update, refused for a gated superblock as the tracker does."""
+        refused = self.sbs[sb].state == GATED
+        if not refused:
+            self.sbs[sb].state = state
+        if state == COLLECTING:
+            if refused:
+                self.refused.append(sb)
+            else:
+                self.on_update(sb, state)
+        self.event(sb, {"kind": OP_STATE, "state": state})
+
+    def empty_now(self, sb):
+        """Host overwrites of every valid slot of `sb`, applied at once."""
+        for lba, entry in list(self.map.items()):
+            if entry and not entry & POISON and ppa_fields(entry)[2] == sb:
+                new = self.host_ppa()
+                tag = self.new_tag()
+                self.map[lba] = new
+                self.tags[lba] = tag
+                self.nand[new] = (OK, lba, tag)
+                self.set_bit(new, True)
+                self.set_bit(entry, False)
+        self.count_event(sb)
+
+    def poison(self, value):
+        """Poison of a lost slot by compare-and-swap; True when it failed and the bit must be cleared."""
+        lba = self.summary_lba.get(value)
+        if lba is None:
+            return False
+        if self.map.get(lba, 0) == value:
+            self.map[lba] = POISON | value
+            self.bit_op(value, False, "poison")
+            return False
+        self.walk["may_clear"].add(value)
+        return True
 
     def dram_word(self, address):
         bitmap = BITMAP_PAGE << 12
@@ -513,7 +594,9 @@ class Bench:
             update = unpack(UPDATE, int(dut.o_sb_update.value))
             assert update["kind"] == UPDATE_STATE
             self.sb_ops.append((now + 1, "update", update["sb"], update["state"]))
-            self.on_update(update["sb"], update["state"])
+            if update["state"] != COLLECTING:
+                self.on_update(update["sb"], update["state"])
+        self.drain_sb = int(dut.o_drain_sb.value)
 
         if int(dut.o_victim_clear_valid.value) and int(dut.i_victim_clear_ready.value):
             value = int(dut.o_victim_clear.value)
@@ -537,6 +620,8 @@ class Bench:
             value = int(dut.o_lost.value)
             self.lost.append(value)
             self.expect_move(LOST, value)
+            due = max([now + self.rng.randint(*self.lost_delay)] + [answer[0] + 1 for answer in self.lost_answers])
+            self.lost_answers.append((due, value))
 
         if int(dut.o_quarantine_valid.value) and int(dut.i_quarantine_ready.value):
             self.quarantined.append(int(dut.o_quarantine_sb.value))
@@ -545,7 +630,6 @@ class Bench:
             self.checkpoints += 1
 
         if int(dut.o_gc_pad.value):
-            assert self.walk is None, "GC stream pad during a walk"
             assert self.unpadded, "GC stream pad with no relocation since the last one"
             assert not self.moves and not self.dones, "GC stream pad with a relocation unanswered"
             self.unpadded = False
@@ -596,6 +680,8 @@ class Bench:
         walk = self.walk
         assert not [move for move in self.moves if ppa_fields(move["victim"])[2] == sb], \
             "walk ended with a relocation in flight"
+        assert not [answer for answer in self.lost_answers if ppa_fields(answer[1])[2] == sb], \
+            "walk ended with a lost slot's poison unanswered"
         assert not [key for key, value in self.expect.items() if value], "walk ended with slots unhandled"
         pending = [op for op in self.bit_ops if ppa_fields(op[1])[2] == sb]
         assert not pending or state == GATED, "victim quarantined before its clears were applied"

@@ -205,6 +205,110 @@ async def orphans_and_lost(dut):
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
+async def failed_poison_clears(dut):
+    """A lost slot whose poison fails has its bit cleared by the engine, one whose poison succeeds
+    loses its bit through the map change, and the walk ends only after every poison is answered,
+    so a victim with no unreadable summary reaches the gate."""
+    bench = await start(dut, 43)
+    bench.lost_delay = (300, 700)
+    lbas = lba_pool(bench)
+    bench.fill(8, 0.3, lbas)
+    bench.fill(9, 0.3, lbas)
+    entries = [entry for entry in bench.map.values() if ppa_fields(entry)[2] == 8]
+    poisoned, moved = entries[0], entries[1]
+    lba_poisoned = next(lba for lba, entry in bench.map.items() if entry == poisoned)
+    lba_moved = next(lba for lba, entry in bench.map.items() if entry == moved)
+    bench.nand[poisoned] = (UNCORRECTABLE, 0, 0)
+    bench.summary_lba[poisoned] = lba_poisoned
+    bench.broken.add(poisoned)
+    # the moved LBA's newest copy lies elsewhere, and its old slot stays set as an orphan
+    bench.map[lba_moved] = bench.host_ppa()
+    bench.nand[bench.map[lba_moved]] = (OK, lba_moved, bench.tags[lba_moved])
+    bench.set_bit(bench.map[lba_moved], True)
+    bench.nand[moved] = (ERASED, 0, 0)
+    bench.summary_lba[moved] = lba_moved
+    bench.orphans.add(moved)
+    unreadable = next(entry for entry in bench.map.values() if ppa_fields(entry)[2] == 9)
+    bench.nand[unreadable] = (UNCORRECTABLE, 0, 0)
+    bench.broken.add(unreadable)
+    bench.free = 8
+    bench.victims = [8, 9]
+    await walks(bench, 2)
+    await bench.settle()
+    assert sorted(bench.lost) == sorted([poisoned, moved, unreadable])
+    assert bench.walks[0]["state"] == GATED, "victim with answered poisons did not reach the gate"
+    assert bench.walks[1]["state"] == QUARANTINE and bench.quarantined == [9]
+    assert moved in bench.clears and moved not in bench.valid, "failed poison left its bit set"
+    assert bench.map[lba_poisoned] == POISON | poisoned and poisoned not in bench.valid
+    assert bench.counts[8] == 0 and bench.counts[9] == 1
+    bench.orphans.discard(moved)
+    bench.check_map()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def buffered_sets(dut):
+    """Sets of a victim still in the tracker's coalescing buffer when it is chosen reach DRAM
+    before its bitmap is read, so every valid slot moves and the victim reaches the gate."""
+    bench = await start(dut, 47)
+    lbas = lba_pool(bench)
+    bench.fill(8, 0.2, lbas)
+    late = [ppa(die, 0, 8, 5, 1) for die in range(0, bench.geo.dies, 3)]
+    for value in late:
+        if value in bench.valid:
+            continue
+        lba = lbas.pop()
+        tag = bench.new_tag()
+        bench.map[lba] = value
+        bench.tags[lba] = tag
+        bench.nand[value] = (OK, lba, tag)
+        bench.bit_ops.append((600, value, True, "map"))
+    bench.free = 8
+    bench.victims = [8]
+    await walks(bench, 1)
+    await bench.settle()
+    walk = bench.walks[0]
+    assert walk["state"] == GATED, f"victim ended in state {walk['state']} with its late sets"
+    moved = {move["victim"] for move in bench.relocations}
+    assert set(late) <= moved, "a slot set late was not relocated"
+    bench.check_map()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def gate_entry_window(dut):
+    """A candidate that reaches the erase gate in any cycle from its candidate read to the
+    tracker's COLLECTING update is refused there, and the engine drops it without a read. One
+    that reaches zero after the update is walked and gated."""
+    bench = await start(dut, 53)
+    lbas = lba_pool(bench)
+    bench.free = 8
+    outcomes = {}
+    for offset, sb in enumerate(range(8, 20)):
+        bench.fill(sb, 0.05, lbas)
+        bench.gate_after_report[sb] = offset
+        walked = len(bench.walks)
+        bench.victims = [sb]
+        await bench.run_until(lambda: sb in bench.refused or len(bench.walks) > walked, 20000,
+                              f"an outcome for superblock {sb}")
+        await bench.run_until(lambda: int(dut.o_collecting.value) == 0 and not bench.results, 20000,
+                              "the engine idle")
+        if sb in bench.refused:
+            outcomes[offset] = "refused"
+            assert not [move for move in bench.relocations if ppa_fields(move["victim"])[2] == sb]
+            assert bench.sbs[sb].state == GATED
+        else:
+            outcomes[offset] = "walked"
+            assert bench.walks[-1]["sb"] == sb and bench.walks[-1]["state"] == GATED
+        assert bench.counts[sb] == 0
+    dut._log.info(f"gate entry by offset: {outcomes}")
+    assert outcomes[0] == "refused" and outcomes[1] == "refused", "gate entry inside the window was walked"
+    assert "walked" in outcomes.values(), "no gate entry fell after the update"
+    first_walked = min(offset for offset, outcome in outcomes.items() if outcome == "walked")
+    assert all(outcome == "walked" for offset, outcome in outcomes.items() if offset >= first_walked)
+    await bench.settle()
+    bench.check_map()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
 async def pacing_thresholds(dut):
     """GC starts at or below GC_START and stops at GC_STOP once idle; grants follow the model
     with the margin below GC_START and are discarded at the stop; an empty choice asks for a

@@ -128,6 +128,7 @@ class Bench:
         self.media_errors = []
         self.dram_errors = 0
         self.count_drops = 0
+        self.lost_clears = []
 
         # die command stream and statuses that the manager watches
         self.commands = []
@@ -500,6 +501,7 @@ class Bench:
 
         if int(dut.o_lost_report_valid.value):
             self.lost_reports.append(unpack(LOST_REPORT, int(dut.o_lost_report.value)))
+            self.lost_clears.append(int(dut.o_lost_done_clear.value))
         if int(dut.o_media_error_valid.value):
             self.media_errors.append(unpack(MEDIA_ERROR, int(dut.o_media_error.value)))
         self.dram_errors += int(dut.o_dram_error.value)

@@ -34,7 +34,7 @@ BUILD_ROOT = REPO / "build" / "unit_health"
 REDUCED = {"NUM_DIES": 8, "NUM_PLANES": 2}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4}
 REDUCED_TESTS = ["host_poisons", "retirement", "read_counts", "read_count_errors", "corrected_bits",
-                 "lost_slots", "random_mix", "reset_in_traffic"]
+                 "corrected_bits", "lost_slots", "random_mix", "reset_in_traffic"]
 FULL_TESTS = ["retirement", "lost_slots", "read_counts"]
 
 
@@ -407,6 +407,7 @@ async def lost_slots(dut):
         await bench.settle()
         assert len(bench.lost_reports) == reports + 1
         assert bench.lost_reports[-1] == {"ppa": victim, "outcome": outcome}, f"victim {victim:#x}"
+        assert bench.lost_clears[-1] == int(outcome == STALE), "the engine's clear follows a failed poison only"
         assert bench.map == expected_map
         assert bench.media_errors[-1] == {"unit": UNIT_GC, "result": UNCORRECTABLE, "ppa": victim}
     outcomes = [report["outcome"] for report in bench.lost_reports]

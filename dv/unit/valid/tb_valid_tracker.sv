@@ -197,6 +197,8 @@ module tb_valid_tracker
       .i_dram_b_valid       (axi_bvalid),
       .o_dram_b_ready       (axi_bready),
       .i_dram_b             (b),
+      .i_drain_sb           ('0),
+      .o_drain_busy         (),
       .o_idle               (idle),
       .o_dram_error         (dram_error)
   );
