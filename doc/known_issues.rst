@@ -124,8 +124,8 @@ Not yet built
    * - Register inputs without a source: ``ERR_SUMMARY_LOST``, ``SUMMARY_LOST``,
        ``CHECKPOINT_DONE``, ``CHECKPOINT_FAIL``, mount done and fail
      - the mount sequencer and checkpoint unit are not wired, so the inputs are tied low
-   * - The erase gate's waiting count, the health manager's lost-slot report and dropped
-       read-count events have no register
+   * - The erase gate's waiting count and the health manager's lost-slot report have no
+       register
      - no register field is specified for them yet
    * - Valid tracker: mount replay and count rebuild, DRAM error handling
      - the mount sequencer's replay and rebuild outputs have no receiving side yet; the tracker
@@ -211,6 +211,10 @@ Weaknesses found and not yet fixed
        read and its update would be marked and walked. The window is a few cycles against a gate
        that waits for durable records and a drained read epoch, and no test reaches it. The
        tracker should take ``COLLECTING`` only from ``CLOSED``.
+   * - Read counting holds the front end, GC engine and allocator off the die port while the
+       count event queue is nearly full.
+     - Programs and erases wait as well as reads, because an erase makes a count event too. The
+       hold starts only above one new count word per 25 cycles.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.
@@ -229,9 +233,6 @@ Weaknesses found and not yet fixed
      - A victim with no stale slot earns no grant, so with GC_START set above the number of
        superblocks that hold stale data, writes stop although the pool is well above the
        reserve. Seen at the top level with GC_START 24 right after format.
-   * - The health manager drops read-count events when its queue of 16 is full.
-     - A sustained rate above one new count word per 25 cycles under-counts read disturb; the
-       drops are counted on an output that has no register yet.
    * - The health manager deduplicates refresh requests over the last eight superblocks only,
        and takes a lost slot's member planes from the current bad-block table.
      - A repeat past eight is merged by the GC engine's queue. A die word line written before a

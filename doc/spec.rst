@@ -2104,9 +2104,12 @@ the DRAM client.
    * - media error
      - to registers
      - ``media_error_t`` of every failure, uncorrectable host read and lost slot, a pulse
-   * - ``dram_error``, ``count_dropped``
+   * - ``dram_error``
      - to registers
-     - a pulse per DRAM error response and per read count event dropped
+     - a pulse per DRAM error response
+   * - ``count_hold``
+     - top level
+     - registered level, high while the read count event queue is nearly full
 
 Poisoning
 ---------
@@ -2260,11 +2263,17 @@ read-modify-write queues its superblock for refresh. With READ_DISTURB set to 0 
 queues a refresh.
 
 A read with an error response leaves the word unwritten and drops the increments it carried. A
-write with an error response loses them as well. Both raise ``DRAM_ERROR``. An event that finds
-the event queue full is dropped and reported on ``count_dropped``. At 200 cycles of DRAM latency
-COUNT_READS reads in flight keep up with one counted read to a new word every 25 cycles, above
-the host read rate of the performance target (one every 98 cycles), and a burst of GC reads over
-one superblock falls into at most 32 words.
+write with an error response loses them as well. Both raise ``DRAM_ERROR``. At 200 cycles of DRAM
+latency COUNT_READS reads in flight keep up with one counted read to a new word every 25 cycles,
+above the host read rate of the performance target (one every 98 cycles), and a burst of GC reads
+over one superblock falls into at most 32 words.
+
+No event is dropped. ``count_hold`` is set in the cycle after the event queue holds, with the
+event entering it, EVENT_DEPTH - 3 events or more. While it is high the top level shows no ready
+die to the front end, the GC engine and the allocator, whose commands are the only counted ones,
+so they offer no command beat. An event enters the queue the cycle after its beat, so at most two
+events arrive after the hold is decided, and the queue never overflows. Faster read streams are
+slowed to the rate at which the coalescing buffer frees entries.
 
 Lost GC slots
 -------------

@@ -340,6 +340,8 @@ module dcf_top
   logic                                                                   lost_done_clear;
   logic                                                                   drain_busy;
   logic             [                           SB_W-1:0]                 drain_sb;
+  logic                                                                   count_hold;
+  logic             [                       MAX_DIES-1:0]                 counted_dies_ready;
   logic                                                                   refresh_valid;
   logic                                                                   refresh_ready;
   refresh_req_t                                                           refresh;
@@ -487,6 +489,10 @@ module dcf_top
     end
   end
 
+  // The die clients whose commands the health manager counts see no ready die while its count
+  // queue is nearly full, so no read count event is lost.
+  assign counted_dies_ready = count_hold ? '0 : i_die_ready;
+
   dcf_cmd_frontend #(
       .NUM_LBAS(NUM_LBAS),
       .CREDIT_W(dcf_journal_pkg::NOSLOT_COUNT_W)
@@ -523,7 +529,7 @@ module dcf_top
       .i_query_answer_valid(answer_valid),
       .i_query_answer      (answer),
       .i_retain_sent       (retain_sent),
-      .i_die_ready         (i_die_ready),
+      .i_die_ready         (counted_dies_ready),
       .o_die_read_valid    (die_cmd_valid[DIE_UNIT_FRONTEND]),
       .i_die_read_ready    (die_cmd_ready[DIE_UNIT_FRONTEND]),
       .o_die_read          (die_cmd[DIE_UNIT_FRONTEND]),
@@ -678,7 +684,7 @@ module dcf_top
       .o_buffer_valid       (buffer_valid[BUFFER_ALLOC]),
       .i_buffer_ready       (buffer_ready[BUFFER_ALLOC]),
       .o_buffer             (buffer[BUFFER_ALLOC]),
-      .i_dies_ready         (i_die_ready),
+      .i_dies_ready         (counted_dies_ready),
       .i_dies_open          (die_open),
       .o_die_valid          (die_cmd_valid[DIE_UNIT_ALLOC]),
       .i_die_ready          (die_cmd_ready[DIE_UNIT_ALLOC]),
@@ -937,7 +943,7 @@ module dcf_top
       .o_buffer_valid      (buffer_valid[BUFFER_GC]),
       .i_buffer_ready      (buffer_ready[BUFFER_GC]),
       .o_buffer            (buffer[BUFFER_GC]),
-      .i_dies_ready        (i_die_ready),
+      .i_dies_ready        (counted_dies_ready),
       .o_die_valid         (die_cmd_valid[DIE_UNIT_GC]),
       .i_die_ready         (die_cmd_ready[DIE_UNIT_GC]),
       .o_die               (die_cmd[DIE_UNIT_GC]),
@@ -1166,7 +1172,7 @@ module dcf_top
       .o_lost_done_clear     (lost_done_clear),
       .o_media_error_valid   (media_error_valid),
       .o_media_error         (media_error),
-      .o_count_dropped       (),
+      .o_count_hold          (count_hold),
       .o_dram_error          (),
       .o_idle                ()
   );

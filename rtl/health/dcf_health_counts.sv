@@ -10,7 +10,7 @@ module dcf_health_counts
     input  logic         [READ_COUNT_W-1:0] i_read_disturb,
     input  logic                            i_event_valid,
     input  count_event_t                    i_event,
-    output logic                            o_event_dropped,
+    output logic                            o_event_hold,
     output logic                            o_ar_valid,
     input  logic                            i_ar_ready,
     output logic         [  AXI_ADDR_W-1:0] o_ar_addr,
@@ -32,6 +32,12 @@ module dcf_health_counts
 );
 
   localparam int ENTRY_INDEX_W = $clog2(COUNT_ENTRIES);
+  localparam int EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+
+  // An event enters the queue a cycle after its command beat, and the hold reaches the die
+  // clients a cycle after the count that raised it, so two more events can arrive after the
+  // hold is decided.
+  localparam logic [EVENT_COUNT_W:0] HOLD_LEVEL = (EVENT_COUNT_W + 1)'(EVENT_DEPTH - 3);
 
   typedef enum logic [1:0] {
     PHASE_GATHER = 2'd0,
@@ -64,6 +70,8 @@ module dcf_health_counts
   count_event_t                                               event_head;
   logic                                                       event_pop;
   logic                                                       event_push_ready;
+  logic         [        EVENT_COUNT_W-1:0]                   event_count;
+  logic                                                       hold_r;
   logic         [        COUNT_ENTRIES-1:0]                   hit;
   logic         [        COUNT_ENTRIES-1:0]                   free;
   logic         [        COUNT_ENTRIES-1:0]                   free_first;
@@ -98,7 +106,7 @@ module dcf_health_counts
     return word_address(page, 20'(word));
   endfunction
 
-  // event queue, taken off the die command stream with no backpressure
+  // event queue, taken off the die command stream
   /* verilator lint_off PINCONNECTEMPTY */
   dcf_fifo #(
       .WIDTH($bits(count_event_t)),
@@ -112,10 +120,18 @@ module dcf_health_counts
       .o_valid(event_valid),
       .i_ready(event_pop),
       .o_data (event_head),
-      .o_count()
+      .o_count(event_count)
   );
 
-  assign o_event_dropped = i_event_valid && !event_push_ready && i_rst_n;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= (EVENT_COUNT_W + 1)'(event_count) + (EVENT_COUNT_W + 1)'(i_event_valid) >= HOLD_LEVEL;
+    end
+  end
+
+  assign o_event_hold = hold_r;
 
   // entry lookup, one event per cycle
   always_comb begin
@@ -340,6 +356,9 @@ module dcf_health_counts
 
   assert property ($onehot0(hit))
   else $error("event hits two entries");
+
+  assert property (i_event_valid |-> event_push_ready)
+  else $error("read count event with the queue full");
 
   assert property (i_r_valid |-> read_order_valid)
   else $error("read count data with no read in flight");

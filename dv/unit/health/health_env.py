@@ -127,8 +127,9 @@ class Bench:
         self.fails = []
         self.media_errors = []
         self.dram_errors = 0
-        self.count_drops = 0
         self.lost_clears = []
+        # cycles in which the manager held the counted die clients back
+        self.hold_cycles = 0
 
         # die command stream and statuses that the manager watches
         self.commands = []
@@ -285,7 +286,11 @@ class Bench:
         # die command stream, one beat per cycle, at most the rate of the port
         dut.i_snoop_cmd_valid.value = 0
         dut.i_snoop_cmd_first.value = 0
-        if self.commands and self.chance(self.command_rate):
+        # the top level holds the front end, GC and allocator off the die port while the count
+        # queue is nearly full, and this stream stands for all three
+        held = int(dut.o_count_hold.value)
+        self.hold_cycles += held
+        if self.commands and not held and self.chance(self.command_rate):
             beat = self.commands.pop(0)
             dut.i_snoop_cmd_valid.value = 1
             if isinstance(beat, tuple):
@@ -505,7 +510,6 @@ class Bench:
         if int(dut.o_media_error_valid.value):
             self.media_errors.append(unpack(MEDIA_ERROR, int(dut.o_media_error.value)))
         self.dram_errors += int(dut.o_dram_error.value)
-        self.count_drops += int(dut.o_count_dropped.value)
 
         # DRAM requests
         if int(dut.o_dram_ar_valid.value) and int(dut.i_dram_ar_ready.value):

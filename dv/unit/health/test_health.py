@@ -33,7 +33,7 @@ BUILD_ROOT = REPO / "build" / "unit_health"
 
 REDUCED = {"NUM_DIES": 8, "NUM_PLANES": 2}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4}
-REDUCED_TESTS = ["host_poisons", "retirement", "read_counts", "read_count_errors", "corrected_bits",
+REDUCED_TESTS = ["host_poisons", "retirement", "read_counts", "read_count_rate", "read_count_errors",
                  "corrected_bits", "lost_slots", "random_mix", "reset_in_traffic"]
 FULL_TESTS = ["retirement", "lost_slots", "read_counts"]
 
@@ -207,13 +207,11 @@ async def read_counts(dut):
     bench.host_read(2, sibling[1], sibling[2], sibling[0])
     bench.host_read(2, sibling[1], sibling[2], sibling[0])
     await bench.settle()
-    assert bench.count_drops == 0
     bench.check_counts()
     assert bench.dram_count(*saturating) == 0xFFFF
     assert bench.counts.crossed.count(5) == 2, "the hot and sibling blocks both crossed"
     assert set(bench.counts.crossed) == {5}, "a cold block crossed, so the case is mis-set"
     assert [(item["sb"], item["generation"]) for item in bench.refreshes] == [(5, 7)]
-    assert bench.count_drops == 0
 
     # erase restarts the counts and the superblock may be requested again
     bench.erase(hot[1], 0b11 & ((1 << bench.planes) - 1), hot[0])
@@ -226,7 +224,6 @@ async def read_counts(dut):
     await bench.settle()
     bench.check_counts()
     assert [(item["sb"], item["generation"]) for item in bench.refreshes] == [(5, 7), (5, 8)]
-    assert bench.count_drops == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -323,6 +320,28 @@ def record_for(lba, desired, control=0):
 def decoys(bench, count, victim):
     return [record_for(bench.rng.randrange(1, 5000), (victim + 4 * (number + 1)) & 0x7FFFFFFF)
             for number in range(count)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def read_count_rate(dut):
+    """Host and GC reads at one command a cycle, each to a block of a word not yet buffered, for
+    longer than the event queue and the coalescing buffer can hold: the manager holds the die
+    clients back instead of dropping events, and every block's count matches the model."""
+    bench = await start(dut, 9, threshold=0xFFFF)
+    bench.command_rate = 1.0
+    words = [(block, die, plane) for block in range(40, 72) for die in range(0, bench.dies, 2)
+             for plane in range(bench.planes)]
+    for index in range(1500):
+        block, die, plane = words[index % len(words)]
+        if index % 3:
+            bench.host_read(index % 256, die, plane, block, page=index % 30)
+        else:
+            bench.gc_read(die, plane, block, page=index % 30)
+    await bench.settle()
+    dut._log.info(f"1500 reads, count clients held in {bench.hold_cycles} cycles")
+    assert bench.hold_cycles > 0, "the read stream never filled the event queue"
+    bench.check_counts()
+    assert sum(bench.counts.values.values()) == 1500
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
@@ -483,7 +502,6 @@ async def random_mix(dut):
     assert crossed <= set(requested), f"crossings {crossed} not all requested in {requested}"
     assert set(requested) <= crossed | set(bench.high_blocks)
     assert [report["outcome"] for report in bench.lost_reports] == [POISONED, NO_RECORD] * 3
-    assert bench.count_drops == 0
     assert bench.credits == POISON_CREDITS
     assert bench.dram_errors == 0
     assert len(crossed) >= 4 and len(bench.retires) >= 10 and bench.fewest_credits < POISON_CREDITS
