@@ -199,9 +199,6 @@ Weaknesses found and not yet fixed
        read is held until taken.
      - Beats after the first must be held, so the allocator sends no other die command until
        that die is ready again.
-   * - A GC victim request waits while the victim selector's event queue holds entries.
-     - A request is accepted only with the queue empty and the list engine idle, so list events
-       arriving at one per 4 cycles or faster hold it back for as long as they last.
    * - A refresh starts once its superblock is ``CLOSED``, without a separate wait for the map
        updates of its slots.
      - ``CLOSED`` is set only after the last die word line is confirmed, and no unit reports

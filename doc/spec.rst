@@ -1797,7 +1797,10 @@ valid tracker. An event that changes either, or that ends an epoch, becomes an e
 queue in front of the list engine. The engine applies an entry in 4 cycles, and an epoch end takes
 64 more cycles for its splice. It takes no entry while a selection is under way, and a request is
 accepted only while the queue is empty and the engine is idle, so a choice sees every event that
-arrived at least 2 cycles before the request was accepted.
+arrived at least 2 cycles before the request was accepted. A request that has waited
+REQUEST_WAIT (16) cycles takes the room away from the tracker until it is accepted, so the queue
+drains and a steady stream of events cannot hold the request back. A request is therefore
+accepted within REQUEST_WAIT cycles plus the time to apply a full queue.
 
 The queue is kept from overflowing by backpressure into the tracker. The room signal
 (``sb_event_room``) is registered and is high while the queue holds at most 58 entries. The

@@ -8,7 +8,8 @@ module dcf_victim_select
     parameter int NUM_SBS = MAX_SBS,
     parameter int NUM_WLS = MAX_WLS,
     parameter int EVENT_DEPTH = 64,
-    parameter int EVENT_LATENCY = 3
+    parameter int EVENT_LATENCY = 3,
+    parameter int REQUEST_WAIT = 16
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -40,6 +41,8 @@ module dcf_victim_select
   localparam logic [SB_W-1:0] FIRST_SB = SB_W'(unsigned'(ROOT_SBS));
   localparam logic [FIFO_COUNT_W-1:0] HALF_DEPTH = FIFO_COUNT_W'(unsigned'(EVENT_DEPTH / 2));
   localparam logic [FIFO_COUNT_W-1:0] FULL_BUT_ONE = FIFO_COUNT_W'(unsigned'(EVENT_DEPTH - 1));
+  localparam int WAIT_W = $clog2(REQUEST_WAIT + 1);
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(unsigned'(REQUEST_WAIT));
 
   // Room is a registered compare of the queue count, one cycle behind the queue, and an event
   // reaches this port up to EVENT_LATENCY cycles after the tracker decided to issue it. The limit
@@ -92,6 +95,10 @@ module dcf_victim_select
   logic [GENERATIONS-1:0][BUCKETS-1:0] nonempty;
   logic [GENERATION_W-1:0] newest_generation;
   logic [SB_W-1:0] head_sb;
+
+  // request wait
+  logic [WAIT_W-1:0] wait_r;
+  logic request_first;
 
   // selection pipeline
   logic request;
@@ -182,12 +189,12 @@ module dcf_victim_select
       .o_count(fifo_count)
   );
 
-  // room for the tracker
+  // room for the tracker, withdrawn from a request that has waited so that the queue drains
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       room_r <= 1'b0;
     end else begin
-      room_r <= fifo_count <= ROOM_LIMIT;
+      room_r <= fifo_count <= ROOM_LIMIT && !request_first;
     end
   end
 
@@ -213,8 +220,18 @@ module dcf_victim_select
   );
 
   // request port
-  // a request is taken only while no list work is queued, and the engine holds further work
-  // until the answer, so the lists stay still through the pipeline below.
+  // A request is taken only while no list work is queued, and the engine holds further work
+  // until the answer, so the lists stay still through the pipeline below. A request that has
+  // waited REQUEST_WAIT cycles takes the room away from the tracker until it is taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || request || !i_victim_req_valid) begin
+      wait_r <= '0;
+    end else if (wait_r != WAIT_LIMIT) begin
+      wait_r <= wait_r + 1'b1;
+    end
+  end
+
+  assign request_first = i_victim_req_valid && wait_r == WAIT_LIMIT;
   assign o_victim_req_ready = i_rst_n && !selecting_r && !fifo_valid && engine_idle;
   assign request = i_victim_req_valid && o_victim_req_ready;
 
@@ -334,6 +351,9 @@ module dcf_victim_select
   assert property (selecting_r |-> !fifo_pop)
   else $error("list engine moved during a selection");
 
+  assert property (request_first |=> !o_sb_event_room)
+  else $error("tracker given room ahead of a request that has waited");
+
   // the tracker holds back while room is low, so the queue never refuses an entry
   assert property (push |-> fifo_ready)
   else $error("victim event queue overflow");
@@ -349,6 +369,7 @@ module dcf_victim_select
   cover property (push && fifo_count > HALF_DEPTH);
   cover property (push && fifo_count == FULL_BUT_ONE);
   cover property (epoch_end && list_change);
+  cover property (request && $past(request_first));
 `endif
 
 endmodule

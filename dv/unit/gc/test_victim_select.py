@@ -36,6 +36,9 @@ LATENCY = 4
 EVENT_LEAD = 2
 # cycles from a cycle with room to the event it allows, for a state operation and for a pool grant
 EVENT_DELAYS = (1, 2, 3)
+# REQUEST_WAIT of the selector, the longest drain of its event queue (64 entries of at most four
+# cycles each) and the answer latency
+REQUEST_BOUND = 16 + 64 * 4 + LATENCY
 
 REDUCED = {"NUM_DIES": 2, "NUM_PLANES": 2, "NUM_SBS": 64, "NUM_WLS": 10}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4, "NUM_SBS": 1024, "NUM_WLS": 682}
@@ -589,6 +592,51 @@ async def event_burst(dut):
     assert len(taken) > 0
 
 
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def request_in_stream(dut):
+    """A request made while list-changing count events arrive as fast as the selector gives room
+    is answered once the events queued before it have been applied, within REQUEST_WAIT cycles
+    and the time to empty a full event queue."""
+    bench = await start(dut, 19, 4)
+    cap = bench.cap
+    sbs = list(range(ROOT_SBS, ROOT_SBS + 12))
+    best = sbs[0]
+    await bench.enrol(best, 1)
+    for sb in sbs[1:]:
+        await bench.enrol(sb, cap)
+    await bench.check_lists()
+    lower = cap - 1
+    while bench.model.bucket(lower) == bench.model.bucket(cap):
+        lower -= 1
+
+    # count changes that move the full superblocks between the two top buckets, which no choice
+    # would take ahead of the nearly empty one, until the queue is full
+    changes = 0
+
+    async def change():
+        nonlocal changes
+        sb = sbs[1 + changes % (len(sbs) - 1)]
+        await bench.count(sb, lower if bench.tracker[sb].count == cap else cap)
+        changes += 1
+
+    filled = bench.room_low_cycles
+    while bench.room_low_cycles == filled:
+        await change()
+    bench.request_on = True
+    bench.requested += 1
+    asked = bench.step_index
+    low = bench.room_low_cycles
+    while len(bench.answers) < bench.requested:
+        await change()
+        assert bench.step_index - asked <= REQUEST_BOUND, (
+            f"request waited {bench.step_index - asked} cycles under {changes} list events"
+        )
+    dut._log.info(f"request answered after {bench.step_index - asked} cycles, {changes} events sent")
+    assert bench.answers[-1] == best
+    assert bench.room_low_cycles > low, "the event stream never filled the queue"
+    await bench.check_lists()
+
+
 @cocotb.test(timeout_time=4700, timeout_unit="us")
 async def random_streams(dut):
     """Random enrolments, count changes, removals, epoch ends and requests against the model."""
@@ -662,7 +710,7 @@ def run(name, parameters):
         seed=5,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 9, f"{num_tests} cocotb tests ran"
+    assert num_tests == 10, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
 
 
