@@ -1930,9 +1930,15 @@ The engine therefore sends a ``gc_pad`` pulse to the allocator in the cycle afte
 it is idle, starts neither a victim choice nor a refresh, and has handed over a relocation since
 its last pulse. This happens when GC stops after a walk, when the selector has no eligible
 victim, after a stale choice and after a refresh walked while GC is stopped. A victim taken
-straight after the previous walk sends no pulse. Every relocation has been answered by then,
-because a walk ends only after its last answer. A relocated slot therefore waits in a partly
-filled die word line only while walks follow one another without an idle cycle.
+straight after the previous walk sends no pulse, because its relocations fill the same die word
+line.
+
+The erase of a walked victim waits for the records of its relocations to become durable, so a
+relocated slot must not wait without bound for walks that relocate nothing (a victim of orphans
+or of overwritten slots, or a walk held up at its reads or at the allocator). The engine
+therefore also sends the pulse PAD_CYCLES cycles after its last relocation hand-over if no
+pulse has followed it, whatever its state. A relocated slot waits in a partly filled die word line
+for at most PAD_CYCLES cycles after the last relocation, or until the engine goes idle.
 
 The allocator pads and seals the GC stream's filling die word line when the pulse arrives,
 provided a relocation has been assigned in it. A pulse that finds no such die word line is
@@ -2021,6 +2027,9 @@ Engine sizes
    * - ``RETRY_CYCLES``
      - 64
      - wait after an empty or stale choice and after a refresh of an open superblock
+   * - ``PAD_CYCLES``
+     - 2048
+     - cycles after the last relocation hand-over before the GC stream is padded
 
 
 Media errors

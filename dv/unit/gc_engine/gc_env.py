@@ -49,6 +49,7 @@ RELEASE = 1
 SLVERR = 2
 UPDATE_STATE = 0
 POISON = 1 << 31
+PAD_CYCLES = 2048
 BITMAP_PAGE = 0x10000
 BBT_PAGE = 0x3F000
 HOST_SB = 2
@@ -178,6 +179,7 @@ class Bench:
         self.walks = []
         self.pads = []
         self.unpadded = False
+        self.last_relocation = 0
 
     # set-up helpers
 
@@ -631,7 +633,9 @@ class Bench:
 
         if int(dut.o_gc_pad.value):
             assert self.unpadded, "GC stream pad with no relocation since the last one"
-            assert not self.moves and not self.dones, "GC stream pad with a relocation unanswered"
+            if self.walk is not None or self.moves or self.dones:
+                assert now - self.last_relocation >= PAD_CYCLES, \
+                    "GC stream pad within a walk less than PAD_CYCLES after a relocation"
             self.unpadded = False
             self.pads.append(now)
 
@@ -709,6 +713,7 @@ class Bench:
         self.expect_move(RELOCATE, (move["victim"], move["lba"], move["handle"]))
         self.relocations.append(move)
         self.unpadded = True
+        self.last_relocation = self.cycle_index
         self.walk["may_clear"].add(move["victim"])
         race = None
         delay = self.rng.randint(2, 25)

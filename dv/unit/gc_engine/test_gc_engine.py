@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly
 from cocotb_tools.runner import get_results, get_runner
 
-from gc_env import BBT_PAGE, BITMAP_PAGE, POISON, Bench
+from gc_env import BBT_PAGE, BITMAP_PAGE, PAD_CYCLES, POISON, Bench
 from gc_model import (
     CLOSED,
     COLLECTING,
@@ -33,8 +33,9 @@ BUILD_ROOT = REPO / "build" / "unit_gc_engine"
 
 REDUCED = {"NUM_DIES": 12, "NUM_PLANES": 2, "NUM_SBS": 32, "NUM_WLS": 3, "NUM_LBAS": 6000}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4, "NUM_SBS": 1024, "NUM_WLS": 682, "NUM_LBAS": 1_875_000_000}
-REDUCED_TESTS = ["walk_quiet", "relocation_races", "orphans_and_lost", "pacing_thresholds",
-                 "refresh_requests", "dram_errors", "reset_in_walk", "gc_stream_pad"]
+REDUCED_TESTS = ["walk_quiet", "relocation_races", "orphans_and_lost", "failed_poison_clears",
+                 "buffered_sets", "gate_entry_window", "pacing_thresholds", "refresh_requests",
+                 "dram_errors", "reset_in_walk", "gc_stream_pad", "stalled_walk_pad"]
 FULL_TESTS = ["full_size_walk"]
 
 
@@ -510,6 +511,33 @@ async def gc_stream_pad(dut):
     assert len(bench.relocations) == relocated and len(bench.releases) == 6
     assert bench.walks[-1]["state"] == GATED
     assert len(bench.pads) == 2, f"GC stream padded after a walk that relocated nothing, at {bench.pads[2:]}"
+    bench.check_map()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def stalled_walk_pad(dut):
+    """A walk that follows straight on a walk that relocated, and then relocates nothing for
+    PAD_CYCLES cycles, pads the GC stream, so the first victim's relocations do not wait for it."""
+    bench = await start(dut, 91)
+    lbas = lba_pool(bench)
+    bench.fill(8, 0.3, lbas)
+    bench.fill(9, 0.3, lbas)
+    bench.free = 6
+    await bench.run(2)
+    bench.pacing.active = True
+    bench.victims = [8, 9]
+    await walks(bench, 1)
+    assert not bench.pads
+    bench.die_ready_rate = 0.0
+    await bench.run_until(lambda: bench.walk is not None, 2000, "the second walk")
+    await bench.run_until(lambda: bench.pads, 3 * PAD_CYCLES, "GC stream pad in the stalled walk")
+    assert bench.walk is not None and bench.walk["sb"] == 9
+    assert bench.pads[0] - bench.last_relocation >= PAD_CYCLES
+    bench.die_ready_rate = 0.7
+    await walks(bench, 1)
+    await bench.run_until(lambda: len(bench.pads) == 2, 2000, "GC stream pad after the last walk")
+    await bench.settle()
+    assert [walk["state"] for walk in bench.walks] == [GATED, GATED]
     bench.check_map()
 
 
