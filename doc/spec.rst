@@ -702,6 +702,10 @@ Valid tracker
    * - ``victim_clear``
      - from GC engine
      - {ppa}, clear after a failed relocation or poison
+   * - drain
+     - GC engine
+     - {sb} in, and a registered busy flag back while a set of that superblock is in the input
+       registers, a buffered word or a write whose response has not returned
    * - replay operations
      - from mount
      - the replay clears and set
@@ -760,7 +764,10 @@ GC engine
      - {sb} out, ``sb_report_t`` back
    * - superblock events
      - from valid tracker
-     - ``sb_report_t`` of every change, no backpressure
+     - ``sb_report_t`` of every change with its ``sb_op_t``, no backpressure
+   * - drain
+     - valid tracker
+     - {sb} of the victim out, busy back while a set of it is buffered
    * - ``sb_update``
      - to valid tracker
      - state ``COLLECTING`` at selection, ``GATED`` or ``QUARANTINE`` at the walk end
@@ -795,6 +802,9 @@ GC engine
    * - lost slot
      - to health manager
      - {ppa} of an uncorrectable or erased victim slot
+   * - lost slot answer
+     - from health manager
+     - one pulse per lost slot in hand-over order, with a flag that asks for a clear
    * - quarantine
      - to registers
      - {sb} of a quarantined victim
@@ -1810,7 +1820,10 @@ valid tracker. An event that changes either, or that ends an epoch, becomes an e
 queue in front of the list engine. The engine applies an entry in 4 cycles, and an epoch end takes
 64 more cycles for its splice. It takes no entry while a selection is under way, and a request is
 accepted only while the queue is empty and the engine is idle, so a choice sees every event that
-arrived at least 2 cycles before the request was accepted.
+arrived at least 2 cycles before the request was accepted. A request that has waited
+REQUEST_WAIT (16) cycles takes the room away from the tracker until it is accepted, so the queue
+drains and a steady stream of events cannot hold the request back. A request is therefore
+accepted within REQUEST_WAIT cycles plus the time to apply a full queue.
 
 The queue is kept from overflowing by backpressure into the tracker. The room signal
 (``sb_event_room``) is registered and is high while the queue holds at most 58 entries. The
@@ -1849,8 +1862,20 @@ selector. It then reads the candidate's count, state, protection and erase gener
 valid tracker. A GC candidate is taken only if it is still ``CLOSED``, unprotected and has a
 nonzero count. Otherwise the engine waits RETRY_CYCLES cycles before it asks the selector again,
 so that the selector can act on the change that made its answer stale. The engine sets the
-victim's state to ``COLLECTING``, which also takes it off the selector's lists, and starts the
-walk with a read of the victim's member mask from the bad-block table.
+victim's state to ``COLLECTING``, which also takes it off the selector's lists.
+
+A candidate can reach the erase gate between the engine's read and the tracker's application of
+``COLLECTING``, when its count reaches zero. The tracker then refuses the update (a ``GATED``
+superblock leaves only by the gate), and the engine learns of it from the tracker's event for its
+own update, the state change to ``COLLECTING`` of the victim, whose new state is not
+``COLLECTING``. The engine drops the candidate without a read and waits RETRY_CYCLES cycles as for
+a stale candidate. No walk starts before that event has arrived.
+
+Sets still in the valid tracker's coalescing buffer are not in DRAM yet. Before the walk starts,
+the engine names the victim on the drain port and waits until the tracker reports no set of that
+superblock in its input registers, in a buffered word or in a write whose response has not
+returned. Clears are not waited for. The walk then starts with a read of the victim's member mask
+from the bad-block table.
 
 Victim walk
 -----------
@@ -1885,23 +1910,27 @@ answered, because the answer has no backpressure and a failed one needs a clear.
 An uncorrectable or erased read of a victim slot is reported on the lost-slot port. The slot's
 LBA is then found in the summary slots of its die word line, by the record whose new entry names
 the slot, and the health manager poisons that LBA by compare-and-swap (expected = victim PPA,
-new = victim PPA with the poison flag). A failed poison clears the bit as above. If the summary
-is unreadable or holds no such record, the victim is quarantined and reported, and the walk goes
-on.
+new = victim PPA with the poison flag). The health manager answers every lost slot, in the order
+they were handed over, with a pulse that says whether the bit must be cleared. A successful
+poison clears the bit through its own valid-tracker operation. A failed poison (the LBA was
+written, trimmed or poisoned meanwhile) asks for a clear, which the engine sends to the tracker
+ahead of its other clears. If the summary is unreadable or holds no such record, the bit stays
+set, so the victim is quarantined and reported, and the walk goes on. The engine holds at most
+as many lost slots unanswered or uncleared as the health manager's lost-slot queue takes
+(LOST_DEPTH).
 
-The bitmap is read directly from DRAM (DRAM client GC, sub-ID 0), not through the valid
-tracker's coalescing buffer. A closed victim takes no set, so a clear still in the buffer only
+The bitmap is read directly from DRAM (DRAM client GC, sub-ID 0), after the drain described
+under `Choosing a victim`_. A closed victim takes no set, so a clear still in the buffer only
 makes the engine read a slot whose compare-and-swap then fails and whose bit it clears again,
-which changes no count. A set still in the buffer when the victim closed would leave a valid slot
-unread, and the victim would end quarantined instead of erased.
+which changes no count.
 
 Walk end
 --------
 
 The walk ends when every bitmap word has been split, every read has returned all its statuses,
-every relocation has been answered and every clear has been taken by the tracker. The engine
-follows the victim's count through the tracker's results (its own reads and every change, which
-leave the tracker in one stream and so in order). A count of zero is final, because a closed
+every relocation and every lost slot has been answered and every clear has been taken by the
+tracker. The engine follows the victim's count through the tracker's results (its own reads and
+every change, which leave the tracker in one stream and so in order). A count of zero is final, because a closed
 victim takes no set, so a victim whose count has reached zero goes to the gate at once. Otherwise
 the engine waits until the tracker is idle, reads the count again, and sends the victim to the
 gate if it is zero and to ``QUARANTINE`` with a report if it is not. Both are state updates to
@@ -1924,9 +1953,15 @@ The engine therefore sends a ``gc_pad`` pulse to the allocator in the cycle afte
 it is idle, starts neither a victim choice nor a refresh, and has handed over a relocation since
 its last pulse. This happens when GC stops after a walk, when the selector has no eligible
 victim, after a stale choice and after a refresh walked while GC is stopped. A victim taken
-straight after the previous walk sends no pulse. Every relocation has been answered by then,
-because a walk ends only after its last answer. A relocated slot therefore waits in a partly
-filled die word line only while walks follow one another without an idle cycle.
+straight after the previous walk sends no pulse, because its relocations fill the same die word
+line.
+
+The erase of a walked victim waits for the records of its relocations to become durable, so a
+relocated slot must not wait without bound for walks that relocate nothing (a victim of orphans
+or of overwritten slots, or a walk held up at its reads or at the allocator). The engine
+therefore also sends the pulse PAD_CYCLES cycles after its last relocation hand-over if no
+pulse has followed it, whatever its state. A relocated slot waits in a partly filled die word line
+for at most PAD_CYCLES cycles after the last relocation, or until the engine goes idle.
 
 The allocator pads and seals the GC stream's filling die word line when the pulse arrives,
 provided a relocation has been assigned in it. A pulse that finds no such die word line is
@@ -2015,6 +2050,9 @@ Engine sizes
    * - ``RETRY_CYCLES``
      - 64
      - wait after an empty or stale choice and after a refresh of an open superblock
+   * - ``PAD_CYCLES``
+     - 2048
+     - cycles after the last relocation hand-over before the GC stream is padded
 
 
 Media errors
@@ -2095,14 +2133,18 @@ the DRAM client.
      - DRAM client health
      - sub-ID 0 for failure updates, 1 for read counts, 2 for member masks and summary reads
    * - lost report
-     - to registers
-     - ``lost_report_t`` {ppa, outcome}, a pulse
+     - to registers and GC engine
+     - ``lost_report_t`` {ppa, outcome}, a pulse, and ``lost_done_clear`` high with it for
+       outcome ``STALE``
    * - media error
      - to registers
      - ``media_error_t`` of every failure, uncorrectable host read and lost slot, a pulse
-   * - ``dram_error``, ``count_dropped``
+   * - ``dram_error``
      - to registers
-     - a pulse per DRAM error response and per read count event dropped
+     - a pulse per DRAM error response
+   * - ``count_hold``
+     - top level
+     - registered level, high while the read count event queue is nearly full
 
 Poisoning
 ---------
@@ -2258,11 +2300,17 @@ read-modify-write queues its superblock for refresh. With READ_DISTURB set to 0 
 queues a refresh.
 
 A read with an error response leaves the word unwritten and drops the increments it carried. A
-write with an error response loses them as well. Both raise ``DRAM_ERROR``. An event that finds
-the event queue full is dropped and reported on ``count_dropped``. At 200 cycles of DRAM latency
-COUNT_READS reads in flight keep up with one counted read to a new word every 25 cycles, above
-the host read rate of the performance target (one every 98 cycles), and a burst of GC reads over
-one superblock falls into at most 32 words.
+write with an error response loses them as well. Both raise ``DRAM_ERROR``. At 200 cycles of DRAM
+latency COUNT_READS reads in flight keep up with one counted read to a new word every 25 cycles,
+above the host read rate of the performance target (one every 98 cycles), and a burst of GC reads
+over one superblock falls into at most 32 words.
+
+No event is dropped. ``count_hold`` is set in the cycle after the event queue holds, with the
+event entering it, EVENT_DEPTH - 3 events or more. While it is high the top level shows no ready
+die to the front end, the GC engine and the allocator, whose commands are the only counted ones,
+so they offer no command beat. An event enters the queue the cycle after its beat, so at most two
+events arrive after the hold is decided, and the queue never overflows. Faster read streams are
+slowed to the rate at which the coalescing buffer frees entries.
 
 Lost GC slots
 -------------

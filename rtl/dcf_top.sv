@@ -336,6 +336,12 @@ module dcf_top
   logic                                                                   lost_valid;
   logic                                                                   lost_ready;
   ppa_t                                                                   lost;
+  logic                                                                   lost_done_valid;
+  logic                                                                   lost_done_clear;
+  logic                                                                   drain_busy;
+  logic             [                           SB_W-1:0]                 drain_sb;
+  logic                                                                   count_hold;
+  logic             [                       MAX_DIES-1:0]                 counted_dies_ready;
   logic                                                                   refresh_valid;
   logic                                                                   refresh_ready;
   refresh_req_t                                                           refresh;
@@ -483,6 +489,10 @@ module dcf_top
     end
   end
 
+  // The die clients whose commands the health manager counts see no ready die while its count
+  // queue is nearly full, so no read count event is lost.
+  assign counted_dies_ready = count_hold ? '0 : i_die_ready;
+
   dcf_cmd_frontend #(
       .NUM_LBAS(NUM_LBAS),
       .CREDIT_W(dcf_journal_pkg::NOSLOT_COUNT_W)
@@ -519,7 +529,7 @@ module dcf_top
       .i_query_answer_valid(answer_valid),
       .i_query_answer      (answer),
       .i_retain_sent       (retain_sent),
-      .i_die_ready         (i_die_ready),
+      .i_die_ready         (counted_dies_ready),
       .o_die_read_valid    (die_cmd_valid[DIE_UNIT_FRONTEND]),
       .i_die_read_ready    (die_cmd_ready[DIE_UNIT_FRONTEND]),
       .o_die_read          (die_cmd[DIE_UNIT_FRONTEND]),
@@ -676,7 +686,7 @@ module dcf_top
       .o_buffer_valid       (buffer_valid[BUFFER_ALLOC]),
       .i_buffer_ready       (buffer_ready[BUFFER_ALLOC]),
       .o_buffer             (buffer[BUFFER_ALLOC]),
-      .i_dies_ready         (i_die_ready),
+      .i_dies_ready         (counted_dies_ready),
       .i_dies_open          (die_open),
       .o_die_valid          (die_cmd_valid[DIE_UNIT_ALLOC]),
       .i_die_ready          (die_cmd_ready[DIE_UNIT_ALLOC]),
@@ -911,6 +921,7 @@ module dcf_top
       .i_sb_report_valid   (sb_report_valid[READER_GC]),
       .i_sb_report         (sb_report),
       .i_sb_event_valid    (sb_event_valid),
+      .i_sb_event_op       (sb_event_op),
       .i_sb_event          (sb_event),
       .o_sb_update_valid   (sb_update_valid),
       .i_sb_update_ready   (sb_update_ready),
@@ -919,6 +930,8 @@ module dcf_top
       .i_victim_clear_ready(victim_clear_ready),
       .o_victim_clear      (victim_clear),
       .i_tracker_idle      (tracker_idle),
+      .o_drain_sb          (drain_sb),
+      .i_drain_busy        (drain_busy),
       .o_reloc_valid       (reloc_valid),
       .i_reloc_ready       (reloc_ready),
       .o_reloc             (reloc),
@@ -932,7 +945,7 @@ module dcf_top
       .o_buffer_valid      (buffer_valid[BUFFER_GC]),
       .i_buffer_ready      (buffer_ready[BUFFER_GC]),
       .o_buffer            (buffer[BUFFER_GC]),
-      .i_dies_ready        (i_die_ready),
+      .i_dies_ready        (counted_dies_ready),
       .o_die_valid         (die_cmd_valid[DIE_UNIT_GC]),
       .i_die_ready         (die_cmd_ready[DIE_UNIT_GC]),
       .o_die               (die_cmd[DIE_UNIT_GC]),
@@ -948,6 +961,8 @@ module dcf_top
       .o_lost_valid        (lost_valid),
       .i_lost_ready        (lost_ready),
       .o_lost              (lost),
+      .i_lost_done_valid   (lost_done_valid),
+      .i_lost_done_clear   (lost_done_clear),
       // counted for the registers, which keep no list of superblocks
       .o_quarantine_valid  (quarantine_valid),
       .i_quarantine_ready  (1'b1),
@@ -1029,6 +1044,8 @@ module dcf_top
       .i_dram_b_valid       (dram_b_valid[PORT_VALID]),
       .o_dram_b_ready       (dram_b_ready[PORT_VALID]),
       .i_dram_b             (dram_b),
+      .i_drain_sb           (drain_sb),
+      .o_drain_busy         (drain_busy),
       .o_idle               (tracker_idle),
       .o_dram_error         ()
   );
@@ -1152,11 +1169,12 @@ module dcf_top
       .o_dram_b_ready        (dram_b_ready[PORT_HEALTH]),
       .i_dram_b              (dram_b),
       // no statistics or interrupt block yet
-      .o_lost_report_valid   (),
+      .o_lost_report_valid   (lost_done_valid),
       .o_lost_report         (),
+      .o_lost_done_clear     (lost_done_clear),
       .o_media_error_valid   (media_error_valid),
       .o_media_error         (media_error),
-      .o_count_dropped       (),
+      .o_count_hold          (count_hold),
       .o_dram_error          (),
       .o_idle                ()
   );

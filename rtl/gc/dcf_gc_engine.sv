@@ -12,7 +12,8 @@ module dcf_gc_engine
     parameter int WORD_DEPTH = 16,
     parameter int DIE_QUEUE_DEPTH = 2,
     parameter int REFRESH_DEPTH = 4,
-    parameter int RETRY_CYCLES = 64
+    parameter int RETRY_CYCLES = 64,
+    parameter int PAD_CYCLES = 2048
 ) (
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
@@ -37,6 +38,10 @@ module dcf_gc_engine
     input  logic                                                i_sb_report_valid,
     input  sb_report_t                                          i_sb_report,
     input  logic                                                i_sb_event_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the kind and state of an update tell its own event
+    input  sb_op_t                                              i_sb_event_op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sb_report_t                                          i_sb_event,
     output logic                                                o_sb_update_valid,
     input  logic                                                i_sb_update_ready,
@@ -45,6 +50,8 @@ module dcf_gc_engine
     input  logic                                                i_victim_clear_ready,
     output ppa_t                                                o_victim_clear,
     input  logic                                                i_tracker_idle,
+    output logic             [        SB_W-1:0]                 o_drain_sb,
+    input  logic                                                i_drain_busy,
     output logic                                                o_reloc_valid,
     input  logic                                                i_reloc_ready,
     output relocation_t                                         o_reloc,
@@ -74,6 +81,8 @@ module dcf_gc_engine
     output logic                                                o_lost_valid,
     input  logic                                                i_lost_ready,
     output ppa_t                                                o_lost,
+    input  logic                                                i_lost_done_valid,
+    input  logic                                                i_lost_done_clear,
     output logic                                                o_quarantine_valid,
     input  logic                                                i_quarantine_ready,
     output logic             [        SB_W-1:0]                 o_quarantine_sb,
@@ -87,6 +96,8 @@ module dcf_gc_engine
   localparam int MARGIN_W = CAPACITY_W + SB_W + 1;
   localparam int SUM_W = GRANT_W + 2;
   localparam int RETRY_W = $clog2(RETRY_CYCLES + 1);
+  localparam int QUIET_W = $clog2(PAD_CYCLES + 1);
+  localparam logic [QUIET_W-1:0] QUIET_LIMIT = QUIET_W'(PAD_CYCLES);
   localparam int REFRESH_INDEX_W = (REFRESH_DEPTH > 1) ? $clog2(REFRESH_DEPTH) : 1;
   localparam int REFRESH_COUNT_W = $clog2(REFRESH_DEPTH + 1);
   localparam logic [RETRY_W-1:0] RETRY = RETRY_W'(RETRY_CYCLES);
@@ -105,7 +116,8 @@ module dcf_gc_engine
     VICTIM_DRAIN      = 4'd8,
     VICTIM_COUNT      = 4'd9,
     VICTIM_COUNT_WAIT = 4'd10,
-    VICTIM_FINISH     = 4'd11
+    VICTIM_FINISH     = 4'd11,
+    VICTIM_CONFIRM    = 4'd12
   } victim_state_e;
 
   // victim sequence
@@ -136,6 +148,9 @@ module dcf_gc_engine
   logic                                refresh_defer;
   logic                                no_victim_answer;
   logic                                collecting;
+  logic                                mark_event;
+  logic                                mark_refused;
+  logic                                marked_r;
 
   // refresh queue
   refresh_req_t                        refresh_r        [REFRESH_DEPTH];
@@ -168,6 +183,7 @@ module dcf_gc_engine
 
   // GC stream pad
   logic                                relocated_r;
+  logic          [        QUIET_W-1:0] quiet_r;
   logic                                pad_request;
   logic                                pad_r;
 
@@ -199,9 +215,16 @@ module dcf_gc_engine
   // victim sequence
   assign report = i_sb_report.info;
   assign refresh_head = refresh_r[refresh_head_r];
-  assign collecting = state_r inside {VICTIM_MARK, VICTIM_WALK, VICTIM_SETTLE, VICTIM_DRAIN,
-                                      VICTIM_COUNT, VICTIM_COUNT_WAIT, VICTIM_FINISH};
+  assign collecting = state_r inside {VICTIM_MARK, VICTIM_CONFIRM, VICTIM_WALK, VICTIM_SETTLE,
+                                      VICTIM_DRAIN, VICTIM_COUNT, VICTIM_COUNT_WAIT, VICTIM_FINISH};
   assign no_victim_answer = state_r == VICTIM_CHOICE && i_victim_valid && !i_victim_found;
+
+  // The tracker refuses COLLECTING for a superblock that reached the gate after the candidate
+  // read, and its own event for the update is the only one that says so.
+  assign mark_event = state_r == VICTIM_CONFIRM && i_sb_event_valid &&
+      i_sb_event.sb == victim_sb_r && i_sb_event_op.kind == SB_OP_STATE &&
+      i_sb_event_op.state == SB_COLLECTING;
+  assign mark_refused = mark_event && i_sb_event.info.state != SB_COLLECTING;
 
   // A refresh waits for an open superblock to close, and any other state or a newer erase
   // generation makes it stale.
@@ -250,6 +273,13 @@ module dcf_gc_engine
       end
       VICTIM_MARK: begin
         if (i_sb_update_ready) begin
+          state_nxt = VICTIM_CONFIRM;
+        end
+      end
+      VICTIM_CONFIRM: begin
+        if (mark_refused) begin
+          state_nxt = VICTIM_IDLE;
+        end else if ((marked_r || mark_event) && !i_drain_busy) begin
           state_nxt = VICTIM_WALK;
         end
       end
@@ -341,7 +371,18 @@ module dcf_gc_engine
     end
   end
 
-  assign walk_start = state_r == VICTIM_MARK && i_sb_update_ready;
+  assign walk_start = state_r == VICTIM_CONFIRM && state_nxt == VICTIM_WALK;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != VICTIM_CONFIRM) begin
+      marked_r <= 1'b0;
+    end else if (mark_event) begin
+      marked_r <= 1'b1;
+    end
+  end
+
+  // sets still buffered for the victim reach DRAM before its bitmap is read
+  assign o_drain_sb = victim_sb_r;
 
   // retries after an empty choice, a stale candidate or a refresh of an open superblock
   always_ff @(posedge i_clk) begin
@@ -357,7 +398,7 @@ module dcf_gc_engine
       end else if (!i_no_victim) begin
         hold_r <= 1'b0;
       end
-      if (no_victim_answer ||
+      if (no_victim_answer || mark_refused ||
           (state_r == VICTIM_INFO_WAIT && i_sb_report_valid && !refresh_victim_r && !candidate_ok)) begin
         select_wait_r <= RETRY;
       end else if (select_wait_r != '0) begin
@@ -394,19 +435,27 @@ module dcf_gc_engine
   assign o_checkpoint_request = checkpoint_r;
   assign o_collecting = collecting;
 
-  // Ask for a pad of the GC stream once the engine idles after relocating. The slots of failed
-  // compare-and-swaps have no record, so no barrier would pad their die word line.
-  assign pad_request = relocated_r && state_r == VICTIM_IDLE && state_nxt == VICTIM_IDLE;
+  // Ask for a pad of the GC stream once the engine idles after relocating, or once PAD_CYCLES
+  // have passed since the last relocation. The slots of failed compare-and-swaps have no record,
+  // so no barrier would pad their die word line, and the erase of their victim waits for it.
+  assign pad_request = relocated_r &&
+      ((state_r == VICTIM_IDLE && state_nxt == VICTIM_IDLE) || quiet_r == QUIET_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       relocated_r <= 1'b0;
+      quiet_r     <= '0;
       pad_r       <= 1'b0;
     end else begin
       if (o_reloc_valid && i_reloc_ready) begin
         relocated_r <= 1'b1;
       end else if (pad_request) begin
         relocated_r <= 1'b0;
+      end
+      if ((o_reloc_valid && i_reloc_ready) || !relocated_r || pad_request) begin
+        quiet_r <= '0;
+      end else begin
+        quiet_r <= quiet_r + 1'b1;
       end
       pad_r <= pad_request;
     end
@@ -584,7 +633,9 @@ module dcf_gc_engine
       .o_buffer            (o_buffer),
       .o_lost_valid        (o_lost_valid),
       .i_lost_ready        (i_lost_ready),
-      .o_lost              (o_lost)
+      .o_lost              (o_lost),
+      .i_lost_done_valid   (i_lost_done_valid),
+      .i_lost_done_clear   (i_lost_done_clear)
   );
 
   assign o_dram_error = walk_dram_error;
@@ -617,8 +668,11 @@ module dcf_gc_engine
   assert property (o_reloc_valid |-> state_r == VICTIM_WALK)
   else $error("relocation outside a walk");
 
-  assert property (o_gc_pad |-> state_r == VICTIM_IDLE && !relocated_r)
-  else $error("GC stream pad with a walk starting");
+  assert property (state_r == VICTIM_CONFIRM |-> !walk_busy && !move_busy)
+  else $error("walk running before its victim was confirmed");
+
+  assert property (o_gc_pad |-> !relocated_r || $past(o_reloc_valid && i_reloc_ready))
+  else $error("GC stream pad with a relocation since the request");
 
   assert property (!active_r |-> host_grant_r == '0)
   else $error("grants held while GC is stopped");
@@ -650,6 +704,9 @@ module dcf_gc_engine
   else $error("GC handshake open in reset");
 
   cover property (pad_request);
+  cover property (pad_request && state_r != VICTIM_IDLE);
+  cover property (mark_refused);
+  cover property (state_r == VICTIM_CONFIRM && marked_r && i_drain_busy);
   cover property (refresh_rotate);
   cover property (refresh_take && refresh_merge);
   cover property (state_r == VICTIM_DRAIN && count_r == '0);
