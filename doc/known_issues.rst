@@ -54,12 +54,6 @@ Deviations
        ``dcf_top``, so protection at open would keep every superblock from GC. Nothing relies on
        it yet, because there is no power-loss recovery. It returns when the checkpoint unit is
        wired (design specification, Protection).
-   * - A stream takes its successor superblock as soon as it opens a superblock, and each stream
-       takes one at format.
-     - The specification asks for the successor before the first die word line of word line
-       W-2, which the block meets early. The idle cold and GC streams then hold two superblocks
-       each for the whole run, and GC starts with a smaller free pool. This is the cause of the
-       write amplification miss below.
    * - The checkpoint unit takes a stream position's member mask from the bad-block table when
        the checkpoint starts, not from the superblock's open.
      - A block retired after the open is then missing from the root's mask, and mount would not
@@ -158,9 +152,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        reads because GC relocates again. The GC stream pad did not change the outcome, so the
        cause is another one and is not yet found
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - runs to its end with the free pool never below the reserve, and fails its 5% check: the
-       block's write amplification is 14.11 against 11.05 for the model without a checkpoint
-       unit (see the targets below)
+     - ran to its end with the free pool never below the reserve, and failed its 5% check: the
+       block's write amplification was 14.11 against 11.05 for the model without a checkpoint
+       unit, with the block's earlier successor rule. The run with the successor taken at the
+       specification's point had not finished when this list was last updated (see the targets
+       below)
    * - ``dv/top/test_top_checkpoint.py``, all eight cases
      - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
        on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check
@@ -313,9 +309,9 @@ Targets not yet measured or not met
        cycle and never below the reserve (lowest 5, reserve 2) (``make test``,
        ``dv/top/test_top_gc_wa.py``). The model with a checkpoint unit gives 15.42, and 14.68
        with its checkpoint slots left out. Victims agree (mean valid fraction 0.884 against
-       0.882); the block walks more of them (269 against 207) because its successor rule holds
-       three more superblocks out of the pool (see the deviations). With the block's successor
-       rule the model gives 13.96. First attempt: 14.06 against 16.19 for a model that counted
+       0.882); the block walked more of them (269 against 207) because its successor rule then
+       held three more superblocks out of the pool, and with that rule the model gives 13.96.
+       The allocator now takes each successor at the point the specification gives. First attempt: 14.06 against 16.19 for a model that counted
        checkpoint slots. The model's figure for the plan's run is 14.05, and 11.03 without a
        checkpoint unit (``dv/tb/test_models.py``).
    * - Read rate at full size with writes and GC underneath

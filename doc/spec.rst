@@ -1422,6 +1422,10 @@ a re-drive destination or for records that have no other place (see `Record rout
 checkpoint takes superblocks under the host rule.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2.
+It asks the free pool for T only once its cursor has reached the last member die of word line
+W-3 (or word line W-2 when there is no W-3), so a stream that is not writing holds its current
+superblock only. A refresh and a superblock left without member dies by program failures also
+start the acquisition. At format each stream takes its first superblock and no successor.
 The successor's member mask is journaled as four OPEN records (see the interface specification
 for their fields) in the first die word line that S assigns in word line W-2. The stream
 programs no slot of T until those four records are durable in S. If their die word line fails,

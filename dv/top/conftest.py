@@ -32,11 +32,10 @@ KNOWN_FAILURES = {
         "buffer references, and the bitmap still changes during the end reads; the GC stream pad did not change "
         "the outcome, so the cause is another one and is not yet found",
     ("test_top_gc_wa", "wa_random_overwrite"):
-        "fails its 5% check with write amplification 14.11 against 11.05 for the model without a checkpoint unit "
-        "(15.42 with one, 14.68 with its checkpoint slots left out). The block takes a successor for every stream at "
-        "format and whenever a stream moves to a new superblock, where the model takes one at word line W-2, so the "
-        "idle cold and GC streams hold two superblocks for the whole run. The free pool is 8 against 11 at the window "
-        "start, and the window holds 269 victims against 207 at a mean victim valid fraction of 0.884 against 0.882",
+        "failed its 5% check with write amplification 14.11 against 11.05 for the model without a checkpoint unit "
+        "(15.42 with one, 14.68 with its checkpoint slots left out) while the block took a successor for every stream "
+        "at format and whenever a stream moved to a new superblock. The successor is now taken at word line W-2 as in "
+        "the model, and the run has not yet been repeated",
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",

@@ -9,6 +9,7 @@ module dcf_sb_opener
     input  logic                                          i_rst_n,
     input  logic        [DRAM_PAGE_W-1:0]                 i_bbt_page,
     input  logic                                          i_start,
+    input  logic                                          i_request,
     input  logic                                          i_take,
     output logic                                          o_held_valid,
     output logic        [       SB_W-1:0]                 o_held_sb,
@@ -165,7 +166,7 @@ module dcf_sb_opener
     state_nxt = state_r;
     case (state_r)
       OPEN_IDLE: begin
-        if (i_start) begin
+        if (i_start || i_request) begin
           state_nxt = OPEN_POOL;
         end
       end
@@ -206,7 +207,7 @@ module dcf_sb_opener
       end
       OPEN_HELD: begin
         if (i_take) begin
-          state_nxt = OPEN_POOL;
+          state_nxt = OPEN_IDLE;
         end
       end
       OPEN_STOP: begin

@@ -13,6 +13,7 @@ module dcf_stream
     input  logic            [       SB_W-1:0]                 i_held_sb,
     input  logic            [   NUM_DIES-1:0][MAX_PLANES-1:0] i_held_mask,
     output logic                                              o_take,
+    output logic                                              o_successor_request,
     output logic                                              o_running,
     output logic            [       SB_W-1:0]                 o_current_sb,
     output logic                                              o_successor_wait,
@@ -100,6 +101,7 @@ module dcf_stream
   localparam int FILL_W = 9;
   localparam logic [WL_W-1:0] LAST_WL = WL_W'(NUM_WLS - 1);
   localparam logic [WL_W-1:0] OPEN_RECORD_WL = WL_W'(NUM_WLS - 2);
+  localparam logic [WL_W-1:0] REQUEST_WL = WL_W'((NUM_WLS > 2) ? NUM_WLS - 3 : 0);
   localparam logic [FILL_W-1:0] SUMMARY_RECORDS = FILL_W'(RECORDS_PER_SUMMARY);
   localparam logic [FILL_W-1:0] OPEN_RECORDS = FILL_W'(4);
   localparam int MASK_BITS = MAX_DIES * MAX_PLANES;
@@ -349,6 +351,12 @@ module dcf_stream
 
   assign switch_now = i_held_valid && (!running_r || (sb_end_r && !closing_r));
   assign o_take = switch_now;
+
+  // successor request
+  // The successor is asked for one die word line ahead of word line W-2, so an idle stream holds
+  // only its own superblock. A superblock ended by failures on every die needs one too.
+  assign o_successor_request = running_r && (near_end || close_early_r || sb_end_r ||
+                                             (cursor_wl_r == REQUEST_WL && next_die == NO_DIE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -137,6 +137,7 @@ module dcf_write_alloc
   logic            [        STREAMS-1:0][       SB_W-1:0]                 held_sb;
   logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] held_mask;
   logic            [        STREAMS-1:0]                                  take;
+  logic            [        STREAMS-1:0]                                  successor_request;
   logic            [        STREAMS-1:0]                                  running;
   logic            [        STREAMS-1:0]                                  assign_valid;
   logic            [        STREAMS-1:0]                                  assign_ready;
@@ -366,6 +367,7 @@ module dcf_write_alloc
         .i_rst_n           (i_rst_n),
         .i_bbt_page        (i_bbt_page),
         .i_start           (i_start),
+        .i_request         (successor_request[stream]),
         .i_take            (take[stream]),
         .o_held_valid      (held_valid[stream]),
         .o_held_sb         (held_sb[stream]),
@@ -404,6 +406,7 @@ module dcf_write_alloc
         .i_held_sb(held_sb[stream]),
         .i_held_mask(held_mask[stream]),
         .o_take(take[stream]),
+        .o_successor_request(successor_request[stream]),
         .o_running(running[stream]),
         .o_current_sb(o_stream_sb[stream]),
         .o_successor_wait(o_successor_wait[stream]),

@@ -138,7 +138,7 @@ class AllocEnv:
                       "double_takes": 0, "paced_opens": 0, "unpaced_opens": 0, "grant_waits": 0,
                       "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
                       "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
-                      "early_closes": 0, "gc_pads": 0}
+                      "early_closes": 0, "gc_pads": 0, "pool_requests": 0}
         self.traffic = True
         self.blocked_dies = set()
         self.hold_buffer = False
@@ -827,6 +827,9 @@ class AllocEnv:
         value = self.value
         if value("o_pool_req_valid") and int(self.dut.i_pool_req_ready.value):
             stream = value("o_pool_req_stream")
+            assert self.successor_due(self.streams[stream]), \
+                f"{where}: stream {stream} asked for a successor at {self.streams[stream].last_open}"
+            self.stats["pool_requests"] += 1
             if self.cfg.reserve is not None:
                 floor = self.cfg.reserve + (0 if stream == m.STREAM_GC else 1)
                 assert len(self.free) > floor, f"{where}: stream {stream} took from the reserve"
@@ -885,6 +888,28 @@ class AllocEnv:
             self.opening.pop(sb)
             self.recycle.append((self.cycle + self.rng.randint(1, 50), sb))
             self.stats["closed"] += 1
+
+    def successor_due(self, stream):
+        """Whether the stream may ask the pool for a superblock: its first one, or a successor
+        from the last member die of word line W-3 on, at an early close, or when failures left
+        its superblock without member dies."""
+        def due(sb, wl, die):
+            return wl >= self.wls - 2 or (wl == self.wls - 3 and die == self.good_dies(sb)[-1])
+
+        if not stream.sbs or stream.close_early:
+            return True
+        if len(stream.sbs) > stream.position + 1:
+            # granted and maybe taken, with no die word line opened in it yet
+            successor = stream.sbs[-1]
+            return due(successor, 0, self.good_dies(successor)[0])
+        sb = stream.sbs[stream.position]
+        if not self.good_dies(sb):
+            return True
+        if stream.last_open is not None and stream.last_open[2] == sb and \
+                due(sb, stream.last_open[1], stream.last_open[0]):
+            return True
+        next_sb, wl, die, switch = self.next_open(stream)
+        return not switch and due(next_sb, wl, die)
 
     def dwls_of(self, sb):
         return {slot.dwl.key: slot.dwl for slot in self.slots.values() if slot.dwl.sb == sb}.values()

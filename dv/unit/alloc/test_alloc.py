@@ -363,6 +363,24 @@ async def gc_pad(dut):
     env.check_end()
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def idle_streams_hold_one_superblock(dut):
+    # Only host hot writes arrive, so the cold and GC streams keep the superblock each took at
+    # format and never ask for a successor, while the hot stream moves on several times.
+    config = Config(cold_rate=0.0, reloc_rate=0.0, pad_rate=0.01)
+    env = await start(dut, config, seed=26)
+    await env.run(8000)
+    await env.drain(6000)
+    env.check_end()
+    dut._log.info(f"idle streams: {env.stats}")
+    for stream in (m.STREAM_COLD, m.STREAM_GC):
+        assert len(env.streams[stream].sbs) == 1, \
+            f"idle stream {stream} took superblocks {env.streams[stream].sbs}"
+    hot = env.streams[m.STREAM_HOT]
+    assert env.stats["switches"] >= 3 and len(hot.sbs) == env.stats["switches"] + 1, env.stats
+    assert env.stats["pool_requests"] == 3 + len(hot.sbs) - 1, env.stats
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -397,5 +415,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 18, f"expected 18 cocotb tests, ran {num_tests}"
+    assert num_tests == 19, f"expected 19 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
