@@ -1437,6 +1437,10 @@ a re-drive destination or for records that have no other place (see `Record rout
 checkpoint takes superblocks under the host rule.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2.
+It asks the free pool for T only once its cursor has reached the last member die of word line
+W-3 (or word line W-2 when there is no W-3), so a stream that is not writing holds its current
+superblock only. A refresh and a superblock left without member dies by program failures also
+start the acquisition. At format each stream takes its first superblock and no successor.
 The successor's member mask is journaled twice in S, each time as a set of four OPEN records (see
 the interface specification for their fields), so that mount can still follow T when one of the
 two summaries cannot be read. The first set goes in the first die word line that S assigns in
