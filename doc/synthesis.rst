@@ -11,7 +11,9 @@ or any slack is negative.
 
 The flow must be installed with ``FLOW_HOME`` naming its ``flow`` folder. It runs in
 ``build/syn`` and nothing of it is copied into the repository. ``SYN_TOP`` names another top
-module, so that one unit is synthesized alone (``make synth SYN_TOP=dcf_gc_engine``).
+module, so that one unit is synthesized alone (``make synth SYN_TOP=dcf_gc_engine``). The flow
+reads ``rtl/top.f`` and then the files of the units that ``dcf_top`` does not yet instantiate
+(the mount sequencer and the checkpoint unit), so that ``SYN_TOP`` can name any unit.
 ``SYN_CORES`` (default 2) is the flow's ``NUM_CORES``.
 
 ``make synth`` is not part of CI. The flow is not a Debian or PyPI package, so the CI machine
@@ -119,59 +121,79 @@ input and output delays of the SDC, which is stricter than what the unit sees in
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 11 8 13 12 34
+   :widths: 20 10 10 8 10 11 31
 
    * - unit
      - cells
+     - flops
      - macros
      - area (um2)
      - worst slack (ps)
      - worst path
    * - ``dcf_map_cache``
      - 82,347
+     - not counted
      - 24
      - 67,424
      - 155.4
      - ``i_dram_r[134]`` to ``o_dram_error_info[33]``, 22 levels
    * - ``dcf_valid_tracker``
      - 34,921
+     - not counted
      - 32
      - 13,409
      - 309.8
      - ``i_bitmap_page[0]`` to ``o_dram_aw[41]``, 19 levels
    * - ``dcf_gc_engine``
      - 58,418
+     - not counted
      - 0
      - 7,878
      - 831.6
      - ``i_dies_ready[11]`` to ``o_die_valid``, 10 levels
    * - ``dcf_die_port``
      - 12,451
+     - not counted
      - 0
      - 1,693
      - 273.2
      - ``i_cmd[267]`` to ``o_die_beat[100]``, 19 levels
    * - ``dcf_dram_port``
      - 3,442
+     - not counted
      - 0
      - 463
      - 759.5
      - ``i_aw_valid[1]`` to ``o_aw_ready[2]``, 9 levels
+   * - ``dcf_health``
+     - 65,138
+     - 8,646
+     - 4
+     - 9,406
+     - 829.8
+     - ``i_dram_r[132]`` to ``o_dram_error``, 9 levels
 
 Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
 the 1,200 ps that the input and output delays leave. The DRAM port's figures predate its error
 reports (id and burst address of every error response), which have since been added, and the
 port has not been synthesized again.
 
+The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
+minutes, with technology mapping from the third minute.
+
 The other units have no figures. Their runs were limited to 40 minutes each, on a build machine
 at a load average of about 35, where one Yosys process had a quarter to a half of a core.
 
-.. list-table:: Unit runs stopped at the limit
+.. list-table:: Unit runs without figures
    :header-rows: 1
    :widths: 22 78
 
    * - unit
      - state when stopped
+   * - ``dcf_mount``
+     - Elaboration failed after 11 s, because the flow read only ``rtl/top.f``, which does not
+       list the mount sequencer's files. The flow now reads them, and the unit has not been run
+       again.
    * - ``dcf_write_alloc``
      - Technology mapping (ABC) began within 19 minutes. ABC had mapped the holding table
        (``dcf_holding``, about 10 minutes of the run) and the six flop arrays of the stream

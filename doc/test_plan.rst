@@ -17,8 +17,8 @@ Unit tests build and run through ``run_unit`` in ``dv/tb/runner.py``, and top-le
 ``run_top``, which builds the top level once per geometry for every test file at that geometry.
 The model is compiled at -O1 and its start-up code at -O0, and Verilator's run-time library is
 compiled once and copied into later builds. Under pytest-xdist the longest tests start first
-(``dv/conftest.py`` lists their costs), each worker is given one test at a time, and a worker
-that runs a long test gets a short one queued behind it.
+(``dv/conftest.py`` lists their costs). Each worker holds one test queued behind the one it runs,
+and a short one while it runs a long one.
 
 Testbench
 =========

@@ -4,7 +4,9 @@ export DESIGN_NAME = dcf_top
 export SYN_DIR  := $(realpath $(dir $(DESIGN_CONFIG)))
 export REPO_DIR := $(realpath $(SYN_DIR)/..)
 
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/top.f))
+# rtl/top.f, then the files of units that dcf_top does not yet instantiate (mount, checkpoint),
+# so that SYN_TOP can name them
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell awk 'NF && !seen[$$0]++' $(REPO_DIR)/rtl/top.f $(REPO_DIR)/rtl/*.f))
 export SDC_FILE      = $(SYN_DIR)/constraint.sdc
 
 # macro branch of the RAM wrappers
