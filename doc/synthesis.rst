@@ -159,12 +159,12 @@ input and output delays of the SDC, which is stricter than what the unit sees in
      - 273.2
      - ``i_cmd[267]`` to ``o_die_beat[100]``, 19 levels
    * - ``dcf_dram_port``
-     - 3,442
-     - not counted
+     - 27,062
+     - 4,623
      - 0
-     - 463
-     - 759.5
-     - ``i_aw_valid[1]`` to ``o_aw_ready[2]``, 9 levels
+     - 3,824
+     - 690.2
+     - ``i_aw_valid[2]`` to ``o_aw_ready[7]``, 11 levels
    * - ``dcf_health``
      - 65,138
      - 8,646
@@ -174,12 +174,13 @@ input and output delays of the SDC, which is stricter than what the unit sees in
      - ``i_dram_r[132]`` to ``o_dram_error``, 9 levels
 
 Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
-the 1,200 ps that the input and output delays leave. The DRAM port's figures predate its error
-reports (id and burst address of every error response), which have since been added, and the
-port has not been synthesized again.
+the 1,200 ps that the input and output delays leave. The DRAM port had 3,442 cells and 759.5 ps
+of slack before it reported the id and burst address of every error response. The entries that
+keep the id, rank and burst address of each burst in flight (64 reads and 32 writes) make up most
+of its flops now.
 
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
-minutes, with technology mapping from the third minute.
+minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes.
 
 The other units have no figures. Their runs were limited to 40 minutes each, on a build machine
 at a load average of about 35, where one Yosys process had a quarter to a half of a core.
@@ -194,8 +195,15 @@ at a load average of about 35, where one Yosys process had a quarter to a half o
      - Elaboration failed after 11 s, because the flow read only ``rtl/top.f``, which does not
        list the mount sequencer's files. The flow now reads them, and the unit has not been run
        again.
+   * - ``dcf_checkpoint``
+     - Elaboration failed after 13 s for the same reason, and the unit has not been run again.
+   * - ``dcf_journal``
+     - Technology mapping (ABC) began after 21 minutes. It had mapped the top level, the header
+       (``dcf_journal_header``) and the oldest-sequence search, and was on the buffer table
+       (``dcf_journal_table``), which keeps the state, counters and oldest sequence of every die,
+       stream and half in flops (384 buffers at full size).
    * - ``dcf_write_alloc``
-     - Technology mapping (ABC) began within 19 minutes. ABC had mapped the holding table
+     - Technology mapping began within 19 minutes. ABC had mapped the holding table
        (``dcf_holding``, about 10 minutes of the run) and the six flop arrays of the stream
        tables, and was on the first stream (``dcf_stream``).
    * - ``dcf_cmd_frontend``
