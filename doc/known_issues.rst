@@ -353,10 +353,11 @@ Targets not yet measured or not met
        minutes; the second, with the large units kept as modules, passed the memory check (138
        macros) and was stopped after 84 minutes with ABC on its third module, on a loaded
        machine. Alone, the map cache (+155.4 ps), valid tracker (+309.8 ps), GC engine
-       (+831.6 ps, after its die offer was registered), die port (+273.2 ps) and DRAM port
-       (+759.5 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``, ``doc/synthesis.rst``). The
-       front end, allocator, journal, health manager, checkpoint unit and mount sequencer have
-       not been synthesized alone.
+       (+831.6 ps, after its die offer was registered), die port (+273.2 ps), DRAM port
+       (+690.2 ps) and health manager (+829.8 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``,
+       Synthesis and timing, Results). The runs of the front end, allocator and journal were
+       stopped at 40 minutes in technology mapping, and the checkpoint unit and mount sequencer
+       have not been synthesized alone.
    * - Mount reads
      - needs the mount sequencer wired into the block, and deviates as listed above. The model already computes the
        reads a mount may issue, and the test plan gives the checks.
