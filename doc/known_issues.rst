@@ -228,10 +228,15 @@ Weaknesses found and not yet fixed
    * - Common FIFO assertions can fire at time 0 under random initial state.
      - They sample before the first reset edge when a testbench releases reset at time 0; every
        testbench holds reset from time 0.
-   * - While GC is active and every eligible victim is full, host writes wait.
-     - A victim with no stale slot earns no grant, so with GC_START set above the number of
-       superblocks that hold stale data, writes stop although the pool is well above the
-       reserve. Seen at the top level with GC_START 24 right after format.
+   * - A victim with a few stale slots holds pacing on although it earns no grant.
+     - Only a victim with no stale slot turns pacing off. One whose count leaves a few slots
+       short of its data slots earns nothing either (v + v/8 covers them), so host writes wait
+       until a later victim earns a grant or the pool reaches GC_STOP.
+   * - The GC engine walks victims that have no stale slot.
+     - Such a walk frees no room, and the GC stream pad and summaries of its copies cost a few
+       slots each time, so GC started well above the number of superblocks holding stale data
+       keeps relocating until the host writes make some. The pacing test sets GC_START back
+       before its end checks for this reason.
    * - The health manager drops read-count events when its queue of 16 is full.
      - A sustained rate above one new count word per 25 cycles under-counts read disturb; the
        drops are counted on an output that has no register yet.

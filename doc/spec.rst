@@ -1943,7 +1943,12 @@ Pacing
 
 While GC is active the engine grants host slots. Pacing is off while the selector has answered
 that no superblock is eligible and still has none, because host writes would otherwise wait for
-grants that no victim can earn, and no superblock could close to become one. The grant counter starts at zero when GC
+grants that no victim can earn, and no superblock could close to become one. Pacing is also off
+from the grant of a victim that has no stale slot until the grant of the next victim. Such a
+victim has v >= C_V - W x (member dies), the data slots it holds at one summary slot per die word
+line (a mask read that failed counts no member and makes no victim full). Its walk frees no room
+and earns nothing, so host writes would otherwise wait until the pool reached the reserve. The
+grant counter starts at zero when GC
 becomes active and is discarded when it stops. At each victim selection (GC or refresh) the
 counter is increased by
 

@@ -712,8 +712,9 @@ Cover points
      - splice at epoch end; enrolment into the oldest generation; bucket move; tie decided by
        generation; no eligible victim
    * - GC engine
-     - pacing counter short; margin taken; failed relocation; orphan cleared; victim quarantined
-       for a nonzero count and for an unreadable summary
+     - pacing counter short; margin taken; pacing off for a victim with no stale slot; failed
+       relocation; orphan cleared; victim quarantined for a nonzero count and for an unreadable
+       summary
    * - health manager
      - refresh of an open superblock; refresh dropped by generation; merged refresh requests;
        read count saturates

@@ -153,7 +153,11 @@ module dcf_gc_engine
 
   // pacing
   logic          [       MEMBER_W-1:0] members;
+  logic          [            DIE_W:0] member_dies;
   logic                                members_valid;
+  logic          [     CAPACITY_W-1:0] summaries_r;
+  logic          [     CAPACITY_W-1:0] data_room_r;
+  logic                                full_victim_r;
   logic                                grant_valid_r    [            3];
   logic          [     CAPACITY_W-1:0] capacity_r;
   logic          [       CAPACITY_W:0] overhead_r;
@@ -481,10 +485,12 @@ module dcf_gc_engine
   always_ff @(posedge i_clk) begin
     if (members_valid) begin
       capacity_r <= CAPACITY_W'(members) * CAPACITY_W'(unsigned'(PLANE_SLOTS));
+      summaries_r <= CAPACITY_W'(member_dies) * CAPACITY_W'(unsigned'(NUM_WLS));
       overhead_r <= (CAPACITY_W + 1)'(selected_count_r) + (CAPACITY_W + 1)'(selected_count_r >> 3);
       deficit_r  <= (selected_free_r < i_gc_start) ? i_gc_start - selected_free_r : '0;
     end
     if (grant_valid_r[0]) begin
+      data_room_r <= capacity_r - summaries_r;
       margin_r <= MARGIN_W'(deficit_r) * MARGIN_W'(capacity_r >> 6);
       left_r   <= signed'((CAPACITY_W + 2)'(capacity_r)) - signed'((CAPACITY_W + 2)'(overhead_r));
     end
@@ -521,9 +527,19 @@ module dcf_gc_engine
     end
   end
 
-  // No pacing while the selector has no eligible superblock, because no victim could earn the
-  // grants that host writes would wait for.
-  assign o_pacing = active_r && !hold_r;
+  // A victim whose count fills every data slot it can hold at one summary slot per die word line
+  // has no stale slot. Its walk frees no room, so it holds pacing off until the next selection.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !active_nxt) begin
+      full_victim_r <= 1'b0;
+    end else if (grant_valid_r[1]) begin
+      full_victim_r <= data_room_r != '0 && selected_count_r >= data_room_r;
+    end
+  end
+
+  // No pacing while the selector has no eligible superblock or the victim has no stale slot,
+  // because host writes would wait for grants that no walk could earn.
+  assign o_pacing = active_r && !hold_r && !full_victim_r;
   assign o_host_grant = host_grant_r;
 
   dcf_gc_walk #(
@@ -542,6 +558,7 @@ module dcf_gc_engine
       .o_busy         (walk_busy),
       .o_members_valid(members_valid),
       .o_members      (members),
+      .o_member_dies  (member_dies),
       .i_dies_ready   (i_dies_ready),
       .i_credit_ok    (credit_ok),
       .o_die_valid    (o_die_valid),

@@ -17,6 +17,7 @@ module dcf_gc_walk
     output logic                             o_busy,
     output logic                             o_members_valid,
     output logic        [      MEMBER_W-1:0] o_members,
+    output logic        [           DIE_W:0] o_member_dies,
     input  logic        [      MAX_DIES-1:0] i_dies_ready,
     input  logic                             i_credit_ok,
     output logic                             o_die_valid,
@@ -71,6 +72,15 @@ module dcf_gc_walk
     return total;
   endfunction
 
+  function automatic logic [DIE_W:0] dies_with_members(input logic [AXI_DATA_W-1:0] bits);
+    logic [DIE_W:0] total;
+    total = '0;
+    for (int die = 0; die < MASK_DIES; die++) begin
+      total = total + (DIE_W + 1)'(bits[die*MAX_PLANES+:MAX_PLANES] != '0);
+    end
+    return total;
+  endfunction
+
   localparam logic [AXI_DATA_W-1:0] GEOMETRY_LOW = geometry_bits(0);
   localparam logic [AXI_DATA_W-1:0] GEOMETRY_HIGH = geometry_bits(1);
   localparam logic [DIE_MASK_W-1:0] PLANE_BITS = DIE_MASK_W'((1 << (NUM_PLANES * SLOTS_PER_PAGE)) - 1);
@@ -99,6 +109,8 @@ module dcf_gc_walk
   logic        [          AXI_DATA_W-1:0]              mask_beat_r;
   logic                                                mask_error_r;
   logic        [            MEMBER_W-1:0]              members_r;
+  logic        [               DIE_W:0]                member_dies_r;
+  logic        [          AXI_DATA_W-1:0]              mask_good;
   logic                                                members_valid_r;
   logic                                                mask_last_r;
   logic                                                mask_beat;
@@ -251,23 +263,27 @@ module dcf_gc_walk
   end
 
   // A mask read with an error response counts no member, so the victim earns no grant.
+  assign mask_good = ~mask_beat_r & (mask_beat_high_r ? GEOMETRY_HIGH : GEOMETRY_LOW);
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      members_r    <= '0;
-      mask_error_r <= 1'b0;
+      members_r     <= '0;
+      member_dies_r <= '0;
+      mask_error_r  <= 1'b0;
     end else begin
       if (mask_beat && i_dram_r.resp != AXI_RESP_OKAY) begin
         mask_error_r <= 1'b1;
       end
       if (mask_beat_valid_r) begin
-        members_r <= members_r +
-            MEMBER_W'(ones(~mask_beat_r & (mask_beat_high_r ? GEOMETRY_HIGH : GEOMETRY_LOW)));
+        members_r     <= members_r + MEMBER_W'(ones(mask_good));
+        member_dies_r <= member_dies_r + dies_with_members(mask_good);
       end
     end
   end
 
   assign o_members_valid = members_valid_r;
   assign o_members = mask_error_r ? '0 : members_r;
+  assign o_member_dies = mask_error_r ? '0 : member_dies_r;
 
   // bitmap words, with their error flag
   dcf_fifo #(
