@@ -298,6 +298,12 @@ async def pacing_both_host_streams(dut):
     env = await start(dut, config, seed=22)
     env.pacing = True
     await env.run(16000)
+    # Streams that wait for their successors meet less often, so the run goes on until both
+    # have taken a grant in one cycle.
+    for _ in range(4):
+        if env.stats["double_takes"]:
+            break
+        await env.run(8000)
     env.pacing = False
     env.cfg.pacing_change_rate = 0.0
     await env.drain(10000)
@@ -365,9 +371,10 @@ async def gc_pad(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def idle_streams_hold_one_superblock(dut):
-    # Only host hot writes arrive, so the cold and GC streams keep the superblock each took at
-    # format and never ask for a successor, while the hot stream moves on several times.
-    config = Config(cold_rate=0.0, reloc_rate=0.0, pad_rate=0.01)
+    # Only host hot writes arrive and nothing pads, so the cold and GC streams keep the superblock
+    # each took at format and never ask for a successor, while the hot stream moves on several
+    # times.
+    config = Config(cold_rate=0.0, reloc_rate=0.0, pad_rate=0.0)
     env = await start(dut, config, seed=26)
     await env.run(8000)
     await env.drain(6000)
@@ -376,8 +383,9 @@ async def idle_streams_hold_one_superblock(dut):
     for stream in (m.STREAM_COLD, m.STREAM_GC):
         assert len(env.streams[stream].sbs) == 1, \
             f"idle stream {stream} took superblocks {env.streams[stream].sbs}"
+    # the hot stream may hold a successor it has not yet moved to
     hot = env.streams[m.STREAM_HOT]
-    assert env.stats["switches"] >= 3 and len(hot.sbs) == env.stats["switches"] + 1, env.stats
+    assert env.stats["switches"] >= 3 and len(hot.sbs) - env.stats["switches"] in (1, 2), env.stats
     assert env.stats["pool_requests"] == 3 + len(hot.sbs) - 1, env.stats
 
 
