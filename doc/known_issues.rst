@@ -107,14 +107,9 @@ Not yet built
    * - A failed die word line that holds OPEN records stops its stream at the successor.
      - The successor's programs stay gated until those records are durable, and they are not
        journaled again.
-   * - The GC stream does not take a superblock from the reserve for a re-drive.
-     - The free pool grants the GC stream only above ``RESERVE``, and the allocator sends no
-       re-drive request. The top-level test of a failed last word line of a GC destination runs
-       with the pool above the reserve.
-   * - Erase gate: the holding-table condition
-     - the holding table exists, but the erase gate has no input for it; the durable hold keeps
-       the gate's clearing records from becoming durable until the re-driven copies have
-       programmed
+   * - The GC stream does not take a superblock from the reserve for records that have no
+       other place.
+     - Only a re-drive waiting for a GC-stream slot marks a GC pool request for the reserve.
    * - Health manager: a failed poison of a lost GC slot does not clear the victim bit
      - there is no path from the health manager to the tracker's victim clear, so such a victim
        ends quarantined; the GC walk end also does not wait for a lost slot's poison
@@ -157,6 +152,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        unit, with the block's earlier successor rule. The run with the successor taken at the
        specification's point had not finished when this list was last updated (see the targets
        below)
+   * - ``dv/unit/alloc/test_alloc.py`` ``redrive_takes_reserve`` at the 3-die geometry
+     - passes at 4 dies. At 3 dies the GC stream opened die 1 where the unit model expected die
+       0 (cycle 4,418). The model does not follow a stream that passes over a die whose failed
+       slots wait for room in a full holding table, which 30% program failures can cause; this
+       reading is not yet confirmed
    * - ``dv/top/test_top_checkpoint.py``, all eight cases
      - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
        on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check
@@ -273,6 +273,14 @@ Weaknesses found and not yet fixed
    * - All program failures in flight share one hold of the durable sequence.
      - A barrier waits until every failure is settled and every record numbered before the last
        of them is durable, so a run of failures delays every flush and erase-gate barrier.
+   * - A handle of a failed slot that was still live was released before any copy programmed.
+     - Seen in the allocator unit testbench at 3 dies (``redrive_takes_reserve`` with 600-cycle
+       programs and 30% or 50% of them failing, cycle about 1,060), not yet analysed. The
+       committed case uses 300-cycle programs, where it was not seen.
+   * - The erase gate asks the holding table only, not the stream slot tables.
+     - Failed slots that wait in a stream slot table for room in the holding table are not seen,
+       so a superblock whose count is zero (every such slot dead) could leave the gate before
+       they have moved. Found by reading the code, not by a test.
    * - A stream passes over a die whose failed slots are still moving to the holding table only
        while the table is full.
      - Otherwise it waits, at most about one cycle per data slot (up to 48 slots).

@@ -494,8 +494,14 @@ Write allocator
      - ``i_die_ready`` of the block and the die port's open dies
    * - ``pool_req``, ``pool_grant``
      - valid tracker
-     - {stream} and {sb}. The tracker enforces the reserve rules for the stream named. A host
-       request that waits may be replaced by a GC request, which then holds until taken.
+     - {stream, redrive} and {sb}. The tracker enforces the reserve rules for the stream named.
+       A host request that waits may be replaced by a GC request, which then holds until taken.
+       ``redrive`` is set on a GC request in every cycle in which a re-drive waits for a
+       GC-stream slot, and may rise while the request waits.
+   * - ``gate_sb``, ``gate_held``
+     - valid tracker
+     - the superblock at the head of the erase gate, and a register a cycle later that is set
+       while a holding-table entry (an entry written in that cycle included) names it
    * - ``pacing``, ``host_grant``
      - from GC engine
      - GC active and the 26-bit grant count, both registered
@@ -720,6 +726,9 @@ Valid tracker
    * - ``gate_barrier``
      - to journal
      - valid/ready with the target, then the done pulse, one barrier at a time
+   * - ``gate_sb``, ``gate_held``
+     - allocator
+     - the head of the gate out, and whether the holding table names it in
    * - ``epoch_flip``, ``epoch_drained``
      - die port
      - one-cycle flip out, drained level in
@@ -1419,7 +1428,9 @@ fails (see `Erase failure`_). The per-block read counts of the superblock restar
 Host streams take a superblock only while the free pool holds more than RESERVE + 1. The GC
 stream takes one while the pool holds more than RESERVE, and takes one from the reserve only for
 a re-drive destination or for records that have no other place (see `Record routing`_). The
-checkpoint takes superblocks under the host rule.
+checkpoint takes superblocks under the host rule. A GC request is for a re-drive destination
+while a re-drive waits for a GC-stream slot, and the tracker then grants it while the pool holds
+any superblock.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2.
 It asks the free pool for T only once its cursor has reached the last member die of word line
@@ -1671,13 +1682,15 @@ erase generation, its bound and the cycle it was queued. A superblock is queued 
 the gate unprotected, or when a gated superblock is unprotected. A protected superblock is
 therefore not in the queue and never holds up the others.
 
-Only the head of the queue is examined. Once its bound is durable and a flip made after it was
-queued has drained, the gate issues a state change to ``FREE`` through the tracker's operation
-issue, under the event-room rule like every source whose operation makes an event. The change
-takes effect only if the record is still ``GATED``, unprotected and of the queued erase
-generation, and the entry leaves the queue either way. A superblock that was protected again while
-queued is thus skipped, and it is queued again when it is unprotected. Superblocks leave in the
-order they were queued.
+Only the head of the queue is examined. The gate shows it to the allocator's holding table on
+``gate_sb`` and takes the registered answer (``gate_held``) from the third cycle after the head
+was loaded, so an answer about the previous head is never used. Once its bound is durable, no
+holding-table entry names it and a flip made after it was queued has drained, the gate issues a
+state change to ``FREE`` through the tracker's operation issue, under the event-room rule like
+every source whose operation makes an event. The change takes effect only if the record is still
+``GATED``, unprotected and of the queued erase generation, and the entry leaves the queue either
+way. A superblock that was protected again while queued is thus skipped, and it is queued again
+when it is unprotected. Superblocks leave in the order they were queued.
 
 While the selector has room and no other source issues, the superblock at the head leaves (its
 event is sent) at most 8 cycles after the last of its conditions holds, and the next entry

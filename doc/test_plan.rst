@@ -706,8 +706,8 @@ Cover points
      - record falls back to the GC stream; barrier with nothing to pad; durable sequence held by
        a failed slot
    * - valid tracker
-     - repeated set or clear leaves the count; gate waits on protection, on durability and on a
-       read epoch; gate timeout barrier
+     - repeated set or clear leaves the count; gate waits on protection, on durability, on a
+       read epoch and on the holding table; gate timeout barrier
    * - victim selector
      - splice at epoch end; enrolment into the oldest generation; bucket move; tie decided by
        generation; no eligible victim

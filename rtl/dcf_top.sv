@@ -217,6 +217,9 @@ module dcf_top
   logic                                                                   pool_req_valid;
   logic                                                                   pool_req_ready;
   stream_e                                                                pool_req_stream;
+  logic                                                                   pool_req_redrive;
+  logic                                                                   gate_held;
+  logic             [                           SB_W-1:0]                 gate_sb;
   logic                                                                   pool_grant_valid;
   logic             [                           SB_W-1:0]                 pool_grant_sb;
   logic             [                             SB_W:0]                 pool_count;
@@ -691,6 +694,7 @@ module dcf_top
       .o_pool_req_valid     (pool_req_valid),
       .i_pool_req_ready     (pool_req_ready),
       .o_pool_req_stream    (pool_req_stream),
+      .o_pool_req_redrive   (pool_req_redrive),
       .i_pool_grant_valid   (pool_grant_valid),
       .i_pool_grant_sb      (pool_grant_sb),
       .o_sb_closed_valid    (sb_closed_valid),
@@ -707,6 +711,8 @@ module dcf_top
       .i_close_valid        (refresh_valid && refresh_ready),
       .i_close_sb           (refresh.sb),
       .o_redrive_busy       (redrive_busy),
+      .i_gate_sb            (gate_sb),
+      .o_gate_held          (gate_held),
       .o_dwl_seal_valid     (dwl_seal_valid),
       .i_dwl_seal_ready     (dwl_seal_ready),
       .o_dwl_seal           (dwl_seal),
@@ -975,6 +981,9 @@ module dcf_top
       .i_pool_req_valid     (pool_req_valid),
       .o_pool_req_ready     (pool_req_ready),
       .i_pool_req_stream    (pool_req_stream),
+      .i_pool_req_redrive   (pool_req_redrive),
+      .o_gate_sb            (gate_sb),
+      .i_gate_held          (gate_held),
       .o_pool_grant_valid   (pool_grant_valid),
       .o_pool_grant_sb      (pool_grant_sb),
       .o_pool_count         (pool_count),

@@ -198,6 +198,75 @@ async def gc_destination_last_word_line_fails(dut):
     await env.finish()
 
 
+async def refresh_first_superblock(env, limit):
+    """Raises the corrected-bit count of LBA 0's slot above the limit and reads it, so the
+    superblock holding it is refreshed into the GC stream; returns the die command count before."""
+    env.learned = {}
+    read = env.host.submit(OP_READ, 0, 1)
+    await complete(env, read)
+    learned, env.learned = env.learned, None
+    ppa = learned[0][1]
+    assert ppa is not None, "LBA 0 was not read from its die"
+    start = len(env.channels.die_commands)
+    env.nand.inject_corrected(ppa, limit + 1)
+    read = env.host.submit(OP_READ, 0, 1)
+    await complete(env, read)
+    return start
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def gc_destination_fails_at_reserve(dut):
+    # The pool is held at the reserve while a refresh fills the GC destination, so the GC stream
+    # cannot take its successor for relocations. Word line W-3 is the last one it can write then,
+    # and a failure there leaves re-drives that only a superblock from the reserve can place.
+    limit = 40
+    env = await formatted(dut, thresholds={"CORRECTED_LIMIT": limit})
+    await write_range(env, 0, FILL_LBAS)
+    await env.flush()
+    await quiet(env)
+    gc_sb = await env.regs.read("STREAM_GC") & SB_FIELD
+    wl = GEOMETRY.wls - 3
+    failing_dies = (0, 1)
+    for die in failing_dies:
+        env.nand.fail_program(die, 1, block=gc_sb, wl=wl)
+    reserve = await env.regs.read("FREE_POOL")
+    await env.regs.write("RESERVE", reserve)
+    env.drive("i_pool_reserve", reserve - 1)
+    env.drive("i_pool_watch", 1)
+
+    start = await refresh_first_superblock(env, limit)
+    await env.wait_until(lambda: env.value("o_pool_min") < reserve, 400_000, "a superblock taken from the reserve", step=64)
+    await quiet(env)
+    lowest = env.value("o_pool_min")
+    env.log.info(f"reserve {reserve}, lowest free pool {lowest}, GC destination {gc_sb}")
+    assert lowest == reserve - 1, f"the pool fell to {lowest} with the reserve at {reserve}"
+    assert not env.value("o_pool_below"), "the pool went below the reserve by more than the re-drive's superblock"
+
+    failed = [
+        command
+        for command in env.channels.die_commands[start:]
+        if command.kind == DIE_PROGRAM and command.header["block"] == gc_sb and command.header["page"] // 3 == wl
+        and command.die in failing_dies
+    ]
+    assert {command.die for command in failed} == set(failing_dies), "the GC destination's failing word line was not programmed"
+    for die in failing_dies:
+        assert bbt_marked(env, die, 0, gc_sb), f"block {gc_sb} of die {die} was not retired"
+    # the copies go to the GC stream's filling die word lines, never to a retired block
+    retired = {(die, gc_sb) for die in failing_dies}
+    handles = {beat["handle"] for command in failed for beat in command.beats if beat["source"] == SOURCE_HANDLE}
+    copies = [
+        command
+        for command in env.channels.die_commands[start:]
+        if command.kind == DIE_PROGRAM and command.arrival > failed[0].arrival and command not in failed
+        and any(beat["source"] == SOURCE_HANDLE and beat["handle"] in handles for beat in command.beats)
+    ]
+    assert copies, "no failed slot was re-driven"
+    assert not any((command.die, command.header["block"]) in retired for command in copies), "a copy went to a retired block"
+
+    await env.regs.write("RESERVE", 2)
+    await env.finish()
+
+
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
 def test_top_redrive(case):
     run_top("test_top_redrive", "redrive", GEOMETRY, testcase=case)

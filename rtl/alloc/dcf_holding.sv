@@ -41,6 +41,8 @@ module dcf_holding
     input  ppa_t                          i_query_ppa,
     output logic                          o_query_hit,
     output logic        [   HANDLE_W-1:0] o_query_handle,
+    input  logic        [       SB_W-1:0] i_named_sb,
+    output logic                          o_named,
     output logic                          o_pad,
     output logic                          o_busy
 );
@@ -84,6 +86,8 @@ module dcf_holding
   logic        [    ENTRIES-1:0] release_wait;
   logic        [    ENTRIES-1:0] unresolved;
   logic        [    ENTRIES-1:0] query_match;
+  logic        [    ENTRIES-1:0] names_sb;
+  logic                          named_r;
   logic        [    INDEX_W-1:0] free_index;
   logic        [    INDEX_W-1:0] lookup_index;
   logic        [    INDEX_W-1:0] redrive_index;
@@ -123,6 +127,7 @@ module dcf_holding
       unresolved[entry] = state_r[entry] inside {HOLD_LOOKUP, HOLD_LOOKING, HOLD_REDRIVE,
                                                  HOLD_OFFERED, HOLD_ASSIGNED};
       query_match[entry] = state_r[entry] != HOLD_FREE && ppa_r[entry] == query_ppa2_r;
+      names_sb[entry] = state_r[entry] != HOLD_FREE && ppa_r[entry].block == i_named_sb;
     end
   end
 
@@ -280,6 +285,17 @@ module dcf_holding
   assign o_pad = i_rst_n && placed_r && !redrive_valid_r && redrive_wait == '0 &&
       lookup_wait == '0 && !map_valid_r;
   assign o_busy = i_rst_n && unresolved != '0;
+
+  // erase gate check, an entry written in this cycle included
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      named_r <= 1'b0;
+    end else begin
+      named_r <= names_sb != '0 || (intake && i_failed_ppa.block == i_named_sb);
+    end
+  end
+
+  assign o_named = named_r;
 
   // in-flight query, compared in the answer cycle so that an entry written by the failed walk
   // in the cycle its slot left the stream table is seen

@@ -55,6 +55,7 @@ module dcf_write_alloc
     output logic                                                o_pool_req_valid,
     input  logic                                                i_pool_req_ready,
     output stream_e                                             o_pool_req_stream,
+    output logic                                                o_pool_req_redrive,
     input  logic                                                i_pool_grant_valid,
     input  logic             [        SB_W-1:0]                 i_pool_grant_sb,
     input  logic                                                i_pacing,
@@ -91,6 +92,8 @@ module dcf_write_alloc
     input  logic                                                i_close_valid,
     input  logic             [        SB_W-1:0]                 i_close_sb,
     output logic                                                o_redrive_busy,
+    input  logic             [        SB_W-1:0]                 i_gate_sb,
+    output logic                                                o_gate_held,
     input  logic                                                i_gc_pad,
     input  logic                                                i_open_durable_valid,
     input  stream_e                                             i_open_durable_stream,
@@ -802,6 +805,8 @@ module dcf_write_alloc
 
   assign o_pool_req_valid = i_rst_n && pool_valid != '0 && grant_fifo_ready;
   assign o_pool_req_stream = pool_pick;
+  // The GC stream may take from the reserve while a re-drive waits for one of its slots.
+  assign o_pool_req_redrive = pool_pick == STREAM_GC && redrive_valid;
   assign pool_fire = o_pool_req_valid && i_pool_req_ready;
 
   dcf_fifo #(
@@ -908,6 +913,8 @@ module dcf_write_alloc
       .i_query_ppa      (i_query_ppa),
       .o_query_hit      (hold_hit),
       .o_query_handle   (hold_handle),
+      .i_named_sb       (i_gate_sb),
+      .o_named          (o_gate_held),
       .o_pad            (hold_pad),
       .o_busy           (hold_busy)
   );

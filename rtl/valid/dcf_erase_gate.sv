@@ -18,6 +18,8 @@ module dcf_erase_gate
     input  logic      [          SEQ_W-1:0] i_seq_next,
     input  logic      [          SEQ_W-1:0] i_durable_seq,
     input  logic      [               31:0] i_timeout,
+    output logic      [           SB_W-1:0] o_head_sb,
+    input  logic                            i_head_held,
     output logic                            o_leave_valid,
     input  logic                            i_leave_ready,
     output logic      [           SB_W-1:0] o_leave_sb,
@@ -64,6 +66,8 @@ module dcf_erase_gate
   logic                      head_valid_r;
   gate_entry_t               head_entry_r;
   logic                      durable_r;
+  logic        [        1:0] held_age_r;
+  logic                      unheld;
   logic        [ TIME_W-1:0] waited_r;
   logic        [ TIME_W-1:0] timeout;
   logic                      timed_out_r;
@@ -183,8 +187,24 @@ module dcf_erase_gate
     end
   end
 
+  // holding-table check of the head
+  // The answer comes from a register of the holding table, so the first two answers after a
+  // load may name the previous head and are not used.
+  assign o_head_sb = head_entry_r.sb;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || loading_r) begin
+      held_age_r <= '0;
+    end else if (head_valid_r && held_age_r != 2'd2) begin
+      held_age_r <= held_age_r + 1'b1;
+    end
+  end
+
+  assign unheld = held_age_r == 2'd2 && !i_head_held;
+
   // leave through the tracker's operation issue
-  assign o_leave_valid = i_rst_n && head_valid_r && !leave_pending_r && durable_r && served_r != '0;
+  assign o_leave_valid = i_rst_n && head_valid_r && !leave_pending_r && durable_r && unheld &&
+      served_r != '0;
   assign o_leave_sb = head_entry_r.sb;
   assign o_leave_generation = head_entry_r.generation;
 

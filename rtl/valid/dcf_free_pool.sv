@@ -13,6 +13,7 @@ module dcf_free_pool
     input  logic               i_req_valid,
     output logic               o_req_ready,
     input  stream_e            i_req_stream,
+    input  logic               i_req_redrive,
     output logic               o_grant_valid,
     output logic    [SB_W-1:0] o_grant_sb,
     output logic    [  SB_W:0] o_count
@@ -34,7 +35,9 @@ module dcf_free_pool
 
   // reserve rule
   assign host_floor = i_reserve + 1'b1;
-  assign allowed = (i_req_stream == STREAM_GC) ? (count_r > i_reserve) : (count_r > host_floor);
+  // a GC request for a re-drive destination may empty the reserve
+  assign allowed = (i_req_stream == STREAM_GC) ?
+      (count_r > i_reserve || (i_req_redrive && count_r != '0)) : (count_r > host_floor);
   assign o_req_ready = i_rst_n && !i_clear && !i_hold && allowed;
   assign pop = i_req_valid && o_req_ready;
 
@@ -99,7 +102,8 @@ module dcf_free_pool
   assert property (i_req_valid |-> i_req_stream inside {STREAM_HOT, STREAM_COLD, STREAM_GC})
   else $error("pool request from an unknown stream");
 
-  assert property (pop |-> count_r > i_reserve && (i_req_stream == STREAM_GC || count_r > host_floor))
+  assert property (pop |-> count_r != '0 && (count_r > i_reserve || i_req_redrive) &&
+                   (i_req_stream == STREAM_GC || count_r > host_floor))
   else $error("grant breaks the reserve rule");
 
   assert property (count_r <= CAPACITY)

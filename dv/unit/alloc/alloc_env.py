@@ -90,6 +90,9 @@ class Slot:
     dead: bool = False
     copy: object = None
     redrive: bool = False
+    origin: object = None
+    looked_at: int = None
+    settled_at: int = None
 
 
 class Stream:
@@ -138,7 +141,8 @@ class AllocEnv:
                       "double_takes": 0, "paced_opens": 0, "unpaced_opens": 0, "grant_waits": 0,
                       "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
                       "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
-                      "early_closes": 0, "gc_pads": 0, "pool_requests": 0}
+                      "early_closes": 0, "gc_pads": 0, "pool_requests": 0, "gate_named": 0,
+                      "reserve_redrives": 0}
         self.traffic = True
         self.blocked_dies = set()
         self.hold_buffer = False
@@ -199,6 +203,8 @@ class AllocEnv:
         self.recycle = []
         self.start_pulse = False
         self.first_access = False
+        self.gate_sb = 0
+        self.gate_sb_checked = 0
         self.counter = 0
 
     # ---------------------------------------------------------------- drive
@@ -296,6 +302,14 @@ class AllocEnv:
         dut.i_pacing.value = int(self.pacing)
         dut.i_host_grant.value = self.counter
 
+        # the erase gate asks about superblocks that held failed slots, and now and then another
+        failed_sbs = sorted({slot.dwl.sb for slot in self.slots.values() if slot.failed})
+        if failed_sbs and rng.random() < 0.8:
+            self.gate_sb = rng.choice(failed_sbs)
+        elif rng.random() < 0.1:
+            self.gate_sb = rng.randrange(self.num_sbs)
+        dut.i_gate_sb.value = self.gate_sb
+
         # refresh requests seen by the allocator, a pulse each
         dut.i_close_valid.value = int(self.close is not None)
         dut.i_close_sb.value = self.close if self.close is not None else 0
@@ -388,16 +402,21 @@ class AllocEnv:
         self.dut.i_die_ready.value = int(bool(take))
 
         # The free pool hands a host stream a superblock only above RESERVE + 1, and the GC
-        # stream only above RESERVE.
+        # stream only above RESERVE unless the request is for a re-drive destination.
         if self.cfg.reserve is not None and self.value("o_pool_req_valid"):
             stream = self.value("o_pool_req_stream")
-            floor = self.cfg.reserve + (0 if stream == m.STREAM_GC else 1)
+            floor = self.pool_floor(stream, self.value("o_pool_req_redrive"))
             if len(self.free) <= floor:
                 self.dut.i_pool_req_ready.value = 0
                 if stream != m.STREAM_GC and len(self.free) == self.cfg.reserve + 1:
                     self.stats["host_refused_at_floor"] += 1
             else:
                 self.dut.i_pool_req_ready.value = int(self.pool_ready)
+
+    def pool_floor(self, stream, redrive):
+        if stream == m.STREAM_GC:
+            return 0 if redrive else self.cfg.reserve
+        return self.cfg.reserve + 1
 
     def apply_map(self, request):
         """The map cache's commit stage for one allocator request."""
@@ -455,6 +474,7 @@ class AllocEnv:
                 self.hold_buffer = True
                 self.hold_after_query = False
         self.check_answer(where)
+        self.check_gate(where)
 
         if value("i_status_valid") and value("o_status_ready"):
             self.take_status(self.status_held, where)
@@ -494,6 +514,7 @@ class AllocEnv:
             self.assign(m.STREAM_GC, redrive["lba"], redrive["handle"], redrive["victim"], where)
             copy = self.streams[m.STREAM_GC].assigned[-1][0]
             copy.redrive = True
+            copy.origin = failed
             failed.copy = copy
         if self.reloc is not None and value("o_reloc_ready"):
             self.assign(m.STREAM_GC, self.reloc["lba"], self.reloc["handle"],
@@ -642,6 +663,7 @@ class AllocEnv:
             assert waiting, f"{where}: lookup {request} for no failed slot"
             slot = waiting[0]
             self.lookups.remove(slot)
+            slot.looked_at = self.cycle
             assert request["op"] == m.MAP_LOOKUP and request["client"] == m.CLIENT_ALLOC, \
                 f"{where}: holding request {request}"
             self.map_outstanding += 1
@@ -830,9 +852,14 @@ class AllocEnv:
             assert self.successor_due(self.streams[stream]), \
                 f"{where}: stream {stream} asked for a successor at {self.streams[stream].last_open}"
             self.stats["pool_requests"] += 1
+            redrive = value("o_pool_req_redrive")
+            # the flag asks for the reserve only for a re-drive waiting at the GC stream
+            assert not redrive or (stream == m.STREAM_GC and int(self.dut.redrive_valid.value)), \
+                f"{where}: stream {stream} asked for the reserve with no re-drive waiting"
             if self.cfg.reserve is not None:
-                floor = self.cfg.reserve + (0 if stream == m.STREAM_GC else 1)
+                floor = self.pool_floor(stream, redrive)
                 assert len(self.free) > floor, f"{where}: stream {stream} took from the reserve"
+                self.stats["reserve_redrives"] += int(len(self.free) <= self.cfg.reserve)
                 self.stats["gc_taken_at_floor"] += int(stream == m.STREAM_GC and
                                                        len(self.free) == self.cfg.reserve + 1)
             sb = self.free.popleft()
@@ -1074,6 +1101,9 @@ class AllocEnv:
             return
         _, dwl, failed = info
         assert not self.value("o_erase_fail_valid"), f"{where}: erase failure on a program"
+        for slot in dwl.slots:
+            if slot.origin is not None:
+                slot.origin.settled_at = self.cycle
         notice = {"stream": dwl.stream, "die": dwl.die, "sb": dwl.sb, "wl": dwl.wl,
                   "ok": int(not failed)}
         self.journal_notices.append(notice)
@@ -1099,6 +1129,21 @@ class AllocEnv:
             assert not self.value("o_program_fail_valid"), f"{where}: program failure reported"
             dwl.status = m.DIE_OK
 
+    def check_gate(self, where):
+        """The holding table names a superblock while a failed slot of it waits for its lookup,
+        re-drive or release. The answer is registered, and a re-driven entry leaves a few cycles
+        after its copy's status, so only clear cases are checked."""
+        sb = self.gate_sb_checked
+        self.gate_sb_checked = self.gate_sb
+        failed = [slot for slot in self.slots.values() if slot.failed and slot.dwl.sb == sb]
+        named = self.value("o_gate_held")
+        if any(slot.looked_at is not None and slot.looked_at <= self.cycle - 2 and
+               slot.settled_at is None for slot in failed):
+            assert named, f"{where}: superblock {sb} not named while a failed slot of it is held"
+            self.stats["gate_named"] += 1
+        elif all(slot.settled_at is not None and slot.settled_at <= self.cycle - 40 for slot in failed):
+            assert not named, f"{where}: superblock {sb} named with no failed slot held"
+
     def check_buffer(self, where):
         # the front end learns of each retain the cycle after it transfers, never earlier
         due, self.retain_sent_due = self.retain_sent_due, False
@@ -1122,6 +1167,8 @@ class AllocEnv:
             f"{where}: handle {handle} released before success"
         assert self.pending_retains.get(handle, 0) == 0, f"{where}: release of {handle} before its retain"
         slot.released = True
+        if slot.failed and slot.dead:
+            slot.settled_at = self.cycle
         self.stats["releases"] += 1
 
     # --------------------------------------------------------------- runs

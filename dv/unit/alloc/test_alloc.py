@@ -292,9 +292,10 @@ async def wait_for(env, condition, what, limit=3000):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def pacing_both_host_streams(dut):
-    # short grants with both host streams opening, checked every cycle against overdraw
+    # Short grants with both host streams opening, checked every cycle against overdraw. A grant
+    # can cover both streams' die word lines at once, so both may take in one cycle.
     config = Config(write_rate=0.9, reloc_rate=0.2, pacing_rate=0.85, pacing_change_rate=0.002,
-                    grant_rate=0.03, grant_max=110, bad_plane_rate=0.25, pad_rate=0.01)
+                    grant_rate=0.03, grant_max=220, bad_plane_rate=0.25, pad_rate=0.01)
     env = await start(dut, config, seed=22)
     env.pacing = True
     await env.run(16000)
@@ -389,6 +390,32 @@ async def idle_streams_hold_one_superblock(dut):
     assert env.stats["pool_requests"] == 3 + len(hot.sbs) - 1, env.stats
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def redrive_takes_reserve(dut):
+    # With the pool at the reserve only a GC request made while a re-drive waits is granted, and
+    # the holding table names the superblocks of its failed slots to the erase gate.
+    reserve = 2
+    # Long programs keep statuses, some of them failures, outstanding while the streams stop
+    # for successors at the reserve.
+    config = Config(reserve=reserve, reloc_rate=0.4, program_fail_rate=0.3, write_rate=0.3,
+                    cold_rate=0.0, program_delay=300)
+    env = await start(dut, config, seed=27)
+    spare = [env.free.pop() for _ in range(len(env.free) - reserve - 3)]
+    env.recycle_hold = True
+    for _ in range(40):
+        await env.run(1000)
+        if env.stats["reserve_redrives"]:
+            break
+    dut._log.info(f"re-drives at the reserve: {len(env.free)} free, {env.stats}")
+    assert env.stats["reserve_redrives"] >= 1, env.stats
+    assert env.stats["gate_named"] > 0 and env.stats["redrives"] > 0, env.stats
+    env.free.extend(spare)
+    env.recycle_hold = False
+    await env.run(2000)
+    await env.drain(10000)
+    env.check_end(failures_allowed=True)
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -423,5 +450,5 @@ def test_write_alloc(geometry):
 
     # a run that collected no test must not pass
     num_tests, num_failed = get_results(results)
-    assert num_tests == 19, f"expected 19 cocotb tests, ran {num_tests}"
+    assert num_tests == 20, f"expected 20 cocotb tests, ran {num_tests}"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"

@@ -208,6 +208,8 @@ class Harness:
             "op_valid",
             "victim_valid",
             "pool_req_valid",
+            "pool_req_redrive",
+            "gate_held",
             "closed_valid",
             "update_valid",
             "read_valid",
@@ -773,6 +775,90 @@ async def pool_grants_and_reserve(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def redrive_takes_reserve(dut):
+    # Only a GC request for a re-drive destination goes below the reserve, down to an empty pool.
+    harness = await start(dut, 43)
+    reserve = 2
+    pool = list(harness.format_order)
+
+    async def request(stream, redrive=0):
+        def drive():
+            dut.pool_req_stream.value = stream
+            dut.pool_req_redrive.value = redrive
+
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+        dut.pool_req_redrive.value = 0
+
+    async def refused(stream, redrive, cycles=10):
+        await FallingEdge(dut.clk)
+        dut.pool_req_stream.value = stream
+        dut.pool_req_redrive.value = redrive
+        result = True
+        for _ in range(cycles):
+            await ReadOnly()
+            result &= int(dut.pool_req_ready.value) == 0
+            await FallingEdge(dut.clk)
+        dut.pool_req_redrive.value = 0
+        return result
+
+    granted = []
+    while len(pool) > reserve:
+        await request(STREAM_GC)
+        granted.append(pool.pop(0))
+    assert await refused(STREAM_GC, 0), "GC stream granted at the reserve without a re-drive"
+    assert await refused(STREAM_HOT, 1), "host stream granted at the reserve"
+    while pool:
+        await request(STREAM_GC, redrive=1)
+        granted.append(pool.pop(0))
+    assert await refused(STREAM_GC, 1), "re-drive granted from an empty pool"
+    await ClockCycles(dut.clk, 3)
+    assert harness.grants == granted, f"grants {harness.grants}, expected {granted}"
+    assert int(dut.pool_count.value) == 0
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def gate_waits_for_holding_table(dut):
+    # A gated superblock that a holding-table entry names stays in the gate, and the ones queued
+    # behind it wait too. The table's answer is registered, as in the allocator.
+    harness = await start(dut, 44)
+    held = set()
+
+    async def holding_table():
+        while True:
+            await RisingEdge(dut.clk)
+            dut.gate_held.value = int(int(dut.gate_sb.value) in held)
+
+    cocotb.start_soon(holding_table())
+    def drive():
+        dut.pool_req_stream.value = STREAM_GC
+
+    granted = []
+    for _ in range(3):
+        granted.append(harness.format_order[len(granted)])
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+    first, second, third = granted
+    held.add(first)
+    mark = len(harness.gate.freed)
+    for sb in (first, second):
+        await harness.close(sb)
+    await harness.open_gate()
+    await ClockCycles(dut.clk, 8 * GATE_OPEN_LIMIT)
+    assert harness.freed_order(mark) == [], f"left the gate while held: {harness.freed_order(mark)}"
+    held.discard(first)
+    held.add(third)
+    await harness.wait_freed([first, second], 2 * GATE_OPEN_LIMIT, since=mark)
+    assert harness.freed_order(mark) == [first, second], harness.freed_order(mark)
+
+    # a superblock named before it reaches the head waits there
+    mark = len(harness.gate.freed)
+    await harness.close(third)
+    await ClockCycles(dut.clk, 8 * GATE_OPEN_LIMIT)
+    assert harness.freed_order(mark) == [], "left the gate while held"
+    held.clear()
+    await harness.wait_freed([third], 2 * GATE_OPEN_LIMIT, since=mark)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def reset_in_traffic(dut):
     harness = await start(dut, 51)
     harness.latency(0.3)
@@ -845,8 +931,9 @@ class RecordModel:
             epoch_end = 0
             if kind != OP_COUNT:
                 accepted = self.accepted[0] if self.accepted else None
-                # an operation's event leaves two cycles after its issue
-                if accepted is not None and accepted[:2] == (kind, sb) and accepted[3] + 15 == event["time"]:
+                # An operation's event leaves two cycles after its issue. Times are floats in ns, so
+                # they are compared to within a fraction of a cycle.
+                if accepted is not None and accepted[:2] == (kind, sb) and abs(accepted[3] + 15 - event["time"]) < 1:
                     self.accepted.pop(0)
                 else:
                     # the only operation the unit issues itself is a leave from the gate
@@ -1508,5 +1595,5 @@ def test_valid_tracker():
         seed=7,
     )
     num_tests, num_failed = get_results(results)
-    assert num_tests == 12, f"{num_tests} cocotb tests ran"
+    assert num_tests == 14, f"{num_tests} cocotb tests ran"
     assert num_failed == 0, f"{num_failed} of {num_tests} cocotb tests failed"
