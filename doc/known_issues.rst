@@ -126,14 +126,9 @@ Not yet built
        word line W-2 always finds a place, because the stream waits at word line W-1 of that die
        for its status, so only a second set on word line W-1 (a superblock with one member die)
        can meet this
-   * - The GC stream does not take a superblock from the reserve for a re-drive.
-     - The free pool grants the GC stream only above ``RESERVE``, and the allocator sends no
-       re-drive request. The top-level test of a failed last word line of a GC destination runs
-       with the pool above the reserve.
-   * - Erase gate: the holding-table condition
-     - the holding table exists, but the erase gate has no input for it; the durable hold keeps
-       the gate's clearing records from becoming durable until the re-driven copies have
-       programmed
+   * - The GC stream does not take a superblock from the reserve for records that have no
+       other place.
+     - Only a re-drive waiting for a GC-stream slot marks a GC pool request for the reserve.
    * - Register inputs without a source: ``ERR_SUMMARY_LOST``, ``SUMMARY_LOST``,
        ``CHECKPOINT_DONE``, ``CHECKPOINT_FAIL``, mount done and fail
      - the mount sequencer and checkpoint unit are not wired, so the inputs are tied low
@@ -173,6 +168,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        unit, with the block's earlier successor rule. The run with the successor taken at the
        specification's point had not finished when this list was last updated (see the targets
        below)
+   * - ``dv/unit/alloc/test_alloc.py`` ``redrive_takes_reserve`` at the 3-die geometry
+     - passes at 4 dies. At 3 dies the GC stream opened die 1 where the unit model expected die
+       0 (cycle 4,418). The model does not follow a stream that passes over a die whose failed
+       slots wait for room in a full holding table, which 30% program failures can cause; this
+       reading is not yet confirmed
    * - ``dv/top/test_top_checkpoint.py``, all eight cases
      - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
        on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check
@@ -252,10 +252,15 @@ Weaknesses found and not yet fixed
    * - Common FIFO assertions can fire at time 0 under random initial state.
      - They sample before the first reset edge when a testbench releases reset at time 0; every
        testbench holds reset from time 0.
-   * - While GC is active and every eligible victim is full, host writes wait.
-     - A victim with no stale slot earns no grant, so with GC_START set above the number of
-       superblocks that hold stale data, writes stop although the pool is well above the
-       reserve. Seen at the top level with GC_START 24 right after format.
+   * - A victim with a few stale slots holds pacing on although it earns no grant.
+     - Only a victim with no stale slot turns pacing off. One whose count leaves a few slots
+       short of its data slots earns nothing either (v + v/8 covers them), so host writes wait
+       until a later victim earns a grant or the pool reaches GC_STOP.
+   * - The GC engine walks victims that have no stale slot.
+     - Such a walk frees no room, and the GC stream pad and summaries of its copies cost a few
+       slots each time, so GC started well above the number of superblocks holding stale data
+       keeps relocating until the host writes make some. The pacing test sets GC_START back
+       before its end checks for this reason.
    * - The health manager deduplicates refresh requests over the last eight superblocks only,
        and takes a lost slot's member planes from the current bad-block table.
      - A repeat past eight is merged by the GC engine's queue. A die word line written before a
@@ -289,6 +294,14 @@ Weaknesses found and not yet fixed
    * - All program failures in flight share one hold of the durable sequence.
      - A barrier waits until every failure is settled and every record numbered before the last
        of them is durable, so a run of failures delays every flush and erase-gate barrier.
+   * - A handle of a failed slot that was still live was released before any copy programmed.
+     - Seen in the allocator unit testbench at 3 dies (``redrive_takes_reserve`` with 600-cycle
+       programs and 30% or 50% of them failing, cycle about 1,060), not yet analysed. The
+       committed case uses 300-cycle programs, where it was not seen.
+   * - The erase gate asks the holding table only, not the stream slot tables.
+     - Failed slots that wait in a stream slot table for room in the holding table are not seen,
+       so a superblock whose count is zero (every such slot dead) could leave the gate before
+       they have moved. Found by reading the code, not by a test.
    * - A stream passes over a die whose failed slots are still moving to the holding table only
        while the table is full.
      - Otherwise it waits, at most about one cycle per data slot (up to 48 slots).

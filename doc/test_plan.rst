@@ -723,14 +723,15 @@ Cover points
      - record falls back to the GC stream; barrier with nothing to pad; durable sequence held by
        a failed slot
    * - valid tracker
-     - repeated set or clear leaves the count; gate waits on protection, on durability and on a
-       read epoch; gate timeout barrier
+     - repeated set or clear leaves the count; gate waits on protection, on durability, on a
+       read epoch and on the holding table; gate timeout barrier
    * - victim selector
      - splice at epoch end; enrolment into the oldest generation; bucket move; tie decided by
        generation; no eligible victim
    * - GC engine
-     - pacing counter short; margin taken; failed relocation; orphan cleared; victim quarantined
-       for a nonzero count and for an unreadable summary
+     - pacing counter short; margin taken; pacing off for a victim with no stale slot; failed
+       relocation; orphan cleared; victim quarantined for a nonzero count and for an unreadable
+       summary
    * - health manager
      - refresh of an open superblock; refresh dropped by generation; merged refresh requests;
        read count saturates

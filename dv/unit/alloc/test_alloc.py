@@ -302,12 +302,19 @@ async def wait_for(env, condition, what, limit=3000):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def pacing_both_host_streams(dut):
-    # short grants with both host streams opening, checked every cycle against overdraw
+    # Short grants with both host streams opening, checked every cycle against overdraw. A grant
+    # can cover both streams' die word lines at once, so both may take in one cycle.
     config = Config(write_rate=0.9, reloc_rate=0.2, pacing_rate=0.85, pacing_change_rate=0.002,
-                    grant_rate=0.03, grant_max=110, bad_plane_rate=0.25, pad_rate=0.01)
+                    grant_rate=0.03, grant_max=220, bad_plane_rate=0.25, pad_rate=0.01)
     env = await start(dut, config, seed=22)
     env.pacing = True
     await env.run(16000)
+    # Streams that wait for their successors meet less often, so the run goes on until both
+    # have taken a grant in one cycle.
+    for _ in range(4):
+        if env.stats["double_takes"]:
+            break
+        await env.run(8000)
     env.pacing = False
     env.cfg.pacing_change_rate = 0.0
     await env.drain(10000)
@@ -375,9 +382,10 @@ async def gc_pad(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def idle_streams_hold_one_superblock(dut):
-    # Only host hot writes arrive, so the cold and GC streams keep the superblock each took at
-    # format and never ask for a successor, while the hot stream moves on several times.
-    config = Config(cold_rate=0.0, reloc_rate=0.0, pad_rate=0.01)
+    # Only host hot writes arrive and nothing pads, so the cold and GC streams keep the superblock
+    # each took at format and never ask for a successor, while the hot stream moves on several
+    # times.
+    config = Config(cold_rate=0.0, reloc_rate=0.0, pad_rate=0.0)
     env = await start(dut, config, seed=26)
     await env.run(8000)
     await env.drain(6000)
@@ -386,9 +394,36 @@ async def idle_streams_hold_one_superblock(dut):
     for stream in (m.STREAM_COLD, m.STREAM_GC):
         assert len(env.streams[stream].sbs) == 1, \
             f"idle stream {stream} took superblocks {env.streams[stream].sbs}"
+    # the hot stream may hold a successor it has not yet moved to
     hot = env.streams[m.STREAM_HOT]
-    assert env.stats["switches"] >= 3 and len(hot.sbs) == env.stats["switches"] + 1, env.stats
+    assert env.stats["switches"] >= 3 and len(hot.sbs) - env.stats["switches"] in (1, 2), env.stats
     assert env.stats["pool_requests"] == 3 + len(hot.sbs) - 1, env.stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def redrive_takes_reserve(dut):
+    # With the pool at the reserve only a GC request made while a re-drive waits is granted, and
+    # the holding table names the superblocks of its failed slots to the erase gate.
+    reserve = 2
+    # Long programs keep statuses, some of them failures, outstanding while the streams stop
+    # for successors at the reserve.
+    config = Config(reserve=reserve, reloc_rate=0.4, program_fail_rate=0.3, write_rate=0.3,
+                    cold_rate=0.0, program_delay=300)
+    env = await start(dut, config, seed=27)
+    spare = [env.free.pop() for _ in range(len(env.free) - reserve - 3)]
+    env.recycle_hold = True
+    for _ in range(40):
+        await env.run(1000)
+        if env.stats["reserve_redrives"]:
+            break
+    dut._log.info(f"re-drives at the reserve: {len(env.free)} free, {env.stats}")
+    assert env.stats["reserve_redrives"] >= 1, env.stats
+    assert env.stats["gate_named"] > 0 and env.stats["redrives"] > 0, env.stats
+    env.free.extend(spare)
+    env.recycle_hold = False
+    await env.run(2000)
+    await env.drain(10000)
+    env.check_end(failures_allowed=True)
 
 
 GEOMETRIES = {
@@ -400,4 +435,4 @@ GEOMETRIES = {
 @pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
 def test_write_alloc(geometry):
     run_unit("dcf_write_alloc", "test_alloc", f"unit_alloc/{geometry}", ["alloc.f"], parameters=GEOMETRIES[geometry],
-             expected=19)
+             expected=21)
