@@ -156,6 +156,7 @@ class Environment:
         self.first_cycle = None
         self.cuts = 0
         self.mount_reads = []
+        self.mount_tallies = []
         self.nand.loss_listeners.append(self._media_loss)
         self.dram.error_listeners.append(self._dram_error)
         self.dram.write_listeners.append(self._dram_write)
@@ -568,10 +569,13 @@ class Environment:
             problems.append(f"mount from {newest.describe()} reports ROOT_SEQ {root_seq}, so its own root is not the next one")
         self.root_seq_seen = root_seq
         self.mount_reads.append(len(reads))
+        tally = expected.tally(reads)
+        self.mount_tallies.append(tally)
         self.log.info(
-            f"mount {len(self.mount_reads)} from {newest.describe()} took {self.cycle - start} cycles and read {len(reads)} pages "
-            f"({expected.checkpoint_reads} image reads, {len(expected.summaries)} summary pages and {expected.tail_pages} "
-            f"tail-check pages allowed), {len(problems)} problems"
+            f"mount {len(self.mount_reads)} from {newest.describe()} took {self.cycle - start} cycles and read {len(reads)} pages: "
+            f"{tally['probes']} root probes, {tally['image']} image, {tally['summary']} summary, {tally['tail']} tail-check, "
+            f"{tally['other']} other ({expected.checkpoint_reads} image reads, {len(expected.summaries)} summary pages and "
+            f"{expected.tail_pages} tail-check pages allowed), {len(problems)} problems"
         )
         return problems
 

@@ -1110,6 +1110,23 @@ class MountReads:
             mask |= part
         return mask
 
+    def tally(self, reads):
+        """Page reads of one mount by kind; a page that is both a summary and a tail page counts as a summary."""
+        counts = {"probes": 0, "image": 0, "summary": 0, "tail": 0, "other": 0}
+        for read in reads:
+            key = (read.die, read.plane, read.block, read.page)
+            if read.block < ROOT_SUPERBLOCKS:
+                counts["probes"] += 1
+            elif key in self.checkpoint:
+                counts["image"] += 1
+            elif read.slots & ~self.summaries.get(key, 0) == 0:
+                counts["summary"] += 1
+            elif key in self.tails:
+                counts["tail"] += 1
+            else:
+                counts["other"] += 1
+        return counts
+
     def check(self, reads):
         """reads: the page reads of one mount, each with die, plane, block, page and slots."""
         problems = []
