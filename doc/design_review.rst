@@ -31,8 +31,10 @@ First review
        end, for its clearing records to be durable and for a read-epoch flip to drain. Victims
        are held in a collecting state. (Erase gate)
      - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch`` (zero-count superblock through the
-       gate, host reads held at a die that is not ready across its erase); the cut case
-       ``test_gate_zero_count_cut`` not yet written
+       gate, host reads held at a die that is not ready across its erase);
+       ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock`` (every erase under GC checked
+       against the newest root's S0, then a cut and mount), an expected failure until protection
+       at open is restored; the cut case ``test_gate_zero_count_cut`` not yet written
    * - DR-2
      - A refresh of V queued while V is being collected survives V's erase and reuse. It then
        starts when V closes with programs and bitmap sets still in flight, misses slots, and V is
@@ -92,7 +94,8 @@ First review
      - Mount commits a root before it reports mounted, and that root names, as a resume
        position, the superblock where each stream continues, fresh or not, so the next mount
        scans it. (Resume)
-     - ``dv/top/test_top_cut.py`` ``double_cut``, an expected failure until mount is built
+     - ``dv/top/test_top_cut.py`` ``double_cut``, and ``mount_pad_no_room`` (a second cut after
+       the stream resumed in a fresh superblock), expected failures until mount is built
    * - DR-7
      - A deallocate of an unmapped range takes a sequence number per LBA without records, so
        neither the record-count trigger nor the throttle fires, and a later flushed record falls
@@ -197,7 +200,9 @@ Second review
        slot failed is durable only with the record that next changes its LBA. Mount reads each
        die's tail word line in full and drops it if any page fails, and a MOUNT_PAD with
        PREV_DROPPED keeps a dropped word line dropped. (Program failure, Tail check)
-     - not yet written: ``test_cut_torn_tail``, ``test_program_fail_cut``
+     - ``dv/top/test_top_cut.py`` ``program_fail_flush_cut`` and ``trim_in_failed_word_line`` (a
+       trim record in a failed die word line must be journaled again), expected failures until
+       mount is built; not yet written: ``test_cut_torn_tail``
    * - R2-2
      - A program failure on the die word line holding a successor's open records caused them to
        be journaled again in the successor itself, where mount never looks for them.
@@ -207,8 +212,10 @@ Second review
        programs nothing in the successor until they are durable, and stops with a fatal interrupt
        if no die word line is left. (Opening and closing)
      - unit level: ``dv/unit/alloc/test_alloc.py`` checks that nothing is programmed into the
-       successor before its OPEN records are durable; the failure case
-       ``test_program_fail_open_records`` is not yet written
+       successor before its OPEN records are durable; top level: ``dv/top/test_top_cut.py``
+       ``open_records_unreadable`` (the summary holding the OPEN records reads uncorrectable at
+       mount, so a second copy is needed), an expected failure until mount is built; the failure
+       case ``test_program_fail_open_records`` is not yet written
    * - R2-3
      - The root search probed one die word line at a time, stopped at a die that the root log
        skips, and mounted an obsolete checkpoint.
@@ -223,7 +230,9 @@ Second review
      - hang
      - Each stream resumes where its scan ended after one MOUNT_PAD word line, and opens a fresh
        superblock only when fewer than two word lines remain after it. (Resume)
-     - not yet written: ``test_repeated_short_mounts``
+     - ``dv/top/test_top_cut.py`` ``mount_pad_no_room`` (a fresh superblock when the pad does not
+       fit) and ``ninth_resume_position`` (nine short cut and mount cycles, the ninth taking a
+       checkpoint), expected failures until mount is built
    * - R2-5
      - A program failure on the last word line of the GC destination needed re-drive slots from
        the GC stream, whose slot table entries for that die were still held by the failed slots,
@@ -245,3 +254,27 @@ Second review
        front-end unit testbench met. (Writes)
      - unit level: ``dv/unit/frontend/test_frontend.py`` sends handles under the rule in every
        test, with the port assertion on; top level: ``test_handle_order`` not yet written
+
+Found after the design
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test
+   * - L-1
+     - A plane of die d in the hot superblock is retired after the superblock opened, and a
+       checkpoint records the stream position with the member mask of the bad-block table, not
+       the one the superblock opened with. Mount then reads die d's summaries at the wrong
+       position, or skips die d, and loses the records of die d's word lines that the image
+       does not hold.
+     - data loss
+     - A stream position carries the member mask that the superblock opened with. (Stream
+       positions)
+     - ``dv/top/test_top_cut.py`` ``retired_die_in_checkpoint``, an expected failure until the
+       checkpoint unit is wired in

@@ -164,10 +164,16 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_checkpoint.py``, all eight cases
      - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
        on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check
-   * - ``dv/top/test_top_cut.py``, all seventeen cases (three random seeds and
+   * - ``dv/top/test_top_cut.py``, all twenty-three cases (three random seeds and
        ``full_size_cut`` among them)
      - the mount sequencer is not wired into the block, and without the checkpoint unit format
-       leaves no root to mount from
+       leaves no root to mount from. Six of them also need a fix listed above:
+       ``trim_in_failed_word_line`` (records that set no slot journaled again),
+       ``open_records_unreadable`` (a second copy of OPEN records), ``retired_die_in_checkpoint``
+       (the member mask of a stream position), ``mount_pad_no_room`` (a fresh superblock),
+       ``ninth_resume_position`` (a checkpoint instead of a ninth resume position) and
+       ``gc_empties_new_superblock`` (protection at open), which stops at the first erase of a
+       superblock holding records newer than the last committed S0
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

@@ -538,6 +538,35 @@ does a wait of a case for its cut point after 200,000 cycles.
        of the hot stream's superblock made uncorrectable. Mount skips it, counts it in
        ERR_SUMMARY_LOST and raises ``SUMMARY_LOST``. The LBAs of that die word line may read
        unwritten, and every other flushed LBA reads back (DR-15)
+   * - ``trim_in_failed_word_line``
+     - 96 writes and a flush, a trim of LBA 40, then the next stream program fails on its lowest
+       plane and must hold the trim record in its summary. A flush behind it completes, then a
+       cut. LBA 40 must read unwritten after mount, not its old data (R2-1)
+   * - ``open_records_unreadable``
+     - writes until the hot stream moves to its successor, 32 writes there and a flush, a cut,
+       then the first summary of the old superblock that holds the successor's OPEN records is
+       made uncorrectable. Mount must reach the successor through another copy and read its data
+       back. The LBAs of the unreadable die word line may read unwritten (R2-2)
+   * - ``retired_die_in_checkpoint``
+     - a word line of writes and a flush, a checkpoint request, another word line of writes and
+       a flush, then the next program of die 1 in the hot superblock fails on its lowest plane
+       while the checkpoint runs. After the root commits, 16 writes, a flush and a cut. The data
+       flushed on die 1 before the failure must read back, so the root's member mask must be
+       the one the superblock opened with
+   * - ``mount_pad_no_room``
+     - writes until the hot stream assigns word line W-3 and a flush, so L + 2 > W - 2, then a
+       cut. The hot stream must resume at word line 0 of a fresh superblock, which the mount
+       root names as its newest resume position. 64 writes, a flush, a second cut and a mount
+       that reads them back (R2-4)
+   * - ``ninth_resume_position``
+     - CHECKPOINT_OPENS 0. Nine rounds of 16 writes, a flush, a cut and a mount. Mounts 1 to 8
+       keep S0 and hold one more resume position per stream each; the ninth must take a
+       checkpoint, with a newer S0 and no resume positions (R2-4)
+   * - ``gc_empties_new_superblock``
+     - CHECKPOINT_OPENS 0, RESERVE 2, GC_START 20, GC_STOP 22. Up to 10,752 writes over 768 LBAs
+       with a flush every 500, so GC runs. Every erase of a data block is checked against the
+       newest root on the media: a block holding data recorded at or after that root's S0 is
+       protected and must not be erased. Then a flush, a cut and a mount (DR-1)
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

@@ -69,7 +69,7 @@ KNOWN_FAILURES = {
     ("test_top_cut", "cut_during_mount"):
         MOUNT_MISSING,
     ("test_top_cut", "program_fail_flush_cut"):
-        MOUNT_MISSING + "; it also needs the holding table and re-drive after a program failure, which are not yet built",
+        MOUNT_MISSING,
     ("test_top_cut", "cut_after_open"):
         MOUNT_MISSING,
     ("test_top_cut", "double_cut"):
@@ -86,6 +86,24 @@ KNOWN_FAILURES = {
         MOUNT_MISSING,
     ("test_top_cut", "full_size_cut"):
         MOUNT_MISSING,
+    ("test_top_cut", "trim_in_failed_word_line"):
+        MOUNT_MISSING + "; the block also journals no trim, poison, RETIRE or OPEN record of a failed die word line again, "
+        "so the trim is lost and mount maps the LBA to its old data",
+    ("test_top_cut", "open_records_unreadable"):
+        MOUNT_MISSING + "; the block also keeps one copy of a successor's OPEN records, so mount cannot reach the "
+        "successor once that summary reads uncorrectable",
+    ("test_top_cut", "retired_die_in_checkpoint"):
+        CHECKPOINT_UNIT_MISSING + "; the checkpoint unit also takes a stream position's member mask from the "
+        "bad-block table at the checkpoint, not as it was when the superblock opened",
+    ("test_top_cut", "mount_pad_no_room"):
+        MOUNT_MISSING + "; mount also fails with FATAL_NO_OPEN_PLACE where the mount pad does not fit "
+        "(L + 2 > W - 2) instead of opening a fresh superblock",
+    ("test_top_cut", "ninth_resume_position"):
+        MOUNT_MISSING + "; mount also fails with FATAL_ROOT_WRITE when a stream would need a ninth resume "
+        "position instead of taking a checkpoint",
+    ("test_top_cut", "gc_empties_new_superblock"):
+        "a superblock is not protected when a stream opens it, so GC collects and the erase gate erases a "
+        "superblock holding records newer than the last committed S0; the case stops at its first such erase",
 }
 
 

@@ -4,21 +4,37 @@ from cocotbext.axi import AxiResp
 
 from tb.env import Environment
 from tb.formats import (
+    CONTROL_RECORD,
     DIE_ERASE,
+    DIE_OK,
     DIE_PROGRAM,
     DIE_PROGRAM_FAIL,
+    MAP_RECORD,
+    OOB_NONE,
     OP_FLUSH,
     OP_READ,
     OP_TRIM,
     OP_WRITE,
     STATUS_UNWRITTEN,
+    SUMMARY_HEADER,
+    SUMMARY_MAGIC,
     UNIT_ALLOC,
     UNIT_CKPT,
+    UNIT_GC,
     position_ppa,
 )
-from tb.model import Geometry, checkpoint_pages, member_positions
-from tb.regs import CONTROL_CHECKPOINT, CONTROL_MOUNT, int_bit, stream_fields
-from tb.roots import checkpoint_programs, committed_root, newest_root, note_request, read_roots, run_checkpoint, stream_dwls
+from tb.model import CONTROL_OPEN, RESUME_POSITIONS, Geometry, checkpoint_pages, die_planes, member_positions, seq_newer, slot_entries
+from tb.regs import CONTROL_CHECKPOINT, CONTROL_MOUNT, int_bit, status_bit, stream_fields
+from tb.roots import (
+    checkpoint_programs,
+    committed_root,
+    good_members,
+    newest_root,
+    note_request,
+    read_roots,
+    run_checkpoint,
+    stream_dwls,
+)
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
@@ -147,6 +163,10 @@ async def random_cuts(dut):
         await traffic.stop()
         await env.power_cut()
         await mount_and_check(env, thresholds)
+    env.log.info(
+        f"mount reads per mount {env.mount_reads}, of them tail-check pages {[tally['tail'] for tally in env.mount_tallies]} "
+        f"and summary pages {[tally['summary'] for tally in env.mount_tallies]}"
+    )
     await env.finish()
 
 
@@ -447,6 +467,306 @@ async def mount_bad_summary(dut):
         problems.append("SUMMARY_LOST not raised for the skipped summary")
     problems += await env.check_by_reads()
     report(env, problems, "a mount over an uncorrectable summary")
+    await env.finish()
+
+
+# holes found after the design
+
+
+def summary_records(contents):
+    """Records of the summary slots among the slot contents of one program."""
+    records = []
+    for data, _, _ in contents or []:
+        if data is None or data.tag is not None:
+            continue
+        entries = slot_entries(data)
+        if SUMMARY_HEADER.get(entries[0], "magic") == SUMMARY_MAGIC:
+            records += entries[1 : 1 + SUMMARY_HEADER.get(entries[0], "records")]
+    return records
+
+
+def fail_next_program(env, die=None, block=None):
+    """Fails the lowest plane of the next stream program, on one die or superblock if given."""
+    failed = []
+
+    def listener(command, cycle):
+        if failed or command.kind != DIE_PROGRAM or command.header["unit"] != UNIT_ALLOC:
+            return
+        header = command.header
+        if (die is not None and command.die != die) or (block is not None and header["block"] != block):
+            return
+        env.nand.fail_program(command.die, header["planes"] & -header["planes"], block=header["block"], wl=header["page"] // 3)
+        failed.append(command)
+
+    env.channels.listeners["command"].append(listener)
+    return failed, listener
+
+
+async def failed_status(env, failed):
+    await wait_for(
+        env,
+        lambda: failed and any(status.command is failed[0] and status.fields["result"] == DIE_PROGRAM_FAIL for _, status in env.status_cycles),
+        "the failed program's status",
+    )
+    return next(cycle for cycle, status in env.status_cycles if status.command is failed[0])
+
+
+def open_record_copies(env, sb, mask, stream, successor):
+    """Summary slots of a superblock that hold a stream's OPEN records for its successor, in stream order."""
+    copies = []
+    for wl, die in stream_dwls(env.geometry, mask):
+        positions = member_positions(die_planes(mask, die))
+        for index in range(len(positions)):
+            ppa = position_ppa(die, sb, wl, positions[-1 - index])
+            outcome = env.nand.peek(ppa)
+            if outcome.result != DIE_OK or outcome.data is None or outcome.data.tag is not None:
+                break
+            entries = slot_entries(outcome.data)
+            header = entries[0]
+            if SUMMARY_HEADER.get(header, "magic") != SUMMARY_MAGIC:
+                break
+            for word in entries[1 : 1 + SUMMARY_HEADER.get(header, "records")]:
+                record = CONTROL_RECORD.unpack(word)
+                if record.control and record.kind == CONTROL_OPEN and record.stream == stream and record.sb == successor:
+                    copies.append((ppa, wl, die))
+                    break
+            if index + 1 >= SUMMARY_HEADER.get(header, "summaries"):
+                break
+    return copies
+
+
+def may_read_unwritten(env, die, sb, wl, mask):
+    """LBAs whose data sits in a die word line whose records mount cannot read may keep their older outcome."""
+    lost = set()
+    for position in member_positions(die_planes(mask, die)):
+        content = env.nand.slot(position_ppa(die, sb, wl, position))
+        if content is not None and content[0] is not None and content[0].tag is not None:
+            lost.add(content[1])
+    for lba in lost:
+        version = env.model.current(lba)
+        version.outcomes = frozenset(set(version.outcomes or version.read_outcomes()) | {(STATUS_UNWRITTEN, None)})
+    return lost
+
+
+def watch_protection(env):
+    """Notes every erase of a die block that still holds data recorded at or after the newest root's S0."""
+    violations = []
+
+    def listener(command, cycle):
+        if command.kind != DIE_ERASE or command.header["block"] < 2:
+            return
+        block = command.header["block"]
+        root = newest_root(read_roots(env.nand, env.geometry))
+        for (die, plane, sb, page), content in env.nand.pages.items():
+            if die != command.die or sb != block or content.uncorrectable:
+                continue
+            for slot in content.slots:
+                if slot is None or slot[0] is None or slot[0].tag is None or slot[1] == OOB_NONE:
+                    continue
+                oob_lba, oob_seq = slot[1], slot[2]
+                if root is None or not seq_newer(root.s0, oob_seq):
+                    violations.append(
+                        f"cycle {cycle}: erase of die {die} block {block} with LBA {oob_lba:#x} recorded at {oob_seq:#x}, "
+                        f"not below S0 of {root.describe() if root else 'no root'}"
+                    )
+                    return
+
+    env.channels.listeners["command"].append(listener)
+    return violations, listener
+
+
+@cocotb.test()
+async def trim_in_failed_word_line(dut):
+    env = await formatted(dut, needs_checkpoint=False)
+    target = 40
+    await write_blocks(env, range(0, 96))
+    await env.drain()
+    await env.flush()
+
+    await submit(env, OP_TRIM, target, 1)
+    await env.drain()
+    failed, listener = fail_next_program(env)
+    flush = env.host.submit(OP_FLUSH, 0, 1)
+    failed_at = await failed_status(env, failed)
+    await wait_for(env, lambda: flush.completed is not None, "the flush behind the failed program")
+    env.channels.listeners["command"].remove(listener)
+    header = failed[0].header
+    trims = [
+        word
+        for word in summary_records(failed[0].contents)
+        if not MAP_RECORD.get(word, "control") and MAP_RECORD.get(word, "lba") == target and MAP_RECORD.get(word, "desired") == 0
+    ]
+    assert trims, f"the failed program of die {failed[0].die} block {header['block']} page {header['page']} holds no trim record of LBA {target}"
+    env.log.info(
+        f"trim of LBA {target} journaled in die {failed[0].die} word line {header['page'] // 3} of superblock {header['block']}, "
+        f"program failed at cycle {failed_at}, flush completed at {flush.completed}"
+    )
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def open_records_unreadable(dut):
+    env = await formatted(dut, needs_checkpoint=False)
+    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    mask = good_members(env.nand, env.geometry, first)
+    lba = 0
+    while (successor := stream_fields(await env.regs.read("STREAM_HOT"))["sb"]) == first:
+        assert lba < 4096, f"the hot stream kept superblock {first} through {lba} writes"
+        await submit(env, OP_WRITE, lba, 1)
+        lba += 1
+    later = list(range(6000, 6000 + 8 * env.geometry.dies))
+    await write_blocks(env, later)
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    copies = open_record_copies(env, first, mask, 0, successor)
+    assert copies, f"no readable summary of superblock {first} holds the hot stream's OPEN records for superblock {successor}"
+    ppa, wl, die = copies[0]
+    env.nand.inject_uncorrectable(ppa)
+    lost = may_read_unwritten(env, die, first, wl, mask)
+    env.log.info(
+        f"hot stream moved from superblock {first} to {successor} after {lba} writes; OPEN records in {len(copies)} summaries, "
+        f"the first (die {die} word line {wl}) made uncorrectable, {len(lost)} LBAs there may read unwritten"
+    )
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def retired_die_in_checkpoint(dut):
+    env = await formatted(dut)
+    geometry = env.geometry
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    line = geometry.dies * (12 * geometry.planes - 1)
+    await write_blocks(env, range(0, line))
+    await env.drain()
+    await env.flush()
+    root_seq = await env.regs.read("ROOT_SEQ")
+    await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
+
+    # flushed data numbered after S0 on every die, then a retirement on die 1 while the checkpoint runs
+    await write_blocks(env, range(1000, 1000 + line))
+    await env.drain()
+    await env.flush()
+    failed, listener = fail_next_program(env, die=1, block=hot)
+    await write_blocks(env, range(2000, 2000 + line))
+    await env.drain()
+    await env.flush()
+    failed_at = await failed_status(env, failed)
+    env.channels.listeners["command"].remove(listener)
+    await env.wait_register("CONTROL", lambda value: not value & CONTROL_CHECKPOINT, CHECKPOINT_CYCLES, "the checkpoint request to end")
+    await env.wait_register("STATUS", lambda value: not value & status_bit("CHECKPOINTING"), CHECKPOINT_CYCLES, "CHECKPOINTING to drop")
+    root = newest_root(read_roots(env.nand, env.geometry))
+    assert root is not None and root.root_seq > root_seq, f"the checkpoint committed no root (ROOT_SEQ {await env.regs.read('ROOT_SEQ')})"
+    roots = checkpoint_programs(env, env.format_cycle + 1, image=False)
+    last_root = max((command.arrival for command in roots), default=None)
+    position = root.streams[0]
+    env.log.info(
+        f"die 1 of superblock {hot} failed at word line {failed[0].header['page'] // 3} (status at cycle {failed_at}), "
+        f"last root program arrived at {last_root}; {root.describe()} has hot position superblock {position.sb} word line "
+        f"{position.wl} with die 1 planes {die_planes(position.mask, 1):#x}"
+    )
+    await write_blocks(env, range(3000, 3016))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def mount_pad_no_room(dut):
+    env = await formatted(dut, needs_checkpoint=False)
+    wls = env.geometry.wls
+    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    lba = 0
+    while True:
+        fields = stream_fields(await env.regs.read("STREAM_HOT"))
+        assert fields["sb"] == first, f"the hot stream left superblock {first} before word line {wls - 3}"
+        if fields["wl"] >= wls - 3:
+            break
+        await submit(env, OP_WRITE, lba, 1)
+        lba += 1
+    await write_blocks(env, range(lba, lba + 8))
+    await env.drain()
+    await env.flush()
+    written = max((program.wl for program in env.channels.programs if program.block == first and program.unit == UNIT_ALLOC), default=-1)
+    assert written + 2 > wls - 2, f"highest word line programmed in superblock {first} is {written}, so a mount pad would fit"
+    env.log.info(f"hot stream at word line {written} of superblock {first} after {lba + 8} writes, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env)
+
+    # the stream goes on in a fresh superblock, which the next mount must reach
+    fields = stream_fields(await env.regs.read("STREAM_HOT"))
+    resumes = newest_root(read_roots(env.nand, env.geometry)).resumes[0]
+    problems = []
+    if fields["sb"] == first or fields["wl"] != 0:
+        problems.append(f"hot stream resumed at superblock {fields['sb']} word line {fields['wl']}, not in a fresh superblock")
+    if not resumes or resumes[-1].sb != fields["sb"] or resumes[-1].wl != 0:
+        problems.append(f"the mount root's hot resume positions {resumes} do not name superblock {fields['sb']} word line 0")
+    report(env, problems, "a mount with no room for the pad")
+    await write_blocks(env, range(5000, 5064))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def ninth_resume_position(dut):
+    thresholds = {"CHECKPOINT_OPENS": 0}
+    env = await formatted(dut, thresholds, needs_checkpoint=False)
+    lba = 0
+    for round_number in range(1, RESUME_POSITIONS + 2):
+        await write_blocks(env, range(lba, lba + 16))
+        lba += 16
+        await env.drain()
+        await env.flush()
+        before = newest_root(read_roots(env.nand, env.geometry))
+        await env.power_cut()
+        await mount_and_check(env, thresholds)
+        after = newest_root(read_roots(env.nand, env.geometry))
+        counts = [len(positions) for positions in after.resumes]
+        env.log.info(f"mount {round_number}: {after.describe()}, resume positions per stream {counts}")
+        problems = []
+        if round_number <= RESUME_POSITIONS:
+            if after.s0 != before.s0:
+                problems.append(f"mount {round_number} root has S0 {after.s0:#x}, not the {before.s0:#x} of the root it mounted from")
+            if counts != [round_number] * len(counts):
+                problems.append(f"mount {round_number} root holds {counts} resume positions per stream")
+        else:
+            if not seq_newer(after.s0, before.s0):
+                problems.append(f"the mount that needed a ninth resume position left S0 at {after.s0:#x}, so it took no checkpoint")
+            if any(counts):
+                problems.append(f"the checkpoint taken by the ninth mount holds {counts} resume positions per stream")
+        report(env, problems, f"mount {round_number}")
+    await env.finish()
+
+
+@cocotb.test()
+async def gc_empties_new_superblock(dut):
+    thresholds = {"CHECKPOINT_OPENS": 0, "RESERVE": 2, "GC_START": 20, "GC_STOP": 22}
+    env = await formatted(dut, thresholds, needs_checkpoint=False)
+    violations, listener = watch_protection(env)
+    hot_range = 768
+    for lba in range(0, 14 * hot_range):
+        await submit(env, OP_WRITE, lba % hot_range, 1)
+        if lba % 500 == 499:
+            await submit(env, OP_FLUSH, 0, 1)
+        if violations:
+            break
+    await env.drain()
+    await env.flush()
+    env.channels.listeners["command"].remove(listener)
+    walked = sorted({command.header["block"] for command in env.channels.die_commands if command.header["unit"] == UNIT_GC})
+    env.log.info(f"GC read superblocks {walked}; {len(read_roots(env.nand, env.geometry))} roots on the media, cut at {env.cycle}")
+    report(env, violations, "writes with GC running")
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
     await env.finish()
 
 
