@@ -563,10 +563,12 @@ does a wait of a case for its cut point after 200,000 cycles.
        keep S0 and hold one more resume position per stream each; the ninth must take a
        checkpoint, with a newer S0 and no resume positions (R2-4)
    * - ``gc_empties_new_superblock``
-     - CHECKPOINT_OPENS 0, RESERVE 2, GC_START 20, GC_STOP 22. Up to 10,752 writes over 768 LBAs
-       with a flush every 500, so GC runs. Every erase of a data block is checked against the
-       newest root on the media: a block holding data recorded at or after that root's S0 is
-       protected and must not be erased. Then a flush, a cut and a mount (DR-1)
+     - superblocks 18 to 31 bad in every block, so format leaves 16 in the pool. CHECKPOINT_OPENS
+       0, RESERVE 2, GC_START 6, GC_STOP 8. Up to 2,304 four-block writes over 768 LBAs with a
+       flush every 100, so superblocks empty and are reused while GC runs. Every erase of a data
+       block is checked against the newest root on the media: a block holding data recorded at or
+       after that root's S0 is protected and must not be erased. Then a flush, a cut and a mount
+       (DR-1)
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

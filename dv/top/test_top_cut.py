@@ -53,10 +53,14 @@ CUT_ROUNDS = 3
 FULL_MOUNT_CYCLES = 20_000_000
 
 
-async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True):
+async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=()):
     """Format. A case that takes checkpoints before its cut stops here if format left no root, because
     none of them could commit; the others go on to the cut and stop at the mount."""
     env = Environment(dut)
+    for block in bad_superblocks:
+        for die in range(env.geometry.dies):
+            for plane in range(env.geometry.planes):
+                env.nand.add_factory_bad(die, plane, block)
     await env.start()
     await env.reset()
     await env.format(thresholds, timeout)
@@ -89,6 +93,19 @@ def report(env, problems, what):
     for problem in problems:
         env.log.error(problem)
     assert not problems, f"{len(problems)} problems after {what}, first: {problems[0]}"
+
+
+async def open_hot_superblock(env):
+    """The hot stream's superblock. STREAM_HOT reads 0 until the stream's first program, so one write
+    is flushed first if needed."""
+    fields = stream_fields(await env.regs.read("STREAM_HOT"))
+    if not fields["open"]:
+        await write_blocks(env, [env.geometry.lbas - 1])
+        await env.drain()
+        await env.flush()
+        fields = stream_fields(await env.regs.read("STREAM_HOT"))
+    assert fields["open"], "the hot stream shows no open superblock after a flushed write"
+    return fields["sb"]
 
 
 def newest_seq(env):
@@ -302,7 +319,7 @@ async def program_fail_flush_cut(dut):
 async def cut_after_open(dut):
     thresholds = {"RESERVE": 2, "GC_START": 4, "GC_STOP": 5}
     env = await formatted(dut, thresholds, needs_checkpoint=False)
-    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    first = await open_hot_superblock(env)
     lba = 0
     while stream_fields(await env.regs.read("STREAM_HOT"))["sb"] == first:
         assert lba < 4 * env.geometry.lbas, f"the hot stream kept superblock {first} through {lba} writes"
@@ -609,7 +626,7 @@ async def trim_in_failed_word_line(dut):
 @cocotb.test()
 async def open_records_unreadable(dut):
     env = await formatted(dut, needs_checkpoint=False)
-    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    first = await open_hot_superblock(env)
     mask = good_members(env.nand, env.geometry, first)
     lba = 0
     while (successor := stream_fields(await env.regs.read("STREAM_HOT"))["sb"]) == first:
@@ -639,11 +656,11 @@ async def open_records_unreadable(dut):
 async def retired_die_in_checkpoint(dut):
     env = await formatted(dut)
     geometry = env.geometry
-    hot = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
     line = geometry.dies * (12 * geometry.planes - 1)
     await write_blocks(env, range(0, line))
     await env.drain()
     await env.flush()
+    hot = await open_hot_superblock(env)
     root_seq = await env.regs.read("ROOT_SEQ")
     await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
 
@@ -681,15 +698,20 @@ async def retired_die_in_checkpoint(dut):
 async def mount_pad_no_room(dut):
     env = await formatted(dut, needs_checkpoint=False)
     wls = env.geometry.wls
-    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    first = await open_hot_superblock(env)
+    seen = []
+
+    def last_word_lines(command, cycle):
+        if command.kind == DIE_PROGRAM and command.header["unit"] == UNIT_ALLOC and command.header["block"] == first:
+            seen.append(command.header["page"] // 3)
+
+    env.channels.listeners["command"].append(last_word_lines)
     lba = 0
-    while True:
-        fields = stream_fields(await env.regs.read("STREAM_HOT"))
-        assert fields["sb"] == first, f"the hot stream left superblock {first} before word line {wls - 3}"
-        if fields["wl"] >= wls - 3:
-            break
+    while max(seen, default=-1) < wls - 3:
+        assert lba < 2 * env.geometry.capacity, f"no program reached word line {wls - 3} of superblock {first} in {lba} writes"
         await submit(env, OP_WRITE, lba, 1)
         lba += 1
+    env.channels.listeners["command"].remove(last_word_lines)
     await write_blocks(env, range(lba, lba + 8))
     await env.drain()
     await env.flush()
@@ -700,17 +722,18 @@ async def mount_pad_no_room(dut):
     await mount_and_check(env)
 
     # the stream goes on in a fresh superblock, which the next mount must reach
-    fields = stream_fields(await env.regs.read("STREAM_HOT"))
     resumes = newest_root(read_roots(env.nand, env.geometry)).resumes[0]
-    problems = []
-    if fields["sb"] == first or fields["wl"] != 0:
-        problems.append(f"hot stream resumed at superblock {fields['sb']} word line {fields['wl']}, not in a fresh superblock")
-    if not resumes or resumes[-1].sb != fields["sb"] or resumes[-1].wl != 0:
-        problems.append(f"the mount root's hot resume positions {resumes} do not name superblock {fields['sb']} word line 0")
-    report(env, problems, "a mount with no room for the pad")
+    since = env.cycle
     await write_blocks(env, range(5000, 5064))
     await env.drain()
     await env.flush()
+    blocks = sorted({program.block for program in env.channels.programs if program.cycle >= since and program.unit == UNIT_ALLOC and program.handles})
+    problems = []
+    if not resumes or resumes[-1].sb == first or resumes[-1].wl != 0:
+        problems.append(f"the mount root's hot resume positions {resumes} do not name word line 0 of a fresh superblock")
+    elif blocks != [resumes[-1].sb]:
+        problems.append(f"writes after the mount went to superblocks {blocks}, not to the resume superblock {resumes[-1].sb}")
+    report(env, problems, "a mount with no room for the pad")
     await env.power_cut()
     await mount_and_check(env)
     await env.finish()
@@ -749,13 +772,14 @@ async def ninth_resume_position(dut):
 
 @cocotb.test()
 async def gc_empties_new_superblock(dut):
-    thresholds = {"CHECKPOINT_OPENS": 0, "RESERVE": 2, "GC_START": 20, "GC_STOP": 22}
-    env = await formatted(dut, thresholds, needs_checkpoint=False)
+    # superblocks 18 and up are bad in every block, so that format leaves 16 in the pool and they are reused soon
+    thresholds = {"CHECKPOINT_OPENS": 0, "RESERVE": 2, "GC_START": 6, "GC_STOP": 8}
+    env = await formatted(dut, thresholds, needs_checkpoint=False, bad_superblocks=range(18, GEOMETRY.sbs))
     violations, listener = watch_protection(env)
-    hot_range = 768
-    for lba in range(0, 14 * hot_range):
-        await submit(env, OP_WRITE, lba % hot_range, 1)
-        if lba % 500 == 499:
+    span = 768
+    for command in range(12 * span // 4):
+        await submit(env, OP_WRITE, 4 * command % span, 4)
+        if command % 100 == 99:
             await submit(env, OP_FLUSH, 0, 1)
         if violations:
             break
@@ -763,7 +787,11 @@ async def gc_empties_new_superblock(dut):
     await env.flush()
     env.channels.listeners["command"].remove(listener)
     walked = sorted({command.header["block"] for command in env.channels.die_commands if command.header["unit"] == UNIT_GC})
-    env.log.info(f"GC read superblocks {walked}; {len(read_roots(env.nand, env.geometry))} roots on the media, cut at {env.cycle}")
+    reopened = sum(1 for cycle, die, planes, block, unit, failed in env.channels.erases if unit == UNIT_ALLOC) // env.geometry.dies
+    env.log.info(
+        f"GC read superblocks {walked}; about {reopened} stream opens, {len(read_roots(env.nand, env.geometry))} roots on the media, "
+        f"cut at {env.cycle}"
+    )
     report(env, violations, "writes with GC running")
     await env.power_cut()
     await mount_and_check(env, thresholds)
