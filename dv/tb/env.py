@@ -510,6 +510,7 @@ class Environment:
             self.write_bad_blocks()
         await self.program_layout(thresholds)
         await self.regs.write("CONTROL", control)
+        reads = len(self.channels.page_reads)
 
         # STATUS and CONTROL rather than INT_STATUS, so that a build without the interrupt registers runs too
         requested = control & (CONTROL_FORMAT | CONTROL_MOUNT)
@@ -522,7 +523,14 @@ class Environment:
                     cause = await self.regs.read("FATAL_CAUSE")
                     raise AssertionError(f"format or mount ended unmounted with FATAL_CAUSE {cause}")
                 if timeout is not None and waited >= timeout:
-                    raise AssertionError(f"timed out after {timeout} cycles waiting for MOUNTED")
+                    status = await self.regs.read("STATUS")
+                    cause = await self.regs.read("FATAL_CAUSE")
+                    last = self.channels.die_commands[-1] if self.channels.die_commands else None
+                    raise AssertionError(
+                        f"timed out after {timeout} cycles waiting for MOUNTED (STATUS {status:#x}, FATAL_CAUSE {cause}, "
+                        f"{len(self.channels.page_reads) - reads} page reads since the request, last die command "
+                        f"{dict(last.header) if last else None} at cycle {last.arrival if last else None})"
+                    )
                 await self.cycles(64)
                 waited += 64
         finally:
