@@ -156,6 +156,7 @@ class Environment:
         self.first_cycle = None
         self.cuts = 0
         self.mount_reads = []
+        self.mount_tallies = []
         self.nand.loss_listeners.append(self._media_loss)
         self.dram.error_listeners.append(self._dram_error)
         self.dram.write_listeners.append(self._dram_write)
@@ -509,6 +510,7 @@ class Environment:
             self.write_bad_blocks()
         await self.program_layout(thresholds)
         await self.regs.write("CONTROL", control)
+        reads = len(self.channels.page_reads)
 
         # STATUS and CONTROL rather than INT_STATUS, so that a build without the interrupt registers runs too
         requested = control & (CONTROL_FORMAT | CONTROL_MOUNT)
@@ -521,7 +523,14 @@ class Environment:
                     cause = await self.regs.read("FATAL_CAUSE")
                     raise AssertionError(f"format or mount ended unmounted with FATAL_CAUSE {cause}")
                 if timeout is not None and waited >= timeout:
-                    raise AssertionError(f"timed out after {timeout} cycles waiting for MOUNTED")
+                    status = await self.regs.read("STATUS")
+                    cause = await self.regs.read("FATAL_CAUSE")
+                    last = self.channels.die_commands[-1] if self.channels.die_commands else None
+                    raise AssertionError(
+                        f"timed out after {timeout} cycles waiting for MOUNTED (STATUS {status:#x}, FATAL_CAUSE {cause}, "
+                        f"{len(self.channels.page_reads) - reads} page reads since the request, last die command "
+                        f"{dict(last.header) if last else None} at cycle {last.arrival if last else None})"
+                    )
                 await self.cycles(64)
                 waited += 64
         finally:
@@ -568,10 +577,13 @@ class Environment:
             problems.append(f"mount from {newest.describe()} reports ROOT_SEQ {root_seq}, so its own root is not the next one")
         self.root_seq_seen = root_seq
         self.mount_reads.append(len(reads))
+        tally = expected.tally(reads)
+        self.mount_tallies.append(tally)
         self.log.info(
-            f"mount {len(self.mount_reads)} from {newest.describe()} took {self.cycle - start} cycles and read {len(reads)} pages "
-            f"({expected.checkpoint_reads} image reads, {len(expected.summaries)} summary pages and {expected.tail_pages} "
-            f"tail-check pages allowed), {len(problems)} problems"
+            f"mount {len(self.mount_reads)} from {newest.describe()} took {self.cycle - start} cycles and read {len(reads)} pages: "
+            f"{tally['probes']} root probes, {tally['image']} image, {tally['summary']} summary, {tally['tail']} tail-check, "
+            f"{tally['other']} other ({expected.checkpoint_reads} image reads, {len(expected.summaries)} summary pages and "
+            f"{expected.tail_pages} tail-check pages allowed), {len(problems)} problems"
         )
         return problems
 
