@@ -152,8 +152,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch``
      - with every die idle after the final flush, GC destination die word lines stay
        unprogrammed and hold 83 buffer references, and the bitmap still changes during the end
-       reads because GC relocates again. The GC stream pad did not change the outcome, so the
-       cause is another one and is not yet found
+       reads because GC relocates again. A run with signals sampled after the final flush showed
+       GC still active (free pool 8 to 11), walking victims with 60 to 290 valid slots back to
+       back, so the engine never went idle to pad its filling die word line. The pad PAD_CYCLES
+       after the first unpadded relocation is the fix for the unbounded wait, but the case has
+       not been run to its end with it, and GC still runs through the end reads while the pool
+       is below GC_STOP
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
      - runs to its end with the free pool never below the reserve, and fails its 5% check: the
        block's write amplification is 14.11 against 11.05 for the model without a checkpoint
@@ -256,8 +260,8 @@ Weaknesses found and not yet fixed
    * - A GC engine fault that keeps a finished walk in ``VICTIM_WALK`` passes every GC engine
        unit test.
      - Only the ``gc_progress`` proof catches it.
-   * - Each time the GC engine goes idle after relocating, one partly filled GC die word line is
-       padded.
+   * - Each time the GC engine goes idle after relocating, and PAD_CYCLES after the first
+       relocation since the last pad, one partly filled GC die word line is padded.
      - The padding slots add to write amplification, and the write amplification run has not
        been repeated with the pad.
    * - All program failures in flight share one hold of the durable sequence.

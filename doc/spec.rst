@@ -1934,11 +1934,13 @@ straight after the previous walk sends no pulse, because its relocations fill th
 line.
 
 The erase of a walked victim waits for the records of its relocations to become durable, so a
-relocated slot must not wait without bound for walks that relocate nothing (a victim of orphans
-or of overwritten slots, or a walk held up at its reads or at the allocator). The engine
-therefore also sends the pulse PAD_CYCLES cycles after its last relocation hand-over if no
-pulse has followed it, whatever its state. A relocated slot waits in a partly filled die word line
-for at most PAD_CYCLES cycles after the last relocation, or until the engine goes idle.
+relocated slot must not wait without bound for later walks to fill its die word line (walks of
+victims with few valid slots, of orphans or of overwritten slots, or walks held up at their reads
+or at the allocator). The engine therefore also sends the pulse, whatever its state, PAD_CYCLES
+cycles after the first relocation it has handed over since its last pulse. A relocated slot
+waits in a partly filled die word line for at most PAD_CYCLES cycles and the pulse's two cycles.
+While relocations flow without a pause, this pads at most one die word line every PAD_CYCLES
+cycles.
 
 The allocator pads and seals the GC stream's filling die word line when the pulse arrives,
 provided a relocation has been assigned in it. A pulse that finds no such die word line is
@@ -2028,8 +2030,8 @@ Engine sizes
      - 64
      - wait after an empty or stale choice and after a refresh of an open superblock
    * - ``PAD_CYCLES``
-     - 2048
-     - cycles after the last relocation hand-over before the GC stream is padded
+     - 8192
+     - cycles from the first relocation since the last GC stream pad to the next pad
 
 
 Media errors

@@ -29,8 +29,9 @@ KNOWN_FAILURES = {
         "wired in; format commits no root and the checkpoint request ends without one",
     ("test_top_gc_gate", "gate_read_epoch"):
         "with every die idle after the final flush, GC destination die word lines stay unprogrammed and hold "
-        "buffer references, and the bitmap still changes during the end reads; the GC stream pad did not change "
-        "the outcome, so the cause is another one and is not yet found",
+        "buffer references, and the bitmap still changes during the end reads; GC was seen still active after the "
+        "final flush, walking victims back to back without going idle, and the case has not been run to its end "
+        "with the GC stream pad PAD_CYCLES after the first unpadded relocation",
     ("test_top_gc_wa", "wa_random_overwrite"):
         "fails its 5% check with write amplification 14.11 against 11.05 for the model without a checkpoint unit "
         "(15.42 with one, 14.68 with its checkpoint slots left out). The block takes a successor for every stream at "

@@ -13,7 +13,7 @@ module dcf_gc_engine
     parameter int DIE_QUEUE_DEPTH = 2,
     parameter int REFRESH_DEPTH = 4,
     parameter int RETRY_CYCLES = 64,
-    parameter int PAD_CYCLES = 2048
+    parameter int PAD_CYCLES = 8192
 ) (
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
@@ -96,8 +96,8 @@ module dcf_gc_engine
   localparam int MARGIN_W = CAPACITY_W + SB_W + 1;
   localparam int SUM_W = GRANT_W + 2;
   localparam int RETRY_W = $clog2(RETRY_CYCLES + 1);
-  localparam int QUIET_W = $clog2(PAD_CYCLES + 1);
-  localparam logic [QUIET_W-1:0] QUIET_LIMIT = QUIET_W'(PAD_CYCLES);
+  localparam int AGE_W = $clog2(PAD_CYCLES + 1);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(PAD_CYCLES);
   localparam int REFRESH_INDEX_W = (REFRESH_DEPTH > 1) ? $clog2(REFRESH_DEPTH) : 1;
   localparam int REFRESH_COUNT_W = $clog2(REFRESH_DEPTH + 1);
   localparam logic [RETRY_W-1:0] RETRY = RETRY_W'(RETRY_CYCLES);
@@ -183,7 +183,7 @@ module dcf_gc_engine
 
   // GC stream pad
   logic                                relocated_r;
-  logic          [        QUIET_W-1:0] quiet_r;
+  logic          [          AGE_W-1:0] age_r;
   logic                                pad_request;
   logic                                pad_r;
 
@@ -435,27 +435,28 @@ module dcf_gc_engine
   assign o_checkpoint_request = checkpoint_r;
   assign o_collecting = collecting;
 
-  // Ask for a pad of the GC stream once the engine idles after relocating, or once PAD_CYCLES
-  // have passed since the last relocation. The slots of failed compare-and-swaps have no record,
-  // so no barrier would pad their die word line, and the erase of their victim waits for it.
+  // Ask for a pad of the GC stream once the engine idles after relocating, or PAD_CYCLES after
+  // the first relocation since the last pad. The slots of failed compare-and-swaps have no record,
+  // so no barrier would pad their die word line, and the erase of their victim waits for it. A
+  // relocation handed over with the request is already assigned when the pad reaches the stream.
   assign pad_request = relocated_r &&
-      ((state_r == VICTIM_IDLE && state_nxt == VICTIM_IDLE) || quiet_r == QUIET_LIMIT);
+      ((state_r == VICTIM_IDLE && state_nxt == VICTIM_IDLE) || age_r == AGE_LIMIT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       relocated_r <= 1'b0;
-      quiet_r     <= '0;
+      age_r       <= '0;
       pad_r       <= 1'b0;
     end else begin
-      if (o_reloc_valid && i_reloc_ready) begin
-        relocated_r <= 1'b1;
-      end else if (pad_request) begin
+      if (pad_request) begin
         relocated_r <= 1'b0;
+      end else if (o_reloc_valid && i_reloc_ready) begin
+        relocated_r <= 1'b1;
       end
-      if ((o_reloc_valid && i_reloc_ready) || !relocated_r || pad_request) begin
-        quiet_r <= '0;
+      if (!relocated_r || pad_request) begin
+        age_r <= '0;
       end else begin
-        quiet_r <= quiet_r + 1'b1;
+        age_r <= age_r + 1'b1;
       end
       pad_r <= pad_request;
     end
@@ -671,7 +672,7 @@ module dcf_gc_engine
   assert property (state_r == VICTIM_CONFIRM |-> !walk_busy && !move_busy)
   else $error("walk running before its victim was confirmed");
 
-  assert property (o_gc_pad |-> !relocated_r || $past(o_reloc_valid && i_reloc_ready))
+  assert property (o_gc_pad |-> !relocated_r)
   else $error("GC stream pad with a relocation since the request");
 
   assert property (!active_r |-> host_grant_r == '0)

@@ -49,7 +49,7 @@ RELEASE = 1
 SLVERR = 2
 UPDATE_STATE = 0
 POISON = 1 << 31
-PAD_CYCLES = 2048
+PAD_CYCLES = 8192
 BITMAP_PAGE = 0x10000
 BBT_PAGE = 0x3F000
 HOST_SB = 2
@@ -180,6 +180,7 @@ class Bench:
         self.pads = []
         self.unpadded = False
         self.last_relocation = 0
+        self.first_unpadded = 0
 
     # set-up helpers
 
@@ -575,6 +576,18 @@ class Bench:
         dut = self.dut
         now = self.cycle_index
 
+        # a pad answers the state of the cycle before, so it is checked ahead of this cycle's
+        # relocation
+        if int(dut.o_gc_pad.value):
+            assert self.unpadded, "GC stream pad with no relocation since the last one"
+            if self.walk is not None or self.moves or self.dones:
+                assert now - self.first_unpadded >= PAD_CYCLES, \
+                    "GC stream pad within a walk less than PAD_CYCLES after the first relocation"
+            self.unpadded = False
+            self.pads.append(now)
+        elif self.unpadded:
+            assert now - self.first_unpadded <= PAD_CYCLES + 2, "relocated slot unpadded past PAD_CYCLES"
+
         if int(dut.o_victim_req_valid.value) and int(dut.i_victim_req_ready.value):
             self.selector_requests += 1
             victim = self.victims.pop(0) if self.victims else None
@@ -630,14 +643,6 @@ class Bench:
 
         if int(dut.o_checkpoint_request.value):
             self.checkpoints += 1
-
-        if int(dut.o_gc_pad.value):
-            assert self.unpadded, "GC stream pad with no relocation since the last one"
-            if self.walk is not None or self.moves or self.dones:
-                assert now - self.last_relocation >= PAD_CYCLES, \
-                    "GC stream pad within a walk less than PAD_CYCLES after a relocation"
-            self.unpadded = False
-            self.pads.append(now)
 
         if self.die_taken:
             self.on_read(unpack(BEAT, int(dut.o_die.value)))
@@ -712,6 +717,8 @@ class Bench:
         assert self.walk is not None, "relocation outside a walk"
         self.expect_move(RELOCATE, (move["victim"], move["lba"], move["handle"]))
         self.relocations.append(move)
+        if not self.unpadded:
+            self.first_unpadded = self.cycle_index
         self.unpadded = True
         self.last_relocation = self.cycle_index
         self.walk["may_clear"].add(move["victim"])

@@ -516,8 +516,9 @@ async def gc_stream_pad(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def stalled_walk_pad(dut):
-    """A walk that follows straight on a walk that relocated, and then relocates nothing for
-    PAD_CYCLES cycles, pads the GC stream, so the first victim's relocations do not wait for it."""
+    """A walk that follows straight on a walk that relocated, and then relocates nothing, pads the
+    GC stream PAD_CYCLES cycles after the first relocation since the last pad, so the first
+    victim's relocations do not wait for it."""
     bench = await start(dut, 91)
     lbas = lba_pool(bench)
     bench.fill(8, 0.3, lbas)
@@ -532,7 +533,7 @@ async def stalled_walk_pad(dut):
     await bench.run_until(lambda: bench.walk is not None, 2000, "the second walk")
     await bench.run_until(lambda: bench.pads, 3 * PAD_CYCLES, "GC stream pad in the stalled walk")
     assert bench.walk is not None and bench.walk["sb"] == 9
-    assert bench.pads[0] - bench.last_relocation >= PAD_CYCLES
+    assert PAD_CYCLES <= bench.pads[0] - bench.first_unpadded <= PAD_CYCLES + 2
     bench.die_ready_rate = 0.7
     await walks(bench, 1)
     await bench.run_until(lambda: len(bench.pads) == 2, 2000, "GC stream pad after the last walk")
