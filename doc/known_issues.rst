@@ -157,6 +157,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        0 (cycle 4,418). The model does not follow a stream that passes over a die whose failed
        slots wait for room in a full holding table, which 30% program failures can cause; this
        reading is not yet confirmed
+   * - ``dv/unit/alloc/test_alloc.py`` ``pacing_both_host_streams`` at the 3-die geometry
+     - passes at 4 dies. At 3 dies no cycle has both host streams taking a grant (none in
+       48,000 cycles, also with grants of up to 220 slots) since the streams take their
+       successors at word line W-2, so the case's check that this happened fails. The cause is
+       not yet found
    * - ``dv/top/test_top_checkpoint.py``, all eight cases
      - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
        on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check

@@ -292,10 +292,9 @@ async def wait_for(env, condition, what, limit=3000):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def pacing_both_host_streams(dut):
-    # Short grants with both host streams opening, checked every cycle against overdraw. A grant
-    # can cover both streams' die word lines at once, so both may take in one cycle.
+    # short grants with both host streams opening, checked every cycle against overdraw
     config = Config(write_rate=0.9, reloc_rate=0.2, pacing_rate=0.85, pacing_change_rate=0.002,
-                    grant_rate=0.03, grant_max=220, bad_plane_rate=0.25, pad_rate=0.01)
+                    grant_rate=0.03, grant_max=110, bad_plane_rate=0.25, pad_rate=0.01)
     env = await start(dut, config, seed=22)
     env.pacing = True
     await env.run(16000)
