@@ -699,9 +699,18 @@ Valid tracker
    * - ``victim_clear``
      - from GC engine
      - {ppa}, clear after a failed relocation or poison
-   * - replay operations
+   * - ``replay``
      - from mount
-     - the replay clears and set
+     - the replay clears and set (``valid_op_t``). They share the input of the map cache's
+       operations, which never arrive before ``MOUNTED``, and their count changes are dropped
+       because the rebuild that follows sets every count.
+   * - ``rebuild``
+     - from mount
+     - one ``sb_report_t`` per superblock (see `Rebuild`_)
+   * - ``checkpoint_pool``, ``checkpoint_grant``
+     - checkpoint unit
+     - request, ready and the grant pulse one cycle after the handshake, with the superblock on
+       the pool's grant output
    * - bitmap
      - DRAM client valid
      - read-modify-write through the coalescing buffer
@@ -727,7 +736,7 @@ Valid tracker
      - to registers
      - superblocks in state ``GATED``, NUM_SBS + 1 values
    * - count and state read port
-     - registers, victim selector, GC engine
+     - registers and checkpoint unit, health manager, GC engine
      - 22-bit counts and per-superblock state
    * - ``sb_event``
      - to victim selector
@@ -892,6 +901,10 @@ ready output is low during reset.
      - out, in, out
      - 1, 1, ``valid_op_t``
      - valid tracker, the replay clears and set (see `Replay`_)
+   * - ``i_tracker_idle``
+     - in
+     - 1
+     - valid tracker, every bitmap operation taken so far is in DRAM, awaited before the rebuild
    * - ``o_rebuild_valid``, ``i_rebuild_ready``, ``o_rebuild``
      - out, in, out
      - 1, 1, ``sb_report_t``
@@ -1279,6 +1292,10 @@ is below SORT_ENTRIES - 65,536. Lookups and re-drive compare-and-swaps are never
 margin leaves room for the re-drives of a full holding table. The commit stage never waits for
 sequence space, because a checkpoint that would end the throttle may wait for a die word line
 that cannot be issued while one of its updates is held at commit.
+
+The top level keeps the throttle in a register. It counts the operations granted but not yet
+committed as a fixed allowance of two requests of every client, each of at most one map line
+(LINE_ENTRIES operations), which is never below their true number.
 
 
 Host commands
@@ -2667,6 +2684,14 @@ with the count, the state, the protected flag and zero generation and close epoc
 covers the words of pages 0 to 3W-1 of the configured dies. The quarantine state is read from the
 superblock table that the image loaded into scratch. Mount then loads the sequence counter.
 
+The popcount starts only when the valid tracker is idle after replay, because the tracker's
+coalescing buffer may still hold replayed bitmap words that DRAM does not have yet. The tracker
+empties its free pool and erase gate at the record of superblock 0 and writes each record as
+format does, with its count. A ``CLOSED`` record with a zero count is written ``GATED``, as a close
+would leave it. A protected record is written unprotected and then protected by a second
+operation, so its event is a protect of a ``CLOSED`` or ``GATED`` superblock, which the checkpoint
+unit queues (see `Protection`_). ``FREE`` records enter the pool in superblock order.
+
 Resume
 ------
 
@@ -2734,7 +2759,8 @@ layout registers, then sets ``FORMAT``. Format then runs these steps:
 #. Both root superblocks are erased, and each stream opens its first superblock.
 #. The checkpoint unit takes a checkpoint with the fresh flag set, whose image has no map or
    bitmap parts because those regions are zero, and commits the first root (root sequence 1,
-   S0 = 1), which names the streams' first superblocks as their positions.
+   S0 = 1), which names the streams' first superblocks as their positions. The request reaches
+   the unit once every stream has taken its first superblock.
 #. The block reports mounted when that root has programmed.
 
 Format therefore needs the checkpoint unit. A cut at any point after the first root has

@@ -559,6 +559,7 @@ package dcf_pkg;
     logic [SB_W-1:0]                 sb;
     logic signed [COUNT_DELTA_W-1:0] delta;
     sb_state_e                       state;
+    logic [COUNT_W-1:0]              count;
     logic [CLOSE_EPOCH_W-1:0]        epoch;
     logic [SB_READER_W-1:0]          reader;
   } sb_op_t;

@@ -94,6 +94,10 @@ module dcf_top
   localparam int PORT_GC = 1 + int'(DRAM_CLIENT_GC);
   localparam int PORT_ALLOC = 1 + int'(DRAM_CLIENT_ALLOC);
 
+  // map update throttle
+  localparam int THROTTLE_MARGIN = 65536;
+  localparam int THROTTLE_ALLOWANCE = 2 * MAP_CLIENTS * LINE_ENTRIES;
+
   // readers of the superblock table
   localparam int READER_REGS = 0;
   localparam int READER_HEALTH = 1;
@@ -342,6 +346,103 @@ module dcf_top
   logic                                                                   media_error_valid;
   media_error_t                                                           media_error;
 
+  // checkpoint unit
+  logic                                                                   checkpoint_start;
+  logic                                                                   checkpoint_gc_request;
+  logic                                                                   span_ok;
+  logic                                                                   clean_start;
+  logic                                                                   clean_done;
+  logic                                                                   writeback_fail;
+  logic                                                                   table_read_valid;
+  logic                                                                   table_read_ready;
+  logic             [                           SB_W-1:0]                 table_read_sb;
+  logic                                                                   table_report_valid;
+  logic                                                                   table_owner_r;
+  logic                                                                   table_outstanding_r;
+  logic                                                                   regs_read_valid;
+  logic                                                                   regs_read_ready;
+  logic             [                           SB_W-1:0]                 regs_read_sb;
+  logic                                                                   regs_report_valid;
+  logic                                                                   checkpoint_pool_valid;
+  logic                                                                   checkpoint_pool_ready;
+  logic                                                                   checkpoint_grant_valid;
+  logic                                                                   checkpoint_update_valid;
+  logic                                                                   checkpoint_update_ready;
+  sb_update_t                                                             checkpoint_update;
+  logic                                                                   gc_update_valid;
+  logic                                                                   gc_update_ready;
+  sb_update_t                                                             gc_update;
+  logic                                                                   update_hold_r;
+  logic                                                                   update_checkpoint_r;
+  logic                                                                   update_pick;
+  logic                                                                   checkpoint_barrier_valid;
+  logic                                                                   checkpoint_barrier_ready;
+  logic             [                          SEQ_W-1:0]                 checkpoint_barrier_target;
+  logic                                                                   checkpoint_barrier_done;
+  logic                                                                   s0_load;
+  logic             [                          SEQ_W-1:0]                 s0;
+  logic                                                                   format_request_r;
+  logic                                                                   format_root_r;
+  logic                                                                   format_root_ready;
+  logic                                                                   root_done;
+  logic                                                                   root_fail;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the registers show the root superblock, the root sequence and S0
+  root_cursor_t                                                           root_cursor;
+  checkpoint_info_t                                                       committed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                   checkpointing;
+  logic                                                                   checkpoint_done;
+  logic                                                                   checkpoint_fail;
+  logic                                                                   throttle_r;
+  logic             [                          SEQ_W-1:0]                 span_r;
+  logic             [                          SEQ_W-1:0]                 throttle_span;
+
+  // mount sequencer and format
+  logic                                                                   mount_start;
+  logic                                                                   mount_done;
+  logic                                                                   mount_fail;
+  fatal_cause_e                                                           mount_cause;
+  logic                                                                   summary_lost;
+  logic                                                                   cursor_load;
+  root_cursor_t                                                           mount_cursor;
+  logic                                                                   committed_load;
+  checkpoint_info_t                                                       mount_committed;
+  logic                                                                   replay_valid;
+  logic                                                                   replay_ready;
+  valid_op_t                                                              replay;
+  logic                                                                   rebuild_valid;
+  logic                                                                   rebuild_ready;
+  sb_report_t                                                             rebuild;
+  logic                                                                   mount_seq_load;
+  logic             [                          SEQ_W-1:0]                 mount_seq_start;
+  logic                                                                   format_seq_load;
+  logic             [                          SEQ_W-1:0]                 format_seq_start;
+  logic                                                                   resume_load;
+  stream_position_t [                        STREAMS-1:0]                 resume;
+  logic                                                                   mount_root_valid;
+  logic                                                                   mount_root_ready;
+  logic                                                                   format_busy;
+  logic                                                                   format_engine_done;
+  logic                                                                   format_engine_fail;
+  fatal_cause_e                                                           format_engine_cause;
+  logic                                                                   format_ar_valid;
+  dram_cmd_t                                                              format_ar;
+  logic                                                                   format_aw_valid;
+  dram_cmd_t                                                              format_aw;
+  logic                                                                   format_w_valid;
+  dram_wbeat_t                                                            format_w;
+  logic                                                                   format_r_ready;
+  logic                                                                   format_b_ready;
+  logic                                                                   mount_ar_valid;
+  dram_cmd_t                                                              mount_ar;
+  logic                                                                   mount_aw_valid;
+  dram_cmd_t                                                              mount_aw;
+  logic                                                                   mount_w_valid;
+  dram_wbeat_t                                                            mount_w;
+  logic                                                                   mount_r_ready;
+  logic                                                                   mount_b_ready;
+
   // DRAM port
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_valid;
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_ready;
@@ -367,6 +468,11 @@ module dcf_top
     status_bits.free_pool = pool_count;
     status_bits.quarantined = quarantined_r;
     status_bits.next_seq = seq_next;
+    status_bits.root_sb = root_cursor.root_sb;
+    status_bits.root_seq = root_cursor.root_seq;
+    status_bits.checkpoint_seq = committed.s0;
+    status_bits.checkpointing = checkpointing;
+    status_bits.throttled = throttle_r;
     for (int stream = 0; stream < STREAMS; stream++) begin
       status_bits.streams[stream].open = alloc_running;
       status_bits.streams[stream].sb   = stream_sb[stream];
@@ -401,15 +507,13 @@ module dcf_top
       .i_format_done           (format_done),
       .i_format_fail           (format_fail),
       .i_format_cause          (format_cause),
-      .o_mount_start           (),
-      // checkpoint unit
-      .i_checkpoint_done       (1'b0),
-      .i_checkpoint_fail       (1'b0),
-      // mount sequencer
-      .i_mount_done            (1'b0),
-      .i_mount_fail            (1'b0),
-      .i_mount_cause           (FATAL_NONE),
-      .o_checkpoint_start      (),
+      .o_mount_start           (mount_start),
+      .i_checkpoint_done       (checkpoint_done),
+      .i_checkpoint_fail       (checkpoint_fail),
+      .i_mount_done            (mount_done),
+      .i_mount_fail            (mount_fail),
+      .i_mount_cause           (mount_cause),
+      .o_checkpoint_start      (checkpoint_start),
       // stream stops
       .i_stop_valid            (1'b0),
       .i_stop_cause            (FATAL_NONE),
@@ -420,10 +524,10 @@ module dcf_top
       .i_media_error_valid     (media_error_valid),
       .i_media_error           (media_error),
       .o_command_error         (),
-      .o_sb_read_valid         (sb_read_valid[READER_REGS]),
-      .i_sb_read_ready         (sb_read_ready[READER_REGS]),
-      .o_sb_read_sb            (sb_read_sb[READER_REGS]),
-      .i_sb_report_valid       (sb_report_valid[READER_REGS]),
+      .o_sb_read_valid         (regs_read_valid),
+      .i_sb_read_ready         (regs_read_ready),
+      .o_sb_read_sb            (regs_read_sb),
+      .i_sb_report_valid       (regs_report_valid),
       .i_sb_report             (sb_report),
       .i_stat_events           (stat_events),
       .i_error_events          (error_events),
@@ -464,7 +568,6 @@ module dcf_top
     stat_events.map_misses = map_miss;
   end
 
-  // the mount sequencer reports lost summaries once it exists
   always_comb begin
     error_events = '0;
     error_events.ecc_corrected = ecc_corrected;
@@ -472,13 +575,15 @@ module dcf_top
     error_events.program_fail = port_program_fail;
     error_events.erase_fail = port_erase_fail;
     error_events.uncorrectable = port_uncorrectable;
+    error_events.summary_lost = summary_lost;
   end
 
-  // quarantined superblocks, rebuilt by mount once it exists
+  // quarantined superblocks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quarantined_r <= '0;
-    end else if (quarantine_valid) begin
+    end else if (quarantine_valid ||
+                 (rebuild_valid && rebuild_ready && rebuild.info.state == SB_QUARANTINE)) begin
       quarantined_r <= quarantined_r + 1'b1;
     end
   end
@@ -564,7 +669,7 @@ module dcf_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       // journal throttle
-      .i_throttle      (1'b0),
+      .i_throttle      (throttle_r),
       .i_req_valid     (map_req_valid),
       .o_req_ready     (map_req_ready),
       .i_req           (map_req),
@@ -599,15 +704,13 @@ module dcf_top
       .i_valid_op_ready (valid_op_ready),
       .o_valid_op       (valid_op),
       .o_seq_next       (seq_next),
-      // format, and the mount sequencer once it exists
       .i_seq_load       (seq_load),
       .i_seq_start      (seq_start),
       // the journal takes its barrier targets from seq_next, so no drain epoch
       .i_drain_flip     (1'b0),
       .o_drain_done     (),
-      // checkpoint
-      .i_clean_start    (1'b0),
-      .o_clean_done     (),
+      .i_clean_start    (clean_start),
+      .o_clean_done     (clean_done),
       .o_dram_ar_valid  (dram_ar_valid[PORT_MAP]),
       .i_dram_ar_ready  (dram_ar_ready[PORT_MAP]),
       .o_dram_ar        (dram_ar[PORT_MAP]),
@@ -625,7 +728,7 @@ module dcf_top
       .i_dram_b         (dram_b),
       .o_dram_error     (),
       .o_dram_error_info(),
-      .o_writeback_fail (),
+      .o_writeback_fail (writeback_fail),
       .o_ecc_corrected  (ecc_corrected),
       .o_ecc_double     (ecc_double),
       .o_idle           (map_idle),
@@ -645,6 +748,8 @@ module dcf_top
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_start              (alloc_start),
+      .i_resume_load        (resume_load),
+      .i_resume             (resume),
       .i_bbt_page           (config_bits.bad_block_base),
       .i_seq_next           (seq_next),
       .o_running            (alloc_running),
@@ -770,14 +875,12 @@ module dcf_top
       .i_rst_n               (i_rst_n),
       .i_journal_page        (config_bits.journal_base),
       .i_seq_next            (seq_next),
-      // format, and the mount sequencer once it exists
       .i_seq_load            (seq_load),
       .i_seq_start           (seq_start),
-      // checkpoint
-      .i_s0_load             (1'b0),
-      .i_s0                  ('0),
+      .i_s0_load             (s0_load),
+      .i_s0                  (s0),
       .i_span_mark           (config_bits.seq_span_mark),
-      .o_span_ok             (),
+      .o_span_ok             (span_ok),
       .o_durable_seq         (durable_seq),
       .i_record_valid        (map_record_valid),
       .o_record_ready        (map_record_ready),
@@ -824,11 +927,10 @@ module dcf_top
       .o_gate_ready          (gate_barrier_ready),
       .i_gate_target         (gate_barrier_target),
       .o_gate_done           (gate_barrier_done),
-      // checkpoint
-      .i_ckpt_valid          (1'b0),
-      .o_ckpt_ready          (),
-      .i_ckpt_target         ('0),
-      .o_ckpt_done           (),
+      .i_ckpt_valid          (checkpoint_barrier_valid),
+      .o_ckpt_ready          (checkpoint_barrier_ready),
+      .i_ckpt_target         (checkpoint_barrier_target),
+      .o_ckpt_done           (checkpoint_barrier_done),
       .o_failed_valid        (),
       // health manager, failed die word lines dropped until it exists
       .i_failed_ready        (1'b1),
@@ -910,9 +1012,9 @@ module dcf_top
       .i_sb_report         (sb_report),
       .i_sb_event_valid    (sb_event_valid),
       .i_sb_event          (sb_event),
-      .o_sb_update_valid   (sb_update_valid),
-      .i_sb_update_ready   (sb_update_ready),
-      .o_sb_update         (sb_update),
+      .o_sb_update_valid   (gc_update_valid),
+      .i_sb_update_ready   (gc_update_ready),
+      .o_sb_update         (gc_update),
       .o_victim_clear_valid(victim_clear_valid),
       .i_victim_clear_ready(victim_clear_ready),
       .o_victim_clear      (victim_clear),
@@ -950,8 +1052,7 @@ module dcf_top
       .o_quarantine_valid  (quarantine_valid),
       .i_quarantine_ready  (1'b1),
       .o_quarantine_sb     (),
-      // checkpoint unit
-      .o_checkpoint_request(),
+      .o_checkpoint_request(checkpoint_gc_request),
       .o_collecting        (gc_collecting),
       .o_dram_error        ()
   );
@@ -961,74 +1062,82 @@ module dcf_top
       .NUM_PLANES(NUM_PLANES),
       .NUM_SBS   (NUM_SBS)
   ) u_valid (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_bitmap_page        (config_bits.bitmap_base),
-      .i_reserve            (config_bits.reserve),
-      .i_epoch_closes       (config_bits.epoch_closes),
-      .i_valid_op_valid     (valid_op_valid),
-      .o_valid_op_ready     (valid_op_ready),
-      .i_valid_op           (valid_op),
-      .i_victim_clear_valid (victim_clear_valid),
-      .o_victim_clear_ready (victim_clear_ready),
-      .i_victim_clear       (victim_clear),
-      .i_pool_req_valid     (pool_req_valid),
-      .o_pool_req_ready     (pool_req_ready),
-      .i_pool_req_stream    (pool_req_stream),
-      .o_pool_grant_valid   (pool_grant_valid),
-      .o_pool_grant_sb      (pool_grant_sb),
-      .o_pool_count         (pool_count),
-      .i_sb_closed_valid    (sb_closed_valid),
-      .o_sb_closed_ready    (sb_closed_ready),
-      .i_sb_closed_sb       (sb_closed_sb),
-      // the GC engine is the only source until checkpoint and mount need a merge
-      .i_sb_update_valid    (sb_update_valid),
-      .o_sb_update_ready    (sb_update_ready),
-      .i_sb_update          (sb_update),
-      .i_sb_read_valid      (sb_read_valid),
-      .o_sb_read_ready      (sb_read_ready),
-      .i_sb_read_sb         (sb_read_sb),
-      .o_sb_report_valid    (sb_report_valid),
-      .o_sb_report          (sb_report),
-      .o_sb_event_valid     (sb_event_valid),
-      .o_sb_event_op        (sb_event_op),
-      .o_sb_event_previous  (sb_event_previous),
-      .o_sb_event           (sb_event),
-      .o_sb_event_epoch_end (sb_event_epoch_end),
-      .i_sb_event_room      (sb_event_room),
-      .i_format_clear       (format_clear),
-      .i_format_valid       (format_valid),
-      .o_format_ready       (format_ready),
-      .i_format_sb          (format_sb),
-      .i_format_usable      (format_usable),
-      .i_seq_next           (seq_next),
-      .i_durable_seq        (durable_seq),
-      .i_gate_timeout       (config_bits.erase_gate_timeout),
-      .o_gate_barrier_valid (gate_barrier_valid),
-      .i_gate_barrier_ready (gate_barrier_ready),
-      .o_gate_barrier_target(gate_barrier_target),
-      .i_gate_barrier_done  (gate_barrier_done),
-      .o_epoch_flip         (epoch_flip),
-      .i_epoch_drained      (epoch_drained),
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_bitmap_page           (config_bits.bitmap_base),
+      .i_reserve               (config_bits.reserve),
+      .i_epoch_closes          (config_bits.epoch_closes),
+      .i_valid_op_valid        (valid_op_valid),
+      .o_valid_op_ready        (valid_op_ready),
+      .i_valid_op              (valid_op),
+      .i_replay_valid          (replay_valid),
+      .o_replay_ready          (replay_ready),
+      .i_replay                (replay),
+      .i_rebuild_valid         (rebuild_valid),
+      .o_rebuild_ready         (rebuild_ready),
+      .i_rebuild               (rebuild),
+      .i_victim_clear_valid    (victim_clear_valid),
+      .o_victim_clear_ready    (victim_clear_ready),
+      .i_victim_clear          (victim_clear),
+      .i_pool_req_valid        (pool_req_valid),
+      .o_pool_req_ready        (pool_req_ready),
+      .i_pool_req_stream       (pool_req_stream),
+      .o_pool_grant_valid      (pool_grant_valid),
+      .o_pool_grant_sb         (pool_grant_sb),
+      .o_pool_count            (pool_count),
+      .i_checkpoint_pool_valid (checkpoint_pool_valid),
+      .o_checkpoint_pool_ready (checkpoint_pool_ready),
+      .o_checkpoint_grant_valid(checkpoint_grant_valid),
+      .i_sb_closed_valid       (sb_closed_valid),
+      .o_sb_closed_ready       (sb_closed_ready),
+      .i_sb_closed_sb          (sb_closed_sb),
+      .i_sb_update_valid       (sb_update_valid),
+      .o_sb_update_ready       (sb_update_ready),
+      .i_sb_update             (sb_update),
+      .i_sb_read_valid         (sb_read_valid),
+      .o_sb_read_ready         (sb_read_ready),
+      .i_sb_read_sb            (sb_read_sb),
+      .o_sb_report_valid       (sb_report_valid),
+      .o_sb_report             (sb_report),
+      .o_sb_event_valid        (sb_event_valid),
+      .o_sb_event_op           (sb_event_op),
+      .o_sb_event_previous     (sb_event_previous),
+      .o_sb_event              (sb_event),
+      .o_sb_event_epoch_end    (sb_event_epoch_end),
+      .i_sb_event_room         (sb_event_room),
+      .i_format_clear          (format_clear),
+      .i_format_valid          (format_valid),
+      .o_format_ready          (format_ready),
+      .i_format_sb             (format_sb),
+      .i_format_usable         (format_usable),
+      .i_seq_next              (seq_next),
+      .i_durable_seq           (durable_seq),
+      .i_gate_timeout          (config_bits.erase_gate_timeout),
+      .o_gate_barrier_valid    (gate_barrier_valid),
+      .i_gate_barrier_ready    (gate_barrier_ready),
+      .o_gate_barrier_target   (gate_barrier_target),
+      .i_gate_barrier_done     (gate_barrier_done),
+      .o_epoch_flip            (epoch_flip),
+      .i_epoch_drained         (epoch_drained),
       // no status field for the gated count
-      .o_gated_count        (),
-      .o_dram_ar_valid      (dram_ar_valid[PORT_VALID]),
-      .i_dram_ar_ready      (dram_ar_ready[PORT_VALID]),
-      .o_dram_ar            (dram_ar[PORT_VALID]),
-      .i_dram_r_valid       (dram_r_valid[PORT_VALID]),
-      .o_dram_r_ready       (dram_r_ready[PORT_VALID]),
-      .i_dram_r             (dram_r),
-      .o_dram_aw_valid      (dram_aw_valid[PORT_VALID]),
-      .i_dram_aw_ready      (dram_aw_ready[PORT_VALID]),
-      .o_dram_aw            (dram_aw[PORT_VALID]),
-      .o_dram_w_valid       (dram_w_valid[PORT_VALID]),
-      .i_dram_w_ready       (dram_w_ready[PORT_VALID]),
-      .o_dram_w             (dram_w[PORT_VALID]),
-      .i_dram_b_valid       (dram_b_valid[PORT_VALID]),
-      .o_dram_b_ready       (dram_b_ready[PORT_VALID]),
-      .i_dram_b             (dram_b),
-      .o_idle               (tracker_idle),
-      .o_dram_error         ()
+      .o_gated_count           (),
+      .o_dram_ar_valid         (dram_ar_valid[PORT_VALID]),
+      .i_dram_ar_ready         (dram_ar_ready[PORT_VALID]),
+      .o_dram_ar               (dram_ar[PORT_VALID]),
+      .i_dram_r_valid          (dram_r_valid[PORT_VALID]),
+      .o_dram_r_ready          (dram_r_ready[PORT_VALID]),
+      .i_dram_r                (dram_r),
+      .o_dram_aw_valid         (dram_aw_valid[PORT_VALID]),
+      .i_dram_aw_ready         (dram_aw_ready[PORT_VALID]),
+      .o_dram_aw               (dram_aw[PORT_VALID]),
+      .o_dram_w_valid          (dram_w_valid[PORT_VALID]),
+      .i_dram_w_ready          (dram_w_ready[PORT_VALID]),
+      .o_dram_w                (dram_w[PORT_VALID]),
+      .i_dram_b_valid          (dram_b_valid[PORT_VALID]),
+      .o_dram_b_ready          (dram_b_ready[PORT_VALID]),
+      .i_dram_b                (dram_b),
+      .o_idle                  (tracker_idle),
+      .o_dram_error            ()
   );
 
   dcf_format #(
@@ -1046,10 +1155,10 @@ module dcf_top
       .i_bitmap_page     (config_bits.bitmap_base),
       .i_read_count_page (config_bits.read_count_base),
       .i_bad_block_page  (config_bits.bad_block_base),
-      .o_busy            (),
-      .o_done            (format_done),
-      .o_fail            (format_fail),
-      .o_fail_cause      (format_cause),
+      .o_busy            (format_busy),
+      .o_done            (format_engine_done),
+      .o_fail            (format_engine_fail),
+      .o_fail_cause      (format_engine_cause),
       .i_tracker_idle    (tracker_idle),
       .o_tracker_clear   (format_clear),
       .o_tracker_valid   (format_valid),
@@ -1057,25 +1166,281 @@ module dcf_top
       .o_tracker_sb      (format_sb),
       .o_tracker_usable  (format_usable),
       .o_alloc_start     (alloc_start),
-      .o_seq_load        (seq_load),
-      .o_seq_start       (seq_start),
-      .o_dram_ar_valid   (dram_ar_valid[PORT_MOUNT]),
+      .o_seq_load        (format_seq_load),
+      .o_seq_start       (format_seq_start),
+      .o_dram_ar_valid   (format_ar_valid),
       .i_dram_ar_ready   (dram_ar_ready[PORT_MOUNT]),
-      .o_dram_ar         (dram_ar[PORT_MOUNT]),
-      .i_dram_r_valid    (dram_r_valid[PORT_MOUNT]),
-      .o_dram_r_ready    (dram_r_ready[PORT_MOUNT]),
+      .o_dram_ar         (format_ar),
+      .i_dram_r_valid    (dram_r_valid[PORT_MOUNT] && format_busy),
+      .o_dram_r_ready    (format_r_ready),
       .i_dram_r          (dram_r),
-      .o_dram_aw_valid   (dram_aw_valid[PORT_MOUNT]),
+      .o_dram_aw_valid   (format_aw_valid),
       .i_dram_aw_ready   (dram_aw_ready[PORT_MOUNT]),
-      .o_dram_aw         (dram_aw[PORT_MOUNT]),
-      .o_dram_w_valid    (dram_w_valid[PORT_MOUNT]),
+      .o_dram_aw         (format_aw),
+      .o_dram_w_valid    (format_w_valid),
       .i_dram_w_ready    (dram_w_ready[PORT_MOUNT]),
-      .o_dram_w          (dram_w[PORT_MOUNT]),
-      .i_dram_b_valid    (dram_b_valid[PORT_MOUNT]),
-      .o_dram_b_ready    (dram_b_ready[PORT_MOUNT]),
+      .o_dram_w          (format_w),
+      .i_dram_b_valid    (dram_b_valid[PORT_MOUNT] && format_busy),
+      .o_dram_b_ready    (format_b_ready),
       .i_dram_b          (dram_b),
       .o_dram_error_valid(),
       .o_dram_error      ()
+  );
+
+  // mount and format share DRAM client 4 and never run at the same time
+  assign seq_load = format_seq_load || mount_seq_load;
+  assign seq_start = format_seq_load ? format_seq_start : mount_seq_start;
+  assign dram_ar_valid[PORT_MOUNT] = format_busy ? format_ar_valid : mount_ar_valid;
+  assign dram_ar[PORT_MOUNT] = format_busy ? format_ar : mount_ar;
+  assign dram_aw_valid[PORT_MOUNT] = format_busy ? format_aw_valid : mount_aw_valid;
+  assign dram_aw[PORT_MOUNT] = format_busy ? format_aw : mount_aw;
+  assign dram_w_valid[PORT_MOUNT] = format_busy ? format_w_valid : mount_w_valid;
+  assign dram_w[PORT_MOUNT] = format_busy ? format_w : mount_w;
+  assign dram_r_ready[PORT_MOUNT] = format_busy ? format_r_ready : mount_r_ready;
+  assign dram_b_ready[PORT_MOUNT] = format_busy ? format_b_ready : mount_b_ready;
+
+  // Format ends with the checkpoint unit's first root, asked for once every stream has opened
+  // its first superblock so that the root names them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      format_request_r <= 1'b0;
+      format_root_r <= 1'b0;
+    end else begin
+      if (format_engine_done) begin
+        format_request_r <= 1'b1;
+        format_root_r <= 1'b1;
+      end else if (format_request_r && alloc_running && format_root_ready) begin
+        format_request_r <= 1'b0;
+      end
+      if (format_root_r && !format_request_r && (root_done || root_fail)) begin
+        format_root_r <= 1'b0;
+      end
+    end
+  end
+
+  assign format_done  = format_root_r && !format_request_r && root_done;
+  assign format_fail  = format_engine_fail || (format_root_r && !format_request_r && root_fail);
+  assign format_cause = format_engine_fail ? format_engine_cause : FATAL_ROOT_WRITE;
+
+  // The register reader is shared with the checkpoint unit's table reads and changes hands only
+  // while no report is outstanding.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_owner_r <= 1'b0;
+      table_outstanding_r <= 1'b0;
+    end else begin
+      if (sb_read_valid[READER_REGS] && sb_read_ready[READER_REGS]) begin
+        table_outstanding_r <= 1'b1;
+      end else if (sb_report_valid[READER_REGS]) begin
+        table_outstanding_r <= 1'b0;
+      end
+      if (!table_outstanding_r && !(sb_read_valid[READER_REGS] && sb_read_ready[READER_REGS])) begin
+        if (table_read_valid) begin
+          table_owner_r <= 1'b1;
+        end else if (regs_read_valid) begin
+          table_owner_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign sb_read_valid[READER_REGS] = !table_outstanding_r &&
+      (table_owner_r ? table_read_valid : regs_read_valid);
+  assign sb_read_sb[READER_REGS] = table_owner_r ? table_read_sb : regs_read_sb;
+  assign table_read_ready = table_owner_r && !table_outstanding_r && sb_read_ready[READER_REGS];
+  assign regs_read_ready = !table_owner_r && !table_outstanding_r && sb_read_ready[READER_REGS];
+  assign table_report_valid = table_owner_r && sb_report_valid[READER_REGS];
+  assign regs_report_valid = !table_owner_r && sb_report_valid[READER_REGS];
+
+  // state updates of the GC engine and the checkpoint unit, one whole update at a time
+  assign update_pick = update_hold_r ? update_checkpoint_r :
+      (checkpoint_update_valid && (!gc_update_valid || !update_checkpoint_r));
+  assign sb_update_valid = update_pick ? checkpoint_update_valid : gc_update_valid;
+  assign sb_update = update_pick ? checkpoint_update : gc_update;
+  assign checkpoint_update_ready = update_pick && sb_update_ready;
+  assign gc_update_ready = !update_pick && sb_update_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      update_hold_r <= 1'b0;
+      update_checkpoint_r <= 1'b0;
+    end else begin
+      update_hold_r <= sb_update_valid && !sb_update_ready;
+      if (sb_update_valid) begin
+        update_checkpoint_r <= update_pick;
+      end
+    end
+  end
+
+  // Map changes are held at admission before the span from the last committed S0 could pass the
+  // sort area. The allowance covers the operations that can be granted ahead of their commit, two
+  // requests of each client of at most one map line each.
+  assign throttle_span = SEQ_W'({config_bits.sort_size, 8'h00}) - SEQ_W'(unsigned'(THROTTLE_MARGIN));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_r <= '0;
+      throttle_r <= 1'b0;
+    end else begin
+      span_r <= seq_next - committed.s0 + SEQ_W'(unsigned'(THROTTLE_ALLOWANCE));
+      throttle_r <= mounted && span_r >= throttle_span;
+    end
+  end
+
+  dcf_checkpoint #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_checkpoint (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_map_page          (config_bits.map_base),
+      .i_bitmap_page       (config_bits.bitmap_base),
+      .i_bad_block_page    (config_bits.bad_block_base),
+      .i_read_count_page   (config_bits.read_count_base),
+      .i_scratch_page      (config_bits.scratch_base),
+      .i_checkpoint_opens  (config_bits.checkpoint_opens),
+      .i_enable            (mounted),
+      .i_request           (checkpoint_start),
+      .i_gc_request        (checkpoint_gc_request),
+      .i_stream_open       (pool_grant_valid),
+      .i_span_ok           (span_ok),
+      .i_seq_next          (seq_next),
+      .i_stream_sb         (stream_sb),
+      .i_dwl_open_valid    (dwl_open_valid && dwl_open_ready),
+      .i_dwl_open          (dwl_open),
+      .i_dwl_done_valid    (journal_done_valid && journal_done_ready),
+      .i_dwl_done          (journal_done),
+      .o_clean_start       (clean_start),
+      .i_clean_done        (clean_done),
+      .i_writeback_fail    (writeback_fail),
+      .i_tracker_idle      (tracker_idle),
+      .o_table_read_valid  (table_read_valid),
+      .i_table_read_ready  (table_read_ready),
+      .o_table_read_sb     (table_read_sb),
+      .i_table_report_valid(table_report_valid),
+      .i_table_report      (sb_report),
+      .o_pool_req_valid    (checkpoint_pool_valid),
+      .i_pool_req_ready    (checkpoint_pool_ready),
+      .i_pool_grant_valid  (checkpoint_grant_valid),
+      .i_pool_grant_sb     (pool_grant_sb),
+      .o_sb_update_valid   (checkpoint_update_valid),
+      .i_sb_update_ready   (checkpoint_update_ready),
+      .o_sb_update         (checkpoint_update),
+      .i_sb_event_valid    (sb_event_valid),
+      .i_sb_event_op       (sb_event_op),
+      .i_sb_event_previous (sb_event_previous),
+      .i_sb_event          (sb_event),
+      .o_barrier_valid     (checkpoint_barrier_valid),
+      .i_barrier_ready     (checkpoint_barrier_ready),
+      .o_barrier_target    (checkpoint_barrier_target),
+      .i_barrier_done      (checkpoint_barrier_done),
+      .o_s0_load           (s0_load),
+      .o_s0                (s0),
+      .i_cursor_load       (cursor_load),
+      .i_cursor            (mount_cursor),
+      .i_committed_load    (committed_load),
+      .i_committed         (mount_committed),
+      .i_mount_root_valid  (mount_root_valid),
+      .o_mount_root_ready  (mount_root_ready),
+      .i_format_valid      (format_request_r && alloc_running),
+      .o_format_ready      (format_root_ready),
+      .o_root_done         (root_done),
+      .o_root_fail         (root_fail),
+      .o_cursor            (root_cursor),
+      .o_committed         (committed),
+      .o_checkpointing     (checkpointing),
+      .o_done              (checkpoint_done),
+      .o_fail              (checkpoint_fail),
+      .i_dies_ready        (i_die_ready),
+      .i_dies_open         (die_open),
+      .o_die_valid         (die_cmd_valid[DIE_UNIT_CKPT]),
+      .i_die_ready         (die_cmd_ready[DIE_UNIT_CKPT]),
+      .o_die               (die_cmd[DIE_UNIT_CKPT]),
+      .i_status_valid      (die_status_valid[DIE_UNIT_CKPT]),
+      .o_status_ready      (die_status_ready[DIE_UNIT_CKPT]),
+      .i_status            (die_status),
+      .o_dram_ar_valid     (dram_ar_valid[PORT_CKPT]),
+      .i_dram_ar_ready     (dram_ar_ready[PORT_CKPT]),
+      .o_dram_ar           (dram_ar[PORT_CKPT]),
+      .i_dram_r_valid      (dram_r_valid[PORT_CKPT]),
+      .o_dram_r_ready      (dram_r_ready[PORT_CKPT]),
+      .i_dram_r            (dram_r),
+      .o_dram_aw_valid     (dram_aw_valid[PORT_CKPT]),
+      .i_dram_aw_ready     (dram_aw_ready[PORT_CKPT]),
+      .o_dram_aw           (dram_aw[PORT_CKPT]),
+      .o_dram_w_valid      (dram_w_valid[PORT_CKPT]),
+      .i_dram_w_ready      (dram_w_ready[PORT_CKPT]),
+      .o_dram_w            (dram_w[PORT_CKPT]),
+      .i_dram_b_valid      (dram_b_valid[PORT_CKPT]),
+      .o_dram_b_ready      (dram_b_ready[PORT_CKPT]),
+      .i_dram_b            (dram_b)
+  );
+
+  dcf_mount #(
+      .NUM_DIES  (NUM_DIES),
+      .NUM_PLANES(NUM_PLANES),
+      .NUM_SBS   (NUM_SBS),
+      .NUM_WLS   (NUM_WLS),
+      .NUM_LBAS  (NUM_LBAS)
+  ) u_mount (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (mount_start),
+      .i_config          (config_bits),
+      .o_busy            (),
+      .o_mounted         (),
+      .o_done            (mount_done),
+      .o_fail            (mount_fail),
+      .o_fail_cause      (mount_cause),
+      .o_summary_lost    (summary_lost),
+      .o_die_valid       (die_cmd_valid[DIE_UNIT_MOUNT]),
+      .i_die_ready       (die_cmd_ready[DIE_UNIT_MOUNT]),
+      .o_die             (die_cmd[DIE_UNIT_MOUNT]),
+      .i_die_ready_bits  (i_die_ready),
+      .i_die_open        (die_open),
+      .i_status_valid    (die_status_valid[DIE_UNIT_MOUNT]),
+      .o_status_ready    (die_status_ready[DIE_UNIT_MOUNT]),
+      .i_status          (die_status),
+      .o_dram_ar_valid   (mount_ar_valid),
+      .i_dram_ar_ready   (dram_ar_ready[PORT_MOUNT] && !format_busy),
+      .o_dram_ar         (mount_ar),
+      .i_dram_r_valid    (dram_r_valid[PORT_MOUNT] && !format_busy),
+      .o_dram_r_ready    (mount_r_ready),
+      .i_dram_r          (dram_r),
+      .o_dram_aw_valid   (mount_aw_valid),
+      .i_dram_aw_ready   (dram_aw_ready[PORT_MOUNT] && !format_busy),
+      .o_dram_aw         (mount_aw),
+      .o_dram_w_valid    (mount_w_valid),
+      .i_dram_w_ready    (dram_w_ready[PORT_MOUNT] && !format_busy),
+      .o_dram_w          (mount_w),
+      .i_dram_b_valid    (dram_b_valid[PORT_MOUNT] && !format_busy),
+      .o_dram_b_ready    (mount_b_ready),
+      .i_dram_b          (dram_b),
+      // the DRAM port reports every error response
+      .o_dram_error_valid(),
+      .o_dram_error      (),
+      .o_cursor_load     (cursor_load),
+      .o_cursor          (mount_cursor),
+      .o_committed_load  (committed_load),
+      .o_committed       (mount_committed),
+      .o_replay_valid    (replay_valid),
+      .i_replay_ready    (replay_ready),
+      .o_replay          (replay),
+      .i_tracker_idle    (tracker_idle),
+      .o_seq_load        (mount_seq_load),
+      .o_seq_start       (mount_seq_start),
+      .o_resume_load     (resume_load),
+      .o_resume          (resume),
+      .o_mount_root_valid(mount_root_valid),
+      .i_mount_root_ready(mount_root_ready),
+      .i_root_done       (root_done && !format_root_r),
+      .i_root_fail       (root_fail && !format_root_r),
+      .o_rebuild_valid   (rebuild_valid),
+      .i_rebuild_ready   (rebuild_ready),
+      .o_rebuild         (rebuild)
   );
 
   dcf_health #(
@@ -1164,16 +1529,6 @@ module dcf_top
   assign die_cmd[DIE_UNIT_JOURNAL] = '0;
   assign die_status_ready[DIE_UNIT_JOURNAL] = 1'b1;
 
-  // checkpoint die client
-  assign die_cmd_valid[DIE_UNIT_CKPT] = 1'b0;
-  assign die_cmd[DIE_UNIT_CKPT] = '0;
-  assign die_status_ready[DIE_UNIT_CKPT] = 1'b1;
-
-  // mount sequencer die client
-  assign die_cmd_valid[DIE_UNIT_MOUNT] = 1'b0;
-  assign die_cmd[DIE_UNIT_MOUNT] = '0;
-  assign die_status_ready[DIE_UNIT_MOUNT] = 1'b1;
-
   dcf_die_port #(
       .NUM_DIES(NUM_DIES)
   ) u_die_port (
@@ -1216,16 +1571,6 @@ module dcf_top
       .o_erase_fail      (port_erase_fail),
       .o_uncorrectable   (port_uncorrectable)
   );
-
-  // checkpoint DRAM client
-  assign dram_ar_valid[PORT_CKPT] = 1'b0;
-  assign dram_ar[PORT_CKPT] = '0;
-  assign dram_aw_valid[PORT_CKPT] = 1'b0;
-  assign dram_aw[PORT_CKPT] = '0;
-  assign dram_w_valid[PORT_CKPT] = 1'b0;
-  assign dram_w[PORT_CKPT] = '0;
-  assign dram_r_ready[PORT_CKPT] = 1'b1;
-  assign dram_b_ready[PORT_CKPT] = 1'b1;
 
   // GC engine DRAM port reads only
   assign dram_aw_valid[PORT_GC] = 1'b0;

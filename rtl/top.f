@@ -38,7 +38,6 @@ rtl/port/dcf_die_port.sv
 rtl/regs/dcf_regs_counters.sv
 rtl/regs/dcf_regs_irq.sv
 rtl/regs/dcf_apb_regs.sv
-rtl/mount/dcf_format.sv
 rtl/map/dcf_map_pkg.sv
 rtl/map/dcf_map_arbiter.sv
 rtl/map/dcf_map_oplist.sv
@@ -61,4 +60,17 @@ rtl/journal/dcf_journal_header.sv
 rtl/journal/dcf_journal_barrier.sv
 rtl/journal/dcf_journal_noslot.sv
 rtl/journal/dcf_journal.sv
+rtl/journal/dcf_checkpoint_die.sv
+rtl/journal/dcf_checkpoint_dram.sv
+rtl/journal/dcf_checkpoint.sv
+rtl/mount/dcf_mount_pkg.sv
+rtl/mount/dcf_format.sv
+rtl/mount/dcf_mount_root.sv
+rtl/mount/dcf_mount_load.sv
+rtl/mount/dcf_mount_clear.sv
+rtl/mount/dcf_mount_scan.sv
+rtl/mount/dcf_mount_replay.sv
+rtl/mount/dcf_mount_rebuild.sv
+rtl/mount/dcf_mount_resume.sv
+rtl/mount/dcf_mount.sv
 rtl/dcf_top.sv

@@ -9,10 +9,14 @@ module dcf_sb_opener
     input  logic                                          i_rst_n,
     input  logic        [DRAM_PAGE_W-1:0]                 i_bbt_page,
     input  logic                                          i_start,
+    input  logic                                          i_resume_valid,
+    input  logic        [       SB_W-1:0]                 i_resume_sb,
+    input  logic        [       WL_W-1:0]                 i_resume_wl,
     input  logic                                          i_take,
     output logic                                          o_held_valid,
     output logic        [       SB_W-1:0]                 o_held_sb,
     output logic        [   NUM_DIES-1:0][MAX_PLANES-1:0] o_held_mask,
+    output logic        [       WL_W-1:0]                 o_held_wl,
     output logic                                          o_pool_valid,
     input  logic                                          i_pool_taken,
     input  logic                                          i_grant_valid,
@@ -65,6 +69,8 @@ module dcf_sb_opener
   logic        [   BBT_BITS-1:0]                 bbt_bits;
   logic                                          error_r;
   logic                                          retried_r;
+  logic                                          resume_r;
+  logic        [       WL_W-1:0]                 resume_wl_r;
   logic        [   NUM_DIES-1:0]                 pending_r;
   logic        [   NUM_DIES-1:0]                 pending_nxt;
   logic        [   NUM_DIES-1:0]                 choice;
@@ -133,7 +139,7 @@ module dcf_sb_opener
 
   always_comb begin
     pending_nxt = pending_r;
-    if (read_end && !read_error) begin
+    if (read_end && !read_error && !resume_r) begin
       for (int die = 0; die < NUM_DIES; die++) begin
         pending_nxt[die] = mask_nxt[die] != '0;
       end
@@ -165,7 +171,9 @@ module dcf_sb_opener
     state_nxt = state_r;
     case (state_r)
       OPEN_IDLE: begin
-        if (i_start) begin
+        if (i_resume_valid) begin
+          state_nxt = OPEN_ADDR;
+        end else if (i_start) begin
           state_nxt = OPEN_POOL;
         end
       end
@@ -189,7 +197,8 @@ module dcf_sb_opener
           if (read_error) begin
             state_nxt = retried_r ? OPEN_STOP : OPEN_ADDR;
           end else begin
-            state_nxt = OPEN_ERASE;
+            // a resumed superblock already holds data and is not erased
+            state_nxt = resume_r ? OPEN_HELD : OPEN_ERASE;
           end
         end
       end
@@ -222,6 +231,7 @@ module dcf_sb_opener
     if (!i_rst_n) begin
       state_r <= OPEN_IDLE;
       retried_r <= 1'b0;
+      resume_r <= 1'b0;
       pending_r <= '0;
       offer_valid_r <= 1'b0;
       issued_r <= '0;
@@ -229,7 +239,13 @@ module dcf_sb_opener
     end else begin
       state_r <= state_nxt;
 
-      if (state_r == OPEN_GRANT) begin
+      if (state_r == OPEN_IDLE && i_resume_valid) begin
+        resume_r <= 1'b1;
+      end else if (i_take) begin
+        resume_r <= 1'b0;
+      end
+
+      if (state_r == OPEN_GRANT || state_r == OPEN_IDLE) begin
         retried_r <= 1'b0;
       end else if (read_end && read_error) begin
         retried_r <= 1'b1;
@@ -251,6 +267,9 @@ module dcf_sb_opener
   always_ff @(posedge i_clk) begin
     if (state_r == OPEN_GRANT && i_grant_valid) begin
       sb_r <= i_grant_sb;
+    end else if (state_r == OPEN_IDLE && i_resume_valid) begin
+      sb_r <= i_resume_sb;
+      resume_wl_r <= i_resume_wl;
     end
     mask_r <= mask_nxt;
     die_r  <= die_pick;
@@ -260,6 +279,7 @@ module dcf_sb_opener
   assign o_held_valid = state_r == OPEN_HELD;
   assign o_held_sb = sb_r;
   assign o_held_mask = mask_r;
+  assign o_held_wl = resume_r ? resume_wl_r : '0;
 
   // reports
   assign o_erase_fail_valid = status_fail;

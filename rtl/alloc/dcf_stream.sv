@@ -12,6 +12,7 @@ module dcf_stream
     input  logic                                              i_held_valid,
     input  logic            [       SB_W-1:0]                 i_held_sb,
     input  logic            [   NUM_DIES-1:0][MAX_PLANES-1:0] i_held_mask,
+    input  logic            [       WL_W-1:0]                 i_held_wl,
     output logic                                              o_take,
     output logic                                              o_running,
     output logic            [       SB_W-1:0]                 o_current_sb,
@@ -438,7 +439,7 @@ module dcf_stream
       sb_r[!current_index_r] <= i_held_sb;
       mask_r <= i_held_mask;
       cursor_die_r <= DIE_W'(held_first_die);
-      cursor_wl_r <= '0;
+      cursor_wl_r <= i_held_wl;
     end else begin
       if (advance) begin
         if (next_die != NO_DIE) begin

@@ -9,6 +9,8 @@ module dcf_write_alloc
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
     input  logic                                                i_start,
+    input  logic                                                i_resume_load,
+    input  stream_position_t [     STREAMS-1:0]                 i_resume,
     input  logic             [ DRAM_PAGE_W-1:0]                 i_bbt_page,
     input  logic             [       SEQ_W-1:0]                 i_seq_next,
     output logic                                                o_running,
@@ -136,6 +138,7 @@ module dcf_write_alloc
   logic            [        STREAMS-1:0]                                  held_valid;
   logic            [        STREAMS-1:0][       SB_W-1:0]                 held_sb;
   logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] held_mask;
+  logic            [        STREAMS-1:0][       WL_W-1:0]                 held_wl;
   logic            [        STREAMS-1:0]                                  take;
   logic            [        STREAMS-1:0]                                  running;
   logic            [        STREAMS-1:0]                                  assign_valid;
@@ -365,11 +368,16 @@ module dcf_write_alloc
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_bbt_page        (i_bbt_page),
-        .i_start           (i_start),
+        // a stream that cannot resume in place starts as at format
+        .i_start           (i_start || (i_resume_load && !i_resume[stream].open)),
+        .i_resume_valid    (i_resume_load && i_resume[stream].open),
+        .i_resume_sb       (i_resume[stream].sb),
+        .i_resume_wl       (i_resume[stream].wl),
         .i_take            (take[stream]),
         .o_held_valid      (held_valid[stream]),
         .o_held_sb         (held_sb[stream]),
         .o_held_mask       (held_mask[stream]),
+        .o_held_wl         (held_wl[stream]),
         .o_pool_valid      (pool_valid[stream]),
         .i_pool_taken      (pool_taken[stream]),
         .i_grant_valid     (grant_valid[stream]),
@@ -403,6 +411,7 @@ module dcf_write_alloc
         .i_held_valid(held_valid[stream]),
         .i_held_sb(held_sb[stream]),
         .i_held_mask(held_mask[stream]),
+        .i_held_wl(held_wl[stream]),
         .o_take(take[stream]),
         .o_running(running[stream]),
         .o_current_sb(o_stream_sb[stream]),

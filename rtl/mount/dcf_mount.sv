@@ -53,6 +53,7 @@ module dcf_mount
     output logic                            o_replay_valid,
     input  logic                            i_replay_ready,
     output valid_op_t                       o_replay,
+    input  logic                            i_tracker_idle,
     output logic                            o_seq_load,
     output logic             [   SEQ_W-1:0] o_seq_start,
     output logic                            o_resume_load,
@@ -130,6 +131,8 @@ module dcf_mount
 
   // replay
   logic                                                  replay_done;
+  logic                                                  replayed_r;
+  logic                                                  rebuild_start;
   logic                                                  replay_fail;
   logic                                                  replay_ar_valid;
   dram_cmd_t                                             replay_ar;
@@ -450,7 +453,7 @@ module dcf_mount
   ) u_rebuild (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_start         (state_r == MOUNT_REPLAY && replay_done),
+      .i_start         (rebuild_start),
       .i_bitmap_page   (i_config.bitmap_base),
       .i_table_page    (i_config.scratch_base),
       .i_sbs_used      (committed_r.sbs_used),
@@ -471,6 +474,18 @@ module dcf_mount
   );
 
   assign o_rebuild_valid = rebuild_valid && i_rst_n;
+
+  // The popcount reads the bitmap from DRAM, so it waits until the tracker has written back every
+  // replay operation.
+  assign rebuild_start   = state_r == MOUNT_REPLAY && (replay_done || replayed_r) && i_tracker_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != MOUNT_REPLAY) begin
+      replayed_r <= 1'b0;
+    end else if (replay_done) begin
+      replayed_r <= 1'b1;
+    end
+  end
 
   dcf_mount_resume #(
       .NUM_DIES  (NUM_DIES),
@@ -692,7 +707,7 @@ module dcf_mount
         end
 
         MOUNT_REPLAY: begin
-          if (replay_done) begin
+          if (rebuild_start) begin
             state_r <= MOUNT_REBUILD;
           end else if (replay_fail) begin
             state_r <= MOUNT_FAIL;

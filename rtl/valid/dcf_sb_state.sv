@@ -131,15 +131,16 @@ module dcf_sb_state
       SB_OP_UNPROTECT: begin
         updated.is_protected = 1'b0;
       end
-      // An open does not protect yet. Protection ends only when a checkpoint commits, and
-      // until the checkpoint unit is built it would keep every superblock from GC.
+      // a checkpoint superblock opens unprotected
       SB_OP_OPEN: begin
-        updated.state = SB_OPEN;
+        updated.state = lookup_op_r.state;
+        updated.is_protected = lookup_op_r.state == SB_OPEN;
         updated.generation = current.generation + 1'b1;
       end
       SB_OP_FORMAT: begin
         updated = '0;
         updated.state = lookup_op_r.state;
+        updated.count = lookup_op_r.count;
       end
     endcase
   end
@@ -196,6 +197,9 @@ module dcf_sb_state
   ) |-> (lookup_op_r.delta < 0) ? current.count >= unsigned'(COUNT_W'(-lookup_op_r.delta)) :
       updated.count >= current.count)
   else $error("valid count of superblock %0d would wrap", lookup_op_r.sb);
+
+  assert property (i_op_valid && i_op.kind == SB_OP_OPEN |-> i_op.state inside {SB_OPEN, SB_CHECKPOINT})
+  else $error("open into a state other than OPEN or CHECKPOINT");
 
   assert property (i_op_valid && i_op_leave |-> i_op.kind == SB_OP_STATE && i_op.state == SB_FREE)
   else $error("gate leave that is not a state change to FREE");

@@ -14,6 +14,12 @@ module dcf_valid_tracker
     input  logic                                    i_valid_op_valid,
     output logic                                    o_valid_op_ready,
     input  valid_op_t                               i_valid_op,
+    input  logic                                    i_replay_valid,
+    output logic                                    o_replay_ready,
+    input  valid_op_t                               i_replay,
+    input  logic                                    i_rebuild_valid,
+    output logic                                    o_rebuild_ready,
+    input  sb_report_t                              i_rebuild,
     input  logic                                    i_victim_clear_valid,
     output logic                                    o_victim_clear_ready,
     input  ppa_t                                    i_victim_clear,
@@ -23,6 +29,9 @@ module dcf_valid_tracker
     output logic                                    o_pool_grant_valid,
     output logic        [       SB_W-1:0]           o_pool_grant_sb,
     output logic        [         SB_W:0]           o_pool_count,
+    input  logic                                    i_checkpoint_pool_valid,
+    output logic                                    o_checkpoint_pool_ready,
+    output logic                                    o_checkpoint_grant_valid,
     input  logic                                    i_sb_closed_valid,
     output logic                                    o_sb_closed_ready,
     input  logic        [       SB_W-1:0]           i_sb_closed_sb,
@@ -77,17 +86,21 @@ module dcf_valid_tracker
   localparam logic [SB_W-1:0] FIRST_DATA_SB = SB_W'(ROOT_SBS);
 
   typedef enum logic [2:0] {
-    SOURCE_COUNT  = 3'd0,
-    SOURCE_CLOSED = 3'd1,
-    SOURCE_UPDATE = 3'd2,
-    SOURCE_READ   = 3'd3,
-    SOURCE_FORMAT = 3'd4,
-    SOURCE_GATE   = 3'd5
+    SOURCE_COUNT   = 3'd0,
+    SOURCE_CLOSED  = 3'd1,
+    SOURCE_UPDATE  = 3'd2,
+    SOURCE_READ    = 3'd3,
+    SOURCE_FORMAT  = 3'd4,
+    SOURCE_GATE    = 3'd5,
+    SOURCE_REBUILD = 3'd6
   } sb_source_e;
 
-  localparam int SOURCES = 6;
+  localparam int SOURCES = 7;
 
   // map operation in progress
+  logic                              op_valid;
+  logic                              op_ready;
+  valid_op_t                         op;
   logic                              clear_pending_r;
   logic                              set_pending_r;
   ppa_t                              clear_ppa_r;
@@ -110,8 +123,14 @@ module dcf_valid_tracker
   logic signed [  COUNT_DELTA_W-1:0] count_delta;
   logic                              buffer_idle;
 
-  // format
+  // format and rebuild
   sb_state_e                         format_state;
+  sb_state_e                         rebuild_state;
+  logic                              rebuild_written_r;
+  logic                              rebuild_issue;
+  logic                              table_clear;
+  logic                              counting_r;
+  logic                              count_drop;
 
   // free pool
   logic                              pool_push;
@@ -119,6 +138,11 @@ module dcf_valid_tracker
   logic                              pool_grant_valid;
   logic        [           SB_W-1:0] pool_grant_sb;
   logic                              pool_hold;
+  logic                              pool_req_valid;
+  logic                              pool_req_ready;
+  stream_e                           pool_req_stream;
+  logic                              checkpoint_pick;
+  logic                              checkpoint_grant_r;
 
   // erase gate
   logic                              leave_valid;
@@ -153,18 +177,25 @@ module dcf_valid_tracker
   sb_report_t                        result;
   logic                              result_leave;
 
+  // Replay operations come from mount before the block is mounted and map operations only after,
+  // so both share one input.
+  assign op_valid = i_valid_op_valid || i_replay_valid;
+  assign op = i_replay_valid ? i_replay : i_valid_op;
+  assign o_replay_ready = op_ready;
+  assign o_valid_op_ready = op_ready && !i_replay_valid;
+
   // map operation split into a clear and a set
   assign map_bit_valid = clear_pending_r || set_pending_r;
-  assign o_valid_op_ready = i_rst_n &&
+  assign op_ready = i_rst_n &&
       (!map_bit_valid || (map_bit_issue && !(clear_pending_r && set_pending_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_pending_r <= 1'b0;
       set_pending_r   <= 1'b0;
-    end else if (i_valid_op_valid && o_valid_op_ready) begin
-      clear_pending_r <= i_valid_op.clear;
-      set_pending_r   <= i_valid_op.set;
+    end else if (op_valid && op_ready) begin
+      clear_pending_r <= op.clear;
+      set_pending_r   <= op.set;
     end else if (map_bit_issue) begin
       if (clear_pending_r) begin
         clear_pending_r <= 1'b0;
@@ -175,9 +206,9 @@ module dcf_valid_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid_op_valid && o_valid_op_ready) begin
-      clear_ppa_r <= i_valid_op.clear_ppa;
-      set_ppa_r   <= i_valid_op.set_ppa;
+    if (op_valid && op_ready) begin
+      clear_ppa_r <= op.clear_ppa;
+      set_ppa_r   <= op.set_ppa;
     end
   end
 
@@ -265,6 +296,45 @@ module dcf_valid_tracker
     end
   end
 
+  // A rebuilt superblock that is closed and empty goes to the gate, as a close would send it.
+  always_comb begin
+    rebuild_state = i_rebuild.info.state;
+    if (rebuild_state == SB_CLOSED && i_rebuild.info.count == '0) begin
+      rebuild_state = SB_GATED;
+    end
+  end
+
+  // A protected record is written unprotected and then protected by a second operation, so the
+  // checkpoint unit sees the protect of a scanned superblock as it would any other.
+  assign rebuild_issue   = source_issue && source_grant[SOURCE_REBUILD];
+  assign o_rebuild_ready = rebuild_issue && (rebuild_written_r || !i_rebuild.info.is_protected);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebuild_written_r <= 1'b0;
+    end else if (rebuild_issue) begin
+      rebuild_written_r <= !rebuild_written_r && i_rebuild.info.is_protected;
+    end
+  end
+
+  // the rebuild of superblock 0 starts a new table, as format does
+  assign table_clear = i_format_clear ||
+      (rebuild_issue && !rebuild_written_r && i_rebuild.sb == '0);
+
+  // Count changes of replay operations are dropped, because mount rebuilds the counts from the
+  // bitmap once replay has ended.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counting_r <= 1'b0;
+    end else if (i_replay_valid && o_replay_ready) begin
+      counting_r <= 1'b0;
+    end else if (i_format_clear || rebuild_issue) begin
+      counting_r <= 1'b1;
+    end
+  end
+
+  assign count_drop = count_valid && !counting_r;
+
   // Superblocks enter the pool from the record results, so only a record that was written FREE
   // is pushed. The only state change to FREE is a leave from the gate.
   assign leave_freed = result_leave && result_previous.state == SB_GATED &&
@@ -279,20 +349,38 @@ module dcf_valid_tracker
   ) u_pool (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_clear      (i_format_clear),
+      .i_clear      (table_clear),
       .i_push_valid (pool_push),
       .i_push_sb    (pool_push_sb),
       .i_reserve    (i_reserve),
       .i_hold       (pool_hold),
-      .i_req_valid  (i_pool_req_valid),
-      .o_req_ready  (o_pool_req_ready),
-      .i_req_stream (i_pool_req_stream),
+      .i_req_valid  (pool_req_valid),
+      .o_req_ready  (pool_req_ready),
+      .i_req_stream (pool_req_stream),
       .o_grant_valid(pool_grant_valid),
       .o_grant_sb   (pool_grant_sb),
       .o_count      (o_pool_count)
   );
 
-  assign o_pool_grant_valid = pool_grant_valid && i_rst_n;
+  // The checkpoint unit's request goes ahead of a stream's when the host rule lets it through,
+  // and otherwise waits so that a GC request is never held behind it.
+  assign checkpoint_pick = i_checkpoint_pool_valid &&
+      (!i_pool_req_valid || o_pool_count > i_reserve + 1'b1);
+  assign pool_req_valid = i_pool_req_valid || i_checkpoint_pool_valid;
+  assign pool_req_stream = checkpoint_pick ? STREAM_HOT : i_pool_req_stream;
+  assign o_checkpoint_pool_ready = pool_req_ready && checkpoint_pick;
+  assign o_pool_req_ready = pool_req_ready && !checkpoint_pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checkpoint_grant_r <= 1'b0;
+    end else begin
+      checkpoint_grant_r <= o_checkpoint_pool_ready;
+    end
+  end
+
+  assign o_pool_grant_valid = pool_grant_valid && !checkpoint_grant_r && i_rst_n;
+  assign o_checkpoint_grant_valid = pool_grant_valid && checkpoint_grant_r && i_rst_n;
   assign o_pool_grant_sb = pool_grant_sb;
 
   // Every operation but a read makes an event for the victim selector, which has no room for
@@ -303,12 +391,13 @@ module dcf_valid_tracker
 
   // a grant opens its superblock in the same cycle, so the other sources wait
   assign source_request = (pool_grant_valid || !i_rst_n || !state_ready) ? '0 : {
+    i_rebuild_valid && event_room,
     leave_valid && event_room,
     i_format_valid && event_room,
     |i_sb_read_valid,
     i_sb_update_valid && event_room,
     i_sb_closed_valid && event_room,
-    count_valid && event_room
+    count_valid && counting_r && event_room
   };
   assign source_issue = source_request != '0;
 
@@ -334,7 +423,7 @@ module dcf_valid_tracker
       .o_index  (read_index)
   );
 
-  assign count_ready = source_issue && source_grant[SOURCE_COUNT];
+  assign count_ready = count_drop || (source_issue && source_grant[SOURCE_COUNT]);
   assign o_sb_closed_ready = source_issue && source_grant[SOURCE_CLOSED];
   assign o_sb_update_ready = source_issue && source_grant[SOURCE_UPDATE];
   assign o_sb_read_ready = (source_issue && source_grant[SOURCE_READ]) ? read_grant : '0;
@@ -372,8 +461,9 @@ module dcf_valid_tracker
     sb_op.state = i_sb_update.state;
     sb_op.sb = i_sb_read_sb[read_index];
     if (pool_grant_valid) begin
-      sb_op.kind = SB_OP_OPEN;
-      sb_op.sb   = pool_grant_sb;
+      sb_op.kind  = SB_OP_OPEN;
+      sb_op.sb    = pool_grant_sb;
+      sb_op.state = checkpoint_grant_r ? SB_CHECKPOINT : SB_OPEN;
     end else begin
       if (source_grant[SOURCE_COUNT]) begin
         sb_op.kind = SB_OP_COUNT;
@@ -397,6 +487,11 @@ module dcf_valid_tracker
         sb_op.kind  = SB_OP_STATE;
         sb_op.sb    = leave_sb;
         sb_op.state = SB_FREE;
+      end else if (source_grant[SOURCE_REBUILD]) begin
+        sb_op.kind  = rebuild_written_r ? SB_OP_PROTECT : SB_OP_FORMAT;
+        sb_op.sb    = i_rebuild.sb;
+        sb_op.state = rebuild_state;
+        sb_op.count = i_rebuild.info.count;
       end
     end
   end
@@ -425,7 +520,7 @@ module dcf_valid_tracker
   ) u_gate (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_clear             (i_format_clear),
+      .i_clear             (table_clear),
       .i_change_valid      (o_sb_event_valid),
       .i_previous_state    (result_previous.state),
       .i_previous_protected(result_previous.is_protected),
@@ -488,6 +583,24 @@ module dcf_valid_tracker
 
   assert property (i_valid_op_valid && i_valid_op.set |-> ppa_in_range(i_valid_op.set_ppa))
   else $error("valid operation sets a slot outside the geometry");
+
+  assert property (i_replay_valid |-> !i_valid_op_valid)
+  else $error("replay operation while the map cache sends operations");
+
+  assert property (i_replay_valid |-> i_replay.clear || i_replay.set)
+  else $error("replay operation with neither a clear nor a set");
+
+  assert property (i_replay_valid && !o_replay_ready |=> i_replay_valid && $stable(i_replay))
+  else $error("replay operation changed while stalled");
+
+  assert property (i_rebuild_valid && !o_rebuild_ready |=> i_rebuild_valid && $stable(i_rebuild))
+  else $error("rebuild record changed while stalled");
+
+  assert property (i_rebuild_valid |-> int'(i_rebuild.sb) < NUM_SBS && !i_format_valid)
+  else $error("rebuild of an unknown superblock or during format");
+
+  assert property (i_checkpoint_pool_valid && !o_checkpoint_pool_ready |=> i_checkpoint_pool_valid)
+  else $error("checkpoint pool request withdrawn while stalled");
 
   assert property (i_victim_clear_valid |-> ppa_in_range(i_victim_clear))
   else $error("victim clear outside the geometry");
@@ -571,7 +684,8 @@ module dcf_valid_tracker
                    !o_pool_req_ready && !o_sb_closed_ready && !o_sb_update_ready &&
                    o_sb_read_ready == '0 && !o_format_ready && !o_sb_event_valid &&
                    o_sb_report_valid == '0 && !o_pool_grant_valid && !o_gate_barrier_valid &&
-                   !o_epoch_flip)
+                   !o_epoch_flip && !o_replay_ready && !o_rebuild_ready &&
+                   !o_checkpoint_pool_ready && !o_checkpoint_grant_valid)
   else $error("tracker port open during reset");
 
   cover property (map_bit_issue && victim_pending_r);

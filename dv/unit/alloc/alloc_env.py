@@ -117,7 +117,8 @@ class Stream:
 class AllocEnv:
     INPUT_VALIDS = ("i_write_valid", "i_reloc_valid", "i_query_valid", "i_map_resp_valid",
                     "i_status_valid", "i_dram_r_valid", "i_pool_grant_valid", "i_dwl_staged_valid",
-                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start", "i_pacing")
+                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start", "i_pacing",
+                    "i_resume_load")
 
     def __init__(self, dut, config, seed):
         self.dut = dut

@@ -216,6 +216,7 @@ module tb_mount
       .o_committed       (committed),
       .o_replay_valid    (replay_valid),
       .i_replay_ready    (replay_ready),
+      .i_tracker_idle    (1'b1),
       .o_replay          (replay),
       .o_seq_load        (seq_load),
       .o_seq_start       (seq_start),
