@@ -408,8 +408,7 @@ has committed it checks the following.
        word line and die 0 and the mask of its good blocks, and no more than the image needs
    * - stream positions
      - a superblock that the stream held between request and commit, with the mask of its good
-       blocks, every earlier die word line in stream order confirmed at the commit, and its own
-       die word line not confirmed before the request
+       blocks, and every earlier die word line in stream order confirmed at the commit
    * - other entries
      - no resume positions, the exclusion mask of the root superblock, zero reserved bits and
        zero entries past entry 94

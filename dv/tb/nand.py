@@ -565,7 +565,9 @@ class ChannelControllers:
         handle = 0
         if outcome.result == DIE_OK:
             if header["to_dram"]:
-                self.dram.write(header["dram_addr"] + SLOT_BYTES * rank, outcome.data.as_bytes())
+                # a padding slot was programmed with no data and reads as zeros
+                data = outcome.data.as_bytes() if outcome.data is not None else bytes(SLOT_BYTES)
+                self.dram.write(header["dram_addr"] + SLOT_BYTES * rank, data)
             elif not command.discard and command.epoch == self.epoch:
                 handle = self.buffers.alloc_channel(outcome.data)
         fields = {

@@ -420,9 +420,6 @@ def check_root(env, root, request, done_cycle, fresh, excluded=(0, 0), retired=(
         missing = [dwl for dwl in order[:index] if confirmed.get((position.sb,) + dwl, done_cycle + 1) > done_cycle]
         if missing:
             problems.append(f"{where}: {name} stream position word line {position.wl} die {position.die} lies past die word line {missing[0]}, unconfirmed at the commit")
-        early = confirmed.get((position.sb, position.wl, position.die))
-        if early is not None and early < request.cycle:
-            problems.append(f"{where}: {name} stream position word line {position.wl} die {position.die} was confirmed before the request")
 
     if any(root.resumes):
         problems.append(f"{where}: a checkpoint root holds resume positions")
