@@ -468,7 +468,8 @@ module dcf_top
     status_bits.free_pool = pool_count;
     status_bits.quarantined = quarantined_r;
     status_bits.next_seq = seq_next;
-    status_bits.root_sb = root_cursor.root_sb;
+    // a full root superblock hands the next root to the other one
+    status_bits.root_sb = root_cursor.root_sb ^ root_cursor.full;
     status_bits.root_seq = root_cursor.root_seq;
     status_bits.checkpoint_seq = committed.s0;
     status_bits.checkpointing = checkpointing;
