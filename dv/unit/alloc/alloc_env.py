@@ -117,8 +117,7 @@ class Stream:
 class AllocEnv:
     INPUT_VALIDS = ("i_write_valid", "i_reloc_valid", "i_query_valid", "i_map_resp_valid",
                     "i_status_valid", "i_dram_r_valid", "i_pool_grant_valid", "i_dwl_staged_valid",
-                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start", "i_pacing",
-                    "i_resume_load")
+                    "i_extra_valid", "i_pad_valid", "i_open_durable_valid", "i_start", "i_pacing")
 
     def __init__(self, dut, config, seed):
         self.dut = dut
@@ -1195,6 +1194,8 @@ async def start(dut, config, seed):
     for name in env.INPUT_VALIDS:
         getattr(dut, name).value = 0
     dut.i_gc_pad.value = 0
+    # no mount in these tests, so no stream resumes
+    dut.i_resume_load.value = 0
     Clock(dut.i_clk, 10, unit="ns").start()
     await env.reset()
     return env
