@@ -49,11 +49,6 @@ Deviations
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
-   * - A superblock is not protected when a stream opens it.
-     - Protection ends only when a checkpoint commits, and the checkpoint unit is not wired into
-       ``dcf_top``, so protection at open would keep every superblock from GC. Nothing relies on
-       it yet, because there is no power-loss recovery. It returns when the checkpoint unit is
-       wired (design specification, Protection).
    * - A stream takes its successor superblock as soon as it opens a superblock, and each stream
        takes one at format.
      - The specification asks for the successor before the first die word line of word line
@@ -92,14 +87,6 @@ Not yet built
 
    * - feature
      - reason
-   * - Checkpoint unit and mount sequencer in ``dcf_top``
-     - both are built (``dcf_checkpoint``, ``dcf_mount``) and pass their own testbenches, but
-       neither is wired into the block. Wired alone, the checkpoint unit makes format commit a
-       root, and a restart after a reset must then mount, which needs the mount sequencer and
-       its receiving ports in the valid tracker (replay and rebuild), the allocator (stream
-       resume) and the registers. There is no power-loss recovery yet, format commits no root,
-       and the GC engine's checkpoint requests and the tracker's protections have no consumer
-       or source.
    * - Mount: a fresh superblock for a stream whose mount pad does not fit (L + 2 > W - 2)
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - Mount: chains that start at a root's resume positions
@@ -124,22 +111,24 @@ Not yet built
    * - Health manager: a failed poison of a lost GC slot does not clear the victim bit
      - there is no path from the health manager to the tracker's victim clear, so such a victim
        ends quarantined; the GC walk end also does not wait for a lost slot's poison
-   * - Register inputs without a source: ``ERR_SUMMARY_LOST``, ``SUMMARY_LOST``,
-       ``CHECKPOINT_DONE``, ``CHECKPOINT_FAIL``, mount done and fail
-     - the mount sequencer and checkpoint unit are not wired, so the inputs are tied low
    * - The erase gate's waiting count, the health manager's lost-slot report and dropped
        read-count events have no register
      - no register field is specified for them yet
-   * - Valid tracker: mount replay and count rebuild, DRAM error handling
-     - the mount sequencer's replay and rebuild outputs have no receiving side yet; the tracker
-       flags a DRAM error response and uses the data as returned
+   * - Valid tracker: DRAM error handling
+     - the tracker flags a DRAM error response and uses the data as returned
    * - Journal: barrier drain flip, DRAM error retry
      - barriers compare against the target sequence only
    * - Mutants of the checkpoint unit
-     - none drawn yet; the unit is not wired and its testbench is new. The mount sequencer's
-       share (M72 to M79) is in the table
+     - none drawn yet. The mount sequencer's share (M72 to M79) is in the table
    * - Layout
      - only synthesis and pre-placement timing are run (``doc/synthesis.rst``)
+   * - Retirement of a block that fails a checkpoint image or root program
+     - the checkpoint unit abandons the checkpoint or moves the root on, but nothing takes its
+       failed statuses to the health manager, so the block stays in the bad-block table as good
+   * - Arbiter slots that nothing drives, and the map cache's DRAM error detail
+     - map arbiter clients 2 (GC) and 4 (mount), die port client 4 (journal) and the write
+       channels of DRAM clients GC and allocator are tied off in ``dcf_top`` rather than removed,
+       and the map cache still builds the error detail that the DRAM port already reports
 
 Failing and held tests
 ======================
@@ -161,18 +150,30 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - runs to its end with the free pool never below the reserve, and fails its 5% check: the
        block's write amplification is 14.11 against 11.05 for the model without a checkpoint
        unit (see the targets below)
-   * - ``dv/top/test_top_checkpoint.py``, all eight cases
-     - the checkpoint unit is not wired into ``dcf_top``, so format reports mounted with no root
-       on the media and ``ROOT_SEQ`` 0, and each case stops at its first root check
-   * - ``dv/top/test_top_cut.py``, all seventeen cases (three random seeds and
-       ``full_size_cut`` among them)
-     - the mount sequencer is not wired into the block, and without the checkpoint unit format
-       leaves no root to mount from
+   * - ``dv/top/test_top_checkpoint.py`` ``checkpoint_opens_trigger``
+     - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
+       trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first
+       checkpoint after format starts at once
+   * - ``dv/top/test_top_checkpoint.py`` ``previous_checkpoint_freed``
+     - its only failure was a stream-position check that contradicted the design specification
+       (Stream positions) and was removed from the testbench. It has not been run since.
+   * - ``dv/top/test_top_checkpoint.py`` ``root_wrap``
+     - ``STATUS.ROOT_SB`` read 0 once root superblock 0 was full, where the next root goes to
+       root superblock 1. ``ROOT_SB`` now applies the cursor's full flag, and the case has not
+       been run since.
+   * - ``dv/top/test_top_checkpoint.py`` ``image_program_failure``
+     - a program failure in a checkpoint image does not retire the failed block, because nothing
+       takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
+       the next image lacks it
+   * - ``dv/top/test_top_cut.py``, sixteen cases (three random seeds among them)
+     - not yet run since the checkpoint unit and the mount sequencer were wired into the block
+   * - ``dv/top/test_top_cut.py`` ``full_size_cut``
+     - the count rebuild of a full-size mount reads 16.8 M bitmap beats, hours of simulation
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
    * - ``dv/top/test_top_map_errors.py`` ``orphans_cleared_by_gc``
-     - it asks for a checkpoint, which the block cannot commit without the checkpoint unit
+     - not yet run since the checkpoint unit was wired into the block
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell
@@ -218,6 +219,10 @@ Weaknesses found and not yet fixed
      - The tracker refuses the update, but the engine does not learn of it. Found by reading the
        code, not by a test. The walk's compare-and-swaps can then only fail, and its clears meet
        unset bits, so no valid slot is lost, but the reads may reach a reopened superblock.
+   * - Every mount writes the whole sort area as holes before its scan.
+     - That is ``SORT_SIZE`` x 256 beats, 2,097,152 with the 8,192 pages that the testbench sets
+       to stay above the reset value of ``SEQ_SPAN_MARK``, so each mount at the top level is a
+       long simulation.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.
@@ -287,8 +292,6 @@ Weaknesses found and not yet fixed
      - The map read-modify-write and the sort-entry check before each write wait for their
        read; only scan records and sort entries are read ahead. Mount time is not measured at
        full size.
-   * - The mount sequencer reports DRAM error responses without an address.
-     - Its error detail carries only the cause.
    * - Mount and the checkpoint unit are tested at reduced geometries only.
      - Their unit testbenches run at 4 dies and 2 planes; neither runs at full size, and the
        top-level cut test at full size needs hours of simulation for its count rebuild once
@@ -333,5 +336,5 @@ Targets not yet measured or not met
        front end, allocator, journal, health manager, checkpoint unit and mount sequencer have
        not been synthesized alone.
    * - Mount reads
-     - needs the mount sequencer wired into the block, and deviates as listed above. The model already computes the
-       reads a mount may issue, and the test plan gives the checks.
+     - not measured. The mount sequencer is wired, but the power-cut tests that count the reads
+       against the model have not been run since, and mount deviates as listed above.

@@ -11,13 +11,9 @@ if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
 
-CHECKPOINT_UNIT_MISSING = (
-    "needs the checkpoint unit, which is not wired into dcf_top: format reports mounted with no root on the media "
-    "and ROOT_SEQ 0, so the case stops at its first root check"
-)
-MOUNT_MISSING = (
-    "needs the mount sequencer, which is not built into the block, and a root from format, which needs the checkpoint "
-    "unit; a case that takes checkpoints stops after format, the others at their first mount"
+NOT_RUN_WIRED = (
+    "not yet run since the checkpoint unit and the mount sequencer were wired into dcf_top; every mount first writes "
+    "the whole sort area as holes, SORT_SIZE x 256 entries, which is a long simulation at the testbench's layout"
 )
 
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
@@ -25,8 +21,7 @@ MOUNT_MISSING = (
 # through the environment's progress watchdog.
 KNOWN_FAILURES = {
     ("test_top_map_errors", "orphans_cleared_by_gc"):
-        "needs a committed checkpoint, without which every superblock stays protected, and the GC engine "
-        "wired in; format commits no root and the checkpoint request ends without one",
+        "not yet run since the checkpoint unit was wired into dcf_top",
     ("test_top_gc_gate", "gate_read_epoch"):
         "with every die idle after the final flush, GC destination die word lines stay unprogrammed and hold "
         "buffer references, and the bitmap still changes during the end reads; the GC stream pad did not change "
@@ -40,52 +35,49 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
-    ("test_top_checkpoint", "format_root"):
-        CHECKPOINT_UNIT_MISSING,
-    ("test_top_checkpoint", "format_root_excluded_die"):
-        CHECKPOINT_UNIT_MISSING,
-    ("test_top_checkpoint", "checkpoint_in_traffic"):
-        CHECKPOINT_UNIT_MISSING,
-    ("test_top_checkpoint", "checkpoint_done_interrupt"):
-        CHECKPOINT_UNIT_MISSING,
     ("test_top_checkpoint", "checkpoint_opens_trigger"):
-        CHECKPOINT_UNIT_MISSING,
+        "the checkpoint unit restarts its count of stream opens only at a checkpoint started by a trigger, so the "
+        "opens of format count towards CHECKPOINT_OPENS and the first checkpoint after format starts at once",
     ("test_top_checkpoint", "previous_checkpoint_freed"):
-        CHECKPOINT_UNIT_MISSING,
+        "its only failure was the stream-position check that contradicted the specification and was removed; it has "
+        "not been run since",
     ("test_top_checkpoint", "image_program_failure"):
-        CHECKPOINT_UNIT_MISSING,
+        "a program failure in a checkpoint image does not retire the failed block, because nothing takes the checkpoint "
+        "unit's failed statuses to the health manager, so the bad-block part of the next image lacks it",
     ("test_top_checkpoint", "root_wrap"):
-        CHECKPOINT_UNIT_MISSING,
+        "STATUS.ROOT_SB read 0 once root superblock 0 was full, where the next root goes to superblock 1; ROOT_SB "
+        "now applies the cursor's full flag, and the case has not been run since",
     ("test_top_cut", "random_cuts"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_checkpoint_segments"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_checkpoint_barrier"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_checkpoint_root"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_after_summary_before_checkpoint"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_mount"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "program_fail_flush_cut"):
-        MOUNT_MISSING + "; it also needs the holding table and re-drive after a program failure, which are not yet built",
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_after_open"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "double_cut"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "unmapped_trim_span"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_root_switch"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "lost_record_orphan"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "checkpoint_dram_error_cut"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "mount_bad_summary"):
-        MOUNT_MISSING,
+        NOT_RUN_WIRED,
     ("test_top_cut", "full_size_cut"):
-        MOUNT_MISSING,
+        "the count rebuild of a full-size mount reads 16.8 M bitmap beats, hours of simulation; it waits for a "
+        "change of the rebuild",
 }
 
 

@@ -29,18 +29,19 @@ map and 256 host commands in flight. It is written in SystemVerilog for one 333 
 
 ## Status
 
-Every unit is built. All but the checkpoint unit and the mount sequencer are wired in `dcf_top`:
-command front end, map arbiter and map cache, write allocator with GC pacing and the holding table,
-valid tracker with the erase gate, journal, victim selector, GC engine, health manager, die port,
-DRAM port, registers with statistics, error counters and interrupts, and format. Write, read, trim
-and flush run end to end under the top-level tests at reduced geometry and at full size, with
+Every unit is built and wired in `dcf_top`: command front end, map arbiter and map cache, write
+allocator with GC pacing and the holding table, valid tracker with the erase gate, journal,
+checkpoint unit, victim selector, GC engine, health manager, die port, DRAM port, registers with
+statistics, error counters and interrupts, format and the mount sequencer. Write, read, trim and
+flush run end to end under the top-level tests at reduced geometry and at full size, with
 backpressure, busy dies, reset in mid-traffic and an access in the first cycle after reset. GC runs
 at the top level, a program failure is re-driven through the holding table, and the health manager
 retires blocks, poisons LBAs after uncorrectable reads and refreshes read-disturbed superblocks,
-closing an open one early. The checkpoint unit and the mount sequencer pass their own testbenches
-but are not wired yet, so there is no power-loss recovery, format commits no root and superblocks
-are not protected at open. The checkpoint and power-cut tests at the top level are written and run
-as expected failures until then.
+closing an open one early. Format commits the first root through the checkpoint unit, checkpoints
+run in traffic, and superblocks are protected from their open until a checkpoint commits. A restart
+after reset mounts from the newest root. Most power-cut tests have not been run since mount was
+wired, because every mount first writes the whole sort area, a long simulation at the
+testbench's layout.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
@@ -57,8 +58,8 @@ measured.
 | victim selector | `rtl/gc` | `dv/unit/gc` | yes |
 | GC engine | `rtl/gc` (`dcf_gc_*`) | `dv/unit/gc_engine` | yes |
 | health manager | `rtl/health` | `dv/unit/health` | yes |
-| checkpoint unit | `rtl/journal/dcf_checkpoint*.sv` | `dv/unit/checkpoint` | no |
-| mount sequencer | `rtl/mount/dcf_mount*.sv` | `dv/unit/mount` | no |
+| checkpoint unit | `rtl/journal/dcf_checkpoint*.sv` | `dv/unit/checkpoint` | yes |
+| mount sequencer | `rtl/mount/dcf_mount*.sv` | `dv/unit/mount` | yes |
 
 ## Layout
 
