@@ -154,9 +154,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
        trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first
        checkpoint after format starts at once
-   * - ``dv/top/test_top_checkpoint.py`` ``previous_checkpoint_freed``
-     - its only failure was a stream-position check that contradicted the design specification
-       (Stream positions) and was removed from the testbench. It has not been run since.
    * - ``dv/top/test_top_checkpoint.py`` ``root_wrap``
      - ``STATUS.ROOT_SB`` read 0 once root superblock 0 was full, where the next root goes to
        root superblock 1. ``ROOT_SB`` now applies the cursor's full flag, and the case has not
