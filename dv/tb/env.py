@@ -94,7 +94,7 @@ class Layout:
     SORT_SIZE: int
 
 
-def plan_layout(geometry, sort_size=8192):
+def plan_layout(geometry, sort_size=512):
     sizes = [
         ("MAP_BASE", round_up(4 * geometry.lbas, 4 * KIB)),
         ("BITMAP_BASE", geometry.sbs * 256 * KIB),
@@ -481,6 +481,7 @@ class Environment:
         for name in LAYOUT_REGISTERS:
             await self.regs.write(name, getattr(self.layout, name) >> 12)
         await self.regs.write("SORT_SIZE", self.layout.SORT_SIZE)
+        await self.regs.write("SEQ_SPAN_MARK", 32768)
         for name, value in (thresholds or {}).items():
             await self.regs.write(name, value)
 

@@ -1289,6 +1289,8 @@ async def start(dut, config, seed):
     for name in env.INPUT_VALIDS:
         getattr(dut, name).value = 0
     dut.i_gc_pad.value = 0
+    # no mount in these tests, so no stream resumes
+    dut.i_resume_load.value = 0
     Clock(dut.i_clk, 10, unit="ns").start()
     await env.reset()
     return env
