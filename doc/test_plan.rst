@@ -616,6 +616,25 @@ Random tests
        the free pool compared with RESERVE in every cycle never below it (DR-12). The run that fits
        one case's time overwrites N/12 = 7,308 blocks and measures the last half of them, on
        shortened array times, and ``DCF_WA_OVERWRITES`` sets the plan's 3N
+   * - ``soak_gc`` (``dv/top/test_top_soak.py``)
+     - seeds 1 to 3 at ``small`` with RESERVE 2, GC_START 16 and GC_STOP 18: LBAs 0 to 4,095
+       written once in 8-block writes, then random reads, writes and trims of 1 to 8 blocks
+       (3, 6 and 1 in 10) with a flush for 2.5% of commands, until 3 x 4,096 blocks are written.
+       GC starts once eight superblocks are written and runs for the rest of the run. The shell
+       counts the cycles in which the free pool is below RESERVE, which must be none, and the run
+       ends with the end-of-test checks over every LBA
+   * - ``soak_failures``
+     - the same with failures at fixed rates: a program failure of one member plane on 1 in 60
+       stream programs, an erase failure of one plane on 1 in 40 stream erases, an uncorrectable
+       slot (sticky or transient) every 20,000 cycles and a corrected-bit count every 15,000
+       cycles on a random programmed data slot, an error response on one beat of 5% of the map
+       line fills and on the next read-count read or write every 20,000 cycles. The free pool may
+       dip into the reserve for a re-drive, so it must stay at 1 or above
+   * - ``soak_cuts``
+     - the same failures with CHECKPOINT_OPENS 6, a checkpoint request every 60,000 cycles and
+       an error response to one or two map write-backs every 30,000 cycles, in four rounds. Each
+       round ends in a cut at a random cycle up to 20,000 cycles into more traffic, followed by a
+       mount and the checks of Power cuts and mount
    * - ``read_rate_capacity``
      - ``full`` geometry, reads only, on the capacity NAND timings of the design specification
        (Read rate): at least 3.4 million reads per second, with the NAND model's own rate under

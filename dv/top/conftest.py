@@ -86,6 +86,8 @@ KNOWN_FAILURES = {
         MOUNT_MISSING,
     ("test_top_cut", "full_size_cut"):
         MOUNT_MISSING,
+    ("test_top_soak", "soak_cuts"):
+        MOUNT_MISSING,
 }
 
 
