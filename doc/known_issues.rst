@@ -168,6 +168,9 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        ``full_size_cut`` among them)
      - the mount sequencer is not wired into the block, and without the checkpoint unit format
        leaves no root to mount from
+   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 1 to 3
+     - the checkpoint unit and the mount sequencer are not wired into the block, so format
+       commits no root and the case stops at its first root check
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
@@ -293,6 +296,14 @@ Weaknesses found and not yet fixed
      - Their unit testbenches run at 4 dies and 2 planes; neither runs at full size, and the
        top-level cut test at full size needs hours of simulation for its count rebuild once
        mount is wired (16.8 M bitmap beats).
+   * - The soak makes no orphan and injects no error on bitmap, bad-block table or journal
+       staging accesses.
+     - At ``small`` the whole map stays in the map cache, so fills meet only unwritten lines. The
+       valid tracker and the journal have no DRAM error handling yet, and a GC bitmap error
+       quarantines its victim, which the small geometry cannot spare for long.
+   * - The soak injects no program failure on a die word line whose summary holds OPEN records.
+     - Such a failure stops the stream at its successor (Not yet built, above), which would end
+       every seed in the progress watchdog. The soak counts the programs it passed over.
    * - ``dv/top/test_top_reset.py`` ``reset_in_traffic`` checks a command in the first cycle
        after reset while the host model still applies backpressure.
      - Whether the command is presented in that cycle then depends on the random draw; the

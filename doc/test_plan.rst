@@ -617,10 +617,11 @@ Random tests
        one case's time overwrites N/12 = 7,308 blocks and measures the last half of them, on
        shortened array times, and ``DCF_WA_OVERWRITES`` sets the plan's 3N
    * - ``soak_gc`` (``dv/top/test_top_soak.py``)
-     - seeds 1 to 3 at ``small`` with RESERVE 2, GC_START 16 and GC_STOP 18: LBAs 0 to 4,095
+     - seeds 1 to 3 at ``small`` with RESERVE 2, GC_START 16 and GC_STOP 18: LBAs 0 to 2,047
        written once in 8-block writes, then random reads, writes and trims of 1 to 8 blocks
-       (3, 6 and 1 in 10) with a flush for 2.5% of commands, until 3 x 4,096 blocks are written.
-       GC starts once eight superblocks are written and runs for the rest of the run. The shell
+       (3, 6 and 1 in 10) with a flush for 2.5% of commands, until 6 x 2,048 blocks are written
+       (``DCF_SOAK_FACTOR`` sets another multiple). GC starts once eight superblocks are written
+       and runs for the rest of the run. The shell
        counts the cycles in which the free pool is below RESERVE, which must be none, and the run
        ends with the end-of-test checks over every LBA
    * - ``soak_failures``
@@ -647,6 +648,14 @@ Random tests
        then again with a one-block write of an untouched LBA beside every fourth read. Both rates
        are reported, and the run with writes must reach 3.4 million reads per second with GC
        active in the window (DR-13)
+
+The soak keeps the map of ``small`` in the map cache, which holds 32,768 entries, so a line is
+filled only at its first access after format or mount and is written back only by a checkpoint.
+A fill error is therefore injected on a line that is not yet cached, with host traffic held off
+the line until a read of the whole line returns, so the model knows each poisoned entry exactly.
+At that point no entry of the line has been written, so the soak makes no orphan. Program
+failures are not injected on a die word line whose summary holds OPEN records (see the known
+issues), and bitmap, bad-block table and journal staging errors are not injected.
 
 The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
 settings at reset values, and the model uses the same settings. Write amplification is the sum of

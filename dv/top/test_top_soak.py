@@ -21,6 +21,7 @@ from tb.formats import (
     SUMMARY_MAGIC,
     CONTROL_RECORD,
     UNIT_ALLOC,
+    UNIT_GC,
     Ppa,
 )
 from tb.model import CONTROL_OPEN, Geometry, slot_entries
@@ -32,11 +33,11 @@ from tb.runner import cocotb_cases, run_top
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 SEEDS = (1, 2, 3)
 
-# The soak keeps to the low half of the LBAs and writes that range several times over. GC_START is
-# set high, so GC starts once eight superblocks have been written and then runs for the rest of
-# the run. DCF_SOAK_FACTOR sets another multiple.
-SOAK_LBAS = 4096
-WRITE_FACTOR = float(os.environ.get("DCF_SOAK_FACTOR", "3"))
+# The soak keeps to the low quarter of the LBAs and writes it several times over. With GC_START set
+# high, GC starts once eight superblocks have been written, while the victims hold little valid
+# data, and runs for the rest of the run. DCF_SOAK_FACTOR sets another multiple.
+SOAK_LBAS = 2048
+WRITE_FACTOR = float(os.environ.get("DCF_SOAK_FACTOR", "6"))
 FLUSH_SHARE = 0.025
 
 THRESHOLDS = {"RESERVE": 2, "GC_START": 16, "GC_STOP": 18, "CORRECTED_LIMIT": 96}
@@ -150,6 +151,7 @@ class Soak:
         }
         self.target_blocks = int(WRITE_FACTOR * SOAK_LBAS)
         self.written = 0
+        self.fill_end = None
         env.channels.listeners["command"].append(self._die_command)
         env.dram.read_listeners.append(self._dram_read)
 
@@ -336,6 +338,8 @@ async def run_layer(dut, name):
     floor = thresholds["RESERVE"] if not rates.program_fail else 1
 
     await soak.fill()
+    soak.fill_end = env.cycle
+    soak.progress("fill")
     rounds = max(1, rates.cut_rounds)
     per_round = (soak.target_blocks - soak.written) // rounds
     for round_number in range(rounds):
@@ -368,7 +372,12 @@ async def run_layer(dut, name):
         assert pool.minimum >= floor, f"free pool fell to {pool.minimum}, below {floor}"
     else:
         assert not below, f"free pool below RESERVE {thresholds['RESERVE']} in {below} cycles, lowest {pool.minimum}"
-    env.log.info(f"free pool lowest {pool.minimum}, {below} cycles below RESERVE")
+    gc_reads = [read.cycle for read in env.channels.page_reads if read.unit == UNIT_GC and read.block >= 2]
+    env.log.info(
+        f"free pool lowest {pool.minimum}, {below} cycles below RESERVE, {len(gc_reads)} GC page reads "
+        f"from cycle {min(gc_reads, default=None)}, fill ended at cycle {soak.fill_end}"
+    )
+    assert gc_reads, "GC never read a victim, so the soak did not reach GC"
 
 
 @cocotb.test()
