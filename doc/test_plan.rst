@@ -649,6 +649,10 @@ Random tests
        are reported, and the run with writes must reach 3.4 million reads per second with GC
        active in the window (DR-13)
 
+Besides the progress watchdog, the soak fails a host command still in flight 200,000 cycles
+after it was accepted, because reads and DRAM traffic keep the watchdog quiet while writes wait.
+At the end it requires GC to have read at least one victim.
+
 The soak keeps the map of ``small`` in the map cache, which holds 32,768 entries, so a line is
 filled only at its first access after format or mount and is written back only by a checkpoint.
 A fill error is therefore injected on a line that is not yet cached, with host traffic held off

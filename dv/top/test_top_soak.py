@@ -50,6 +50,9 @@ BEAT = 4
 MAP_FILL_ID_LIMIT = 32
 PROGRESS_EVERY = 50_000
 
+# a victim walk at this geometry takes about 20,000 cycles, and pacing can hold a write over several
+COMMAND_AGE_LIMIT = 200_000
+
 
 @dataclass
 class Rates:
@@ -248,6 +251,18 @@ class Soak:
                     slots.append(Ppa(die, plane, block, page, slot))
         return slots
 
+    def check_ages(self):
+        """Ends a livelock that the progress watchdog misses because reads and DRAM traffic go on."""
+        env = self.env
+        for command in env.host.in_flight.values():
+            if command.accepted is not None and env.cycle - command.accepted > COMMAND_AGE_LIMIT:
+                # the traffic loop stops at its next env.cycles through env.failure
+                env.failure = AssertionError(
+                    f"{command.describe()} accepted at cycle {command.accepted} is still in flight at cycle {env.cycle}, "
+                    f"more than {COMMAND_AGE_LIMIT} cycles later"
+                )
+                raise env.failure
+
     async def injector(self):
         env = self.env
         rates = self.rates
@@ -258,6 +273,7 @@ class Soak:
             tick += step
             if tick % PROGRESS_EVERY == 0:
                 self.progress("running")
+            self.check_ages()
             if rates.uncorrectable_every and tick % rates.uncorrectable_every == 0:
                 slots = self.data_slots()
                 if slots:
