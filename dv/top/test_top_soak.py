@@ -130,7 +130,7 @@ def holds_open_records(env, command):
 
 
 class Soak:
-    """Random host traffic over every LBA with failures injected at fixed rates."""
+    """Random host traffic over the soaked LBAs with failures injected at fixed rates."""
 
     def __init__(self, env, rates):
         self.env = env
@@ -323,7 +323,7 @@ class Soak:
         )
 
 
-async def start(dut, rates, thresholds):
+async def start(dut, thresholds):
     env = Environment(dut)
     env.keep_log()
     await env.start()
@@ -343,7 +343,7 @@ def report(env, problems, what):
 async def run_layer(dut, name):
     rates = LAYERS[name]
     thresholds = CUT_THRESHOLDS if rates.cut_rounds else THRESHOLDS
-    env = await start(dut, rates, thresholds)
+    env = await start(dut, thresholds)
     if rates.cut_rounds:
         assert read_roots(env.nand, env.geometry), f"format reported mounted with no readable root (ROOT_SEQ {env.root_seq_seen})"
     pool = PoolWatch(env, thresholds["RESERVE"])
