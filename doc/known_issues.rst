@@ -82,11 +82,12 @@ Deviations
    * - The write-amplification run does not fit fifteen minutes.
      - The fill of the test plan's geometry alone takes about 850,000 cycles, 16 to 28 minutes
        at the simulation rate of a shared machine.
-   * - The soak's run of 6 x 2,048 blocks has not been timed, and its ten-minute aim per seed is
-       not shown.
-     - Only runs of 3 x 2,048 blocks were made, on a machine loaded well past its cores, at 110
-       to 170 cycles per second: ``soak_gc`` took 333,502 cycles and ``soak_failures`` 385,753
-       (seed 1), about 30 minutes each.
+   * - The soak's ten-minute aim per seed is not shown, and GC runs only in the later part of
+       each run.
+     - The soak ran on a machine loaded well past its cores, at 110 to 170 cycles per second:
+       ``soak_gc`` took 333,502 cycles and ``soak_failures`` 385,753 (seed 1), about 30 minutes
+       each. A longer run (``DCF_SOAK_FACTOR``) keeps GC running for more of it, and has not
+       been made.
 
 Not yet built
 =============

@@ -619,11 +619,10 @@ Random tests
    * - ``soak_gc`` (``dv/top/test_top_soak.py``)
      - seeds 1 to 3 at ``small`` with RESERVE 2, GC_START 16 and GC_STOP 18: LBAs 0 to 2,047
        written once in 8-block writes, then random reads, writes and trims of 1 to 8 blocks
-       (3, 6 and 1 in 10) with a flush for 2.5% of commands, until 6 x 2,048 blocks are written
-       (``DCF_SOAK_FACTOR`` sets another multiple). GC starts once eight superblocks are written
-       and runs for the rest of the run. The shell
-       counts the cycles in which the free pool is below RESERVE, which must be none, and the run
-       ends with the end-of-test checks over every LBA
+       (3, 6 and 1 in 10) with a flush for 2.5% of commands, until 3 x 2,048 blocks are written
+       (``DCF_SOAK_FACTOR`` sets another multiple). GC starts once about eight superblocks are
+       written and runs from then on. The shell counts the cycles in which the free pool is below
+       RESERVE, which must be none, and the run ends with the end-of-test checks over every LBA
    * - ``soak_failures``
      - the same with failures at fixed rates: a program failure of one member plane on 1 in 60
        stream programs, an erase failure of one plane on 1 in 40 stream erases, an uncorrectable

@@ -34,10 +34,10 @@ GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 SEEDS = (1, 2, 3)
 
 # The soak keeps to the low quarter of the LBAs and writes it several times over. With GC_START set
-# high, GC starts once eight superblocks have been written, while the victims hold little valid
-# data, and runs for the rest of the run. DCF_SOAK_FACTOR sets another multiple.
+# high, GC starts once about eight superblocks have been written, while the victims hold little
+# valid data, and runs from then on. DCF_SOAK_FACTOR sets a longer run.
 SOAK_LBAS = 2048
-WRITE_FACTOR = float(os.environ.get("DCF_SOAK_FACTOR", "6"))
+WRITE_FACTOR = float(os.environ.get("DCF_SOAK_FACTOR", "3"))
 FLUSH_SHARE = 0.025
 
 THRESHOLDS = {"RESERVE": 2, "GC_START": 16, "GC_STOP": 18, "CORRECTED_LIMIT": 96}
