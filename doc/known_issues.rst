@@ -92,6 +92,12 @@ Deviations
    * - The write-amplification run does not fit fifteen minutes.
      - The fill of the test plan's geometry alone takes about 850,000 cycles, 16 to 28 minutes
        at the simulation rate of a shared machine.
+   * - The soak's ten-minute aim per seed is not shown, and GC runs only in the later part of
+       each run.
+     - The soak ran on a machine loaded well past its cores, at 110 to 170 cycles per second:
+       ``soak_gc`` took 333,502 cycles and ``soak_failures`` 385,753 (seed 1), about 30 minutes
+       each. A longer run (``DCF_SOAK_FACTOR``) keeps GC running for more of it, and has not
+       been made.
 
 Not yet built
 =============
@@ -186,6 +192,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
        the next image lacks it
    * - ``dv/top/test_top_cut.py``, every case (three random seeds and ``full_size_cut`` among them)
+     - not yet run since the checkpoint unit and the mount sequencer were wired into the block
+   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 1 to 3
      - not yet run since the checkpoint unit and the mount sequencer were wired into the block
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
@@ -336,6 +344,14 @@ Weaknesses found and not yet fixed
      - The rebuild takes the table count for a superblock that replay did not touch and that
        the table does not show ``COLLECTING``, and an orphan clear carries no record. Such a
        superblock cannot reach a zero count.
+   * - The soak makes no orphan and injects no error on bitmap, bad-block table or journal
+       staging accesses.
+     - At ``small`` the whole map stays in the map cache, so fills meet only unwritten lines. The
+       valid tracker and the journal have no DRAM error handling yet, and a GC bitmap error
+       quarantines its victim, which the small geometry cannot spare for long.
+   * - The soak injects no program failure on a die word line whose summary holds OPEN records.
+     - Such a failure stops the stream at its successor (Not yet built, above), which would end
+       every seed in the progress watchdog. The soak counts the programs it passed over.
    * - ``dv/top/test_top_reset.py`` ``reset_in_traffic`` checks a command in the first cycle
        after reset while the host model still applies backpressure.
      - Whether the command is presented in that cycle then depends on the random draw; the

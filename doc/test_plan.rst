@@ -663,6 +663,25 @@ Random tests
        the free pool compared with RESERVE in every cycle never below it (DR-12). The run that fits
        one case's time overwrites N/12 = 7,308 blocks and measures the last half of them, on
        shortened array times, and ``DCF_WA_OVERWRITES`` sets the plan's 3N
+   * - ``soak_gc`` (``dv/top/test_top_soak.py``)
+     - seeds 1 to 3 at ``small`` with RESERVE 2, GC_START 16 and GC_STOP 18: LBAs 0 to 2,047
+       written once in 8-block writes, then random reads, writes and trims of 1 to 8 blocks
+       (3, 6 and 1 in 10) with a flush for 2.5% of commands, until 3 x 2,048 blocks are written
+       (``DCF_SOAK_FACTOR`` sets another multiple). GC starts once about eight superblocks are
+       written and runs from then on. The shell counts the cycles in which the free pool is below
+       RESERVE, which must be none, and the run ends with the end-of-test checks over every LBA
+   * - ``soak_failures``
+     - the same with failures at fixed rates: a program failure of one member plane on 1 in 60
+       stream programs, an erase failure of one plane on 1 in 40 stream erases, an uncorrectable
+       slot (sticky or transient) every 20,000 cycles and a corrected-bit count every 15,000
+       cycles on a random programmed data slot, an error response on one beat of 5% of the map
+       line fills and on the next read-count read or write every 20,000 cycles. The free pool may
+       dip into the reserve for a re-drive, so it must stay at 1 or above
+   * - ``soak_cuts``
+     - the same failures with CHECKPOINT_OPENS 6, a checkpoint request every 60,000 cycles and
+       an error response to one or two map write-backs every 30,000 cycles, in four rounds. Each
+       round ends in a cut at a random cycle up to 20,000 cycles into more traffic, followed by a
+       mount and the checks of Power cuts and mount
    * - ``read_rate_capacity``
      - ``full`` geometry, reads only, on the capacity NAND timings of the design specification
        (Read rate): at least 3.4 million reads per second, with the NAND model's own rate under
@@ -675,6 +694,18 @@ Random tests
        then again with a one-block write of an untouched LBA beside every fourth read. Both rates
        are reported, and the run with writes must reach 3.4 million reads per second with GC
        active in the window (DR-13)
+
+Besides the progress watchdog, the soak fails a host command still in flight 200,000 cycles
+after it was accepted, because reads and DRAM traffic keep the watchdog quiet while writes wait.
+At the end it requires GC to have read at least one victim.
+
+The soak keeps the map of ``small`` in the map cache, which holds 32,768 entries, so a line is
+filled only at its first access after format or mount and is written back only by a checkpoint.
+A fill error is therefore injected on a line that is not yet cached, with host traffic held off
+the line until a read of the whole line returns, so the model knows each poisoned entry exactly.
+At that point no entry of the line has been written, so the soak makes no orphan. Program
+failures are not injected on a die word line whose summary holds OPEN records (see the known
+issues), and bitmap, bad-block table and journal staging errors are not injected.
 
 The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
 settings at reset values, and the model uses the same settings. Write amplification is the sum of

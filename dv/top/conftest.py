@@ -86,6 +86,8 @@ KNOWN_FAILURES = {
         NOT_RUN_WIRED,
     ("test_top_cut", "gc_empties_new_superblock"):
         NOT_RUN_WIRED,
+    ("test_top_soak", "soak_cuts"):
+        NOT_RUN_WIRED,
 }
 
 
