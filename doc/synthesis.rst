@@ -172,6 +172,13 @@ input and output delays of the SDC, which is stricter than what the unit sees in
      - 9,406
      - 829.8
      - ``i_dram_r[132]`` to ``o_dram_error``, 9 levels
+   * - ``dcf_checkpoint``
+     - 32,684
+     - 5,881
+     - 8
+     - 6,920
+     - 555.2
+     - ``i_bad_block_page[0]`` to ``o_dram_ar[41]``, 12 levels
 
 Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
 the 1,200 ps that the input and output delays leave. The DRAM port had 3,442 cells and 759.5 ps
@@ -180,7 +187,9 @@ keep the id, rank and burst address of each burst in flight (64 reads and 32 wri
 of its flops now.
 
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
-minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes.
+minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes. The
+checkpoint unit was run after its stream positions took the member masks of their opens, and
+its run took 12 minutes.
 
 The other units have no figures. Their runs were limited to 40 minutes each, on a build machine
 at a load average of about 35, where one Yosys process had a quarter to a half of a core.
@@ -195,8 +204,6 @@ at a load average of about 35, where one Yosys process had a quarter to a half o
      - Elaboration failed after 11 s, because the flow read only ``rtl/top.f``, which does not
        list the mount sequencer's files. The flow now reads them, and the unit has not been run
        again.
-   * - ``dcf_checkpoint``
-     - Elaboration failed after 13 s for the same reason, and the unit has not been run again.
    * - ``dcf_journal``
      - Technology mapping (ABC) began after 21 minutes. It had mapped the top level, the header
        (``dcf_journal_header``) and the oldest-sequence search, and was on the buffer table
