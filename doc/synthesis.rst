@@ -49,10 +49,11 @@ ran for more than 45 minutes without finishing. The netlist is still timed throu
 boundaries, but no logic is optimized across them, and ABC sizes the cells of a module without
 the delays outside it.
 
-The flow refuses an inferred memory over its limit. One array outside the RAM wrappers is larger
-than 4,096 bits: the read tracker's table of 256 PPAs (31 bits each, 7,936 bits), whose die
-fields are all read in every cycle for the die-ready check. It can only be built from flops, so
-the limit is raised to 8,192 bits for it.
+The flow refuses an inferred memory over its limit. The limit was raised to 8,192 bits for the
+read tracker's table of 256 PPAs (31 bits each, 7,936 bits), whose die fields are all read in
+every cycle for the die-ready check. That table is now a packed array of flops and is no longer
+inferred as a memory (see `Front end read tracker`_). The limit is left at 8,192 bits until a run
+of ``dcf_top`` shows that no other inferred memory is over 4,096 bits.
 
 Constraints
 ===========
@@ -161,8 +162,8 @@ input and output delays of the SDC, which is stricter than what the unit sees in
 Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
 the 1,200 ps that the input and output delays leave.
 
-The other units have no figures. The run of ``dcf_cmd_frontend`` was stopped after 13 minutes,
-before technology mapping, and the runs of ``dcf_write_alloc`` and ``dcf_journal`` were stopped in
+The other units have no figures. The runs of ``dcf_cmd_frontend`` were stopped after 13 minutes,
+before technology mapping, and after 40 minutes, in ABC (see `Front end conflict check`_), and the runs of ``dcf_write_alloc`` and ``dcf_journal`` were stopped in
 ABC to keep to the time available. ``dcf_health`` was not run.
 
 The full-size ``dcf_top`` has no figures either. Its run (``make synth``, units kept as modules)
@@ -209,3 +210,73 @@ the path to ``o_die`` missed the clock by 248.8 ps through 32 cells.
      - ``o_host_grant[10]`` register
      - 1,146.5 ps
      - 21
+
+Front end read tracker
+----------------------
+
+The read tracker keeps five fields per entry (tag, offset, PPA, buffer handle and status) for its
+256 entries. They were declared as unpacked arrays, written per entry in a loop and read at the
+indexes picked by the arbiters. Yosys inferred each as a memory with one write port per entry and
+assignment, 2,563 write ports over seven memories, and spent most of the run in its memory passes
+(``opt_mem_priority`` alone took 435 s). The fields are now packed arrays, which are never
+inferred as memories. Behaviour and timing of the tracker are unchanged, and a read at a picked
+index is a 256-to-1 multiplexer as before.
+
+The figures below come from Yosys run on ``dcf_read_tracker`` alone (``synth -flatten -noabc``
+with ``DCF_SYNTH_MACROS`` defined), on a build machine that was heavily loaded during both runs.
+
+.. list-table:: ``dcf_read_tracker`` before technology mapping
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - unpacked fields
+     - packed fields
+   * - memories inferred (bits)
+     - 7 (19,288)
+     - 1 (72)
+   * - coarse cells after elaboration
+     - 29,795
+     - 26,209
+   * - gate-level cells
+     - 148,520
+     - 146,489
+   * - run time to the gate-level netlist
+     - 1,171 s
+     - 232 s
+
+Front end conflict check
+------------------------
+
+The conflict check compares a new command with all 256 entries and a retiring command with all
+256 entries in the same cycle, two ``a < b`` compares of 31 bits each per pair, 1,024 in all.
+Before mapping, the unit is 180,126 gate-level cells with Yosys's own carry tree. The slices
+below suggest a similar count with the flow's Kogge-Stone map. In the 40-minute flow run of
+``dcf_cmd_frontend`` the steps up to technology mapping took 33 minutes, and ABC then ran on
+``dcf_cmd_conflict`` for 7 minutes before the run was stopped. In the run of ``dcf_top`` it had
+run on the same module for 13 minutes when that run was stopped.
+
+Slices of the compare array were mapped alone with the flow's ABC script to see whether smaller
+netlists would help. ABC time grows more slowly than the netlist, so splitting the check into
+modules kept apart would not shorten the mapping, and the RTL was left as it is.
+
+.. list-table:: Compare slices mapped alone (loaded build machine)
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - entries
+     - cells before ABC
+     - cells after ABC
+     - ABC time
+   * - 32
+     - 20,446
+     - 10,837
+     - 198 s
+   * - 64
+     - 40,830
+     - 21,322
+     - 294 s
+
+The compares were also written as trees of bit compares, which keeps them out of the carry
+mapping. Yosys then elaborated 191,059 single-bit cells before any optimization, and its coarse
+passes had not finished after 400 s, so that form was dropped.

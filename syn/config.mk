@@ -18,9 +18,9 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL      ?= 1
 export SYNTH_MINIMUM_KEEP_SIZE ?= 10000
 
-# The front end's read tracker keeps its 256 x 31-bit PPA table in flops, because every entry's
-# die field is read each cycle for the die-ready check. No macro has that many read ports, so the
-# flow's memory limit is raised to let that table through as flops.
+# The limit was raised for the read tracker's 256 x 31-bit PPA table, which is now a packed array
+# and no longer inferred as a memory. It stays raised until a dcf_top run shows that no other
+# inferred memory is over 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # the flow's adder map is not used

@@ -50,13 +50,16 @@ module dcf_read_tracker
     output read_result_t o_result
 );
 
+  // Entry fields are packed arrays, so that synthesis does not infer them as memories. As
+  // unpacked arrays they took one memory write port per entry and assignment (over 2,500 in all), and
+  // Yosys spent most of its run resolving the priority of those ports.
   track_state_e state_r[TRACKS];
   track_state_e state_nxt[TRACKS];
-  logic [TAG_W-1:0] tag_r[TRACKS];
-  logic [NLB_W-1:0] offset_r[TRACKS];
-  ppa_t ppa_r[TRACKS];
-  logic [HANDLE_W-1:0] handle_r[TRACKS];
-  host_status_e status_r[TRACKS];
+  logic [TRACKS-1:0][TAG_W-1:0] tag_r;
+  logic [TRACKS-1:0][NLB_W-1:0] offset_r;
+  ppa_t [TRACKS-1:0] ppa_r;
+  logic [TRACKS-1:0][HANDLE_W-1:0] handle_r;
+  host_status_e [TRACKS-1:0] status_r;
   logic [TRACKS-1:0] epoch_r;
   logic [TRACKS-1:0] from_die_r;
 
@@ -79,7 +82,7 @@ module dcf_read_tracker
   logic query_fire;
   logic [TRACK_W-1:0] query_index_r;
   logic [QUERY_LATENCY-1:0] answer_valid_r;
-  logic [TRACK_W-1:0] answer_index_r[QUERY_LATENCY];
+  logic [QUERY_LATENCY-1:0][TRACK_W-1:0] answer_index_r;
   logic answer_valid;
   logic [TRACK_W-1:0] answer_index;
 
