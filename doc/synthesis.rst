@@ -220,7 +220,8 @@ indexes picked by the arbiters. Yosys inferred each as a memory with one write p
 assignment, 2,563 write ports over seven memories, and spent most of the run in its memory passes
 (``opt_mem_priority`` alone took 435 s). The fields are now packed arrays, which are never
 inferred as memories. Behaviour and timing of the tracker are unchanged, and a read at a picked
-index is a 256-to-1 multiplexer as before.
+index is a 256-to-1 multiplexer as before. With the packed fields, the flow run of
+``dcf_cmd_frontend`` reached technology mapping after 12 minutes, against 33 minutes before.
 
 The figures below come from Yosys run on ``dcf_read_tracker`` alone (``synth -flatten -noabc``
 with ``DCF_SYNTH_MACROS`` defined), on a build machine that was heavily loaded during both runs.
@@ -256,7 +257,8 @@ below suggest a similar count with the flow's Kogge-Stone map. In the 40-minute 
 ``dcf_cmd_conflict`` for 7 minutes before the run was stopped. In the run of ``dcf_top`` it had
 run on the same module for 13 minutes when that run was stopped.
 
-Slices of the compare array were mapped alone with the flow's ABC script to see whether smaller
+That later run too was in ABC on ``dcf_cmd_conflict`` when it had to be stopped, so the front end
+still has no synthesis figures. Slices of the compare array were mapped alone with the flow's ABC script to see whether smaller
 netlists would help. ABC time grows more slowly than the netlist, so splitting the check into
 modules kept apart would not shorten the mapping, and the RTL was left as it is.
 
