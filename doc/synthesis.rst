@@ -162,9 +162,9 @@ input and output delays of the SDC, which is stricter than what the unit sees in
 Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
 the 1,200 ps that the input and output delays leave.
 
-The other units have no figures. The runs of ``dcf_cmd_frontend`` were stopped after 13 minutes,
-before technology mapping, and after 40 minutes, in ABC (see `Front end conflict check`_), and the runs of ``dcf_write_alloc`` and ``dcf_journal`` were stopped in
-ABC to keep to the time available. ``dcf_health`` was not run.
+The other units have no figures. No run of ``dcf_cmd_frontend`` has finished (see `Front end
+conflict check`_), and the runs of ``dcf_write_alloc`` and ``dcf_journal`` were stopped in ABC to
+keep to the time available. ``dcf_health`` was not run.
 
 The full-size ``dcf_top`` has no figures either. Its run (``make synth``, units kept as modules)
 passed the memory check, and the RAM wrappers placed 138 macros in the elaborated design (20 of
@@ -257,10 +257,13 @@ below suggest a similar count with the flow's Kogge-Stone map. In the 40-minute 
 ``dcf_cmd_conflict`` for 7 minutes before the run was stopped. In the run of ``dcf_top`` it had
 run on the same module for 13 minutes when that run was stopped.
 
-That later run too was in ABC on ``dcf_cmd_conflict`` when it had to be stopped, so the front end
-still has no synthesis figures. Slices of the compare array were mapped alone with the flow's ABC script to see whether smaller
-netlists would help. ABC time grows more slowly than the netlist, so splitting the check into
-modules kept apart would not shorten the mapping, and the RTL was left as it is.
+The run with the packed tracker fields reached ABC after 12 minutes. ABC mapped
+``dcf_cmd_conflict`` within 8 minutes and was mapping the rest of ``dcf_cmd_frontend`` when the
+run was stopped at 20 minutes, at the end of the time available, so the front end still has no
+synthesis figures. Slices of the compare array were mapped alone with the flow's ABC
+script to see whether smaller netlists would help. ABC time grows more slowly than the netlist,
+so splitting the check into modules kept apart would not shorten the mapping, and the RTL was
+left as it is.
 
 .. list-table:: Compare slices mapped alone (loaded build machine)
    :header-rows: 1
