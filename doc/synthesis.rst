@@ -51,10 +51,11 @@ ran for more than 45 minutes without finishing. The netlist is still timed throu
 boundaries, but no logic is optimized across them, and ABC sizes the cells of a module without
 the delays outside it.
 
-The flow refuses an inferred memory over its limit. One array outside the RAM wrappers is larger
-than 4,096 bits: the read tracker's table of 256 PPAs (31 bits each, 7,936 bits), whose die
-fields are all read in every cycle for the die-ready check. It can only be built from flops, so
-the limit is raised to 8,192 bits for it.
+The flow refuses an inferred memory over its limit. The limit was raised to 8,192 bits for the
+read tracker's table of 256 PPAs (31 bits each, 7,936 bits), whose die fields are all read in
+every cycle for the die-ready check. That table is now a packed array of flops and is no longer
+inferred as a memory (see `Front end read tracker`_). The limit is left at 8,192 bits until a run
+of ``dcf_top`` shows that no other inferred memory is over 4,096 bits.
 
 Constraints
 ===========
@@ -217,13 +218,12 @@ at a load average of about 35, where one Yosys process had a quarter to a half o
      - Technology mapping began only after 34 minutes, 13.9 minutes of processor time, with
        Yosys at 2.6 GB against 0.7 GB for the write allocator. ABC began with the conflict check
        (``dcf_cmd_conflict``) and had not finished it after 8 minutes. An earlier run had been
-       stopped after 13 minutes, before technology mapping.
+       stopped after 13 minutes, before technology mapping. With the read tracker's fields packed
+       (see `Front end read tracker`_), a later run reached ABC after 12 minutes, finished the
+       conflict check and was stopped at 20 minutes while mapping the rest of the unit.
 
-The logs give no time per pass, so the step that holds up the front end before mapping is not
-known. Its large parts are the conflict check, which compares a command's range with all 256
-table entries and the retiring command's range with all of them again (1,024 compares of 31-bit
-LBAs), and the flop tables: the 256-entry command table and the read tracker's 256 PPAs, whose
-die fields are all read in every cycle. The holding table of the write allocator keeps its 96
+The read tracker held up the front end before mapping, and the conflict check is large by
+design (see `Front end conflict check`_). The holding table of the write allocator keeps its 96
 entries in flops and searches them in parallel.
 
 The full-size ``dcf_top`` has no figures either. Its run (``make synth``, units kept as modules)
@@ -270,3 +270,78 @@ the path to ``o_die`` missed the clock by 248.8 ps through 32 cells.
      - ``o_host_grant[10]`` register
      - 1,146.5 ps
      - 21
+
+Front end read tracker
+----------------------
+
+The read tracker keeps five fields per entry (tag, offset, PPA, buffer handle and status) for its
+256 entries. They were declared as unpacked arrays, written per entry in a loop and read at the
+indexes picked by the arbiters. Yosys inferred each as a memory with one write port per entry and
+assignment, 2,563 write ports over seven memories, and spent most of the run in its memory passes
+(``opt_mem_priority`` alone took 435 s). The fields are now packed arrays, which are never
+inferred as memories. Behaviour and timing of the tracker are unchanged, and a read at a picked
+index is a 256-to-1 multiplexer as before. With the packed fields, the flow run of
+``dcf_cmd_frontend`` reached technology mapping after 12 minutes, against 33 minutes before.
+
+The figures below come from Yosys run on ``dcf_read_tracker`` alone (``synth -flatten -noabc``
+with ``DCF_SYNTH_MACROS`` defined), on a build machine that was heavily loaded during both runs.
+
+.. list-table:: ``dcf_read_tracker`` before technology mapping
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - unpacked fields
+     - packed fields
+   * - memories inferred (bits)
+     - 7 (19,288)
+     - 1 (72)
+   * - coarse cells after elaboration
+     - 29,795
+     - 26,209
+   * - gate-level cells
+     - 148,520
+     - 146,489
+   * - run time to the gate-level netlist
+     - 1,171 s
+     - 232 s
+
+Front end conflict check
+------------------------
+
+The conflict check compares a new command with all 256 entries and a retiring command with all
+256 entries in the same cycle, two ``a < b`` compares of 31 bits each per pair, 1,024 in all.
+Before mapping, the unit is 180,126 gate-level cells with Yosys's own carry tree. The slices
+below suggest a similar count with the flow's Kogge-Stone map. In the 40-minute flow run of
+``dcf_cmd_frontend`` the steps up to technology mapping took 33 minutes, and ABC then ran on
+``dcf_cmd_conflict`` for 7 minutes before the run was stopped. In the run of ``dcf_top`` it had
+run on the same module for 13 minutes when that run was stopped.
+
+The run with the packed tracker fields reached ABC after 12 minutes. ABC mapped
+``dcf_cmd_conflict`` within 8 minutes and was mapping the rest of ``dcf_cmd_frontend`` when the
+run was stopped at 20 minutes, at the end of the time available, so the front end still has no
+synthesis figures. Slices of the compare array were mapped alone with the flow's ABC
+script to see whether smaller netlists would help. ABC time grows more slowly than the netlist,
+so splitting the check into modules kept apart would not shorten the mapping, and the RTL was
+left as it is.
+
+.. list-table:: Compare slices mapped alone (loaded build machine)
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - entries
+     - cells before ABC
+     - cells after ABC
+     - ABC time
+   * - 32
+     - 20,446
+     - 10,837
+     - 198 s
+   * - 64
+     - 40,830
+     - 21,322
+     - 294 s
+
+The compares were also written as trees of bit compares, which keeps them out of the carry
+mapping. Yosys then elaborated 191,059 single-bit cells before any optimization, and its coarse
+passes had not finished after 400 s, so that form was dropped.
