@@ -313,10 +313,6 @@ Weaknesses found and not yet fixed
    * - All program failures in flight share one hold of the durable sequence.
      - A barrier waits until every failure is settled and every record numbered before the last
        of them is durable, so a run of failures delays every flush and erase-gate barrier.
-   * - A handle of a failed slot that was still live was released before any copy programmed.
-     - Seen in the allocator unit testbench at 3 dies (``redrive_takes_reserve`` with 600-cycle
-       programs and 30% or 50% of them failing, cycle about 1,060), not yet analysed. The
-       committed case uses 300-cycle programs, where it was not seen.
    * - The erase gate asks the holding table only, not the stream slot tables.
      - Failed slots that wait in a stream slot table for room in the holding table are not seen,
        so a superblock whose count is zero (every such slot dead) could leave the gate before

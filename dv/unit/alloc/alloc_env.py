@@ -672,6 +672,12 @@ class AllocEnv:
             # a holding-table lookup of a failed slot that carries a record
             waiting = [slot for slot in self.lookups if slot.lba == request["lba"]]
             assert waiting, f"{where}: lookup {request} for no failed slot"
+            # Failed slots of one LBA, the older ones overwritten by the newer, are told apart by
+            # the PPA the holding entry in the request ID holds.
+            entry = request["id"] & ((1 << 14) - 1)
+            ppa = int(self.dut.u_holding.ppa_r[entry].value)
+            waiting = [slot for slot in waiting if slot.ppa == ppa]
+            assert waiting, f"{where}: lookup {request} of entry {entry} at {ppa:#x}, no such failed slot"
             slot = waiting[0]
             self.lookups.remove(slot)
             slot.looked_at = self.cycle
