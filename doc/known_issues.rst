@@ -169,11 +169,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        unit, with the block's earlier successor rule. The run with the successor taken at the
        specification's point had not finished when this list was last updated (see the targets
        below)
-   * - ``dv/unit/alloc/test_alloc.py`` ``redrive_takes_reserve`` at the 3-die geometry
-     - passes at 4 dies. At 3 dies the GC stream opened die 1 where the unit model expected die
-       0 (cycle 4,418). The model does not follow a stream that passes over a die whose failed
-       slots wait for room in a full holding table, which 30% program failures can cause; this
-       reading is not yet confirmed
    * - ``dv/unit/alloc/test_alloc.py`` ``pacing_both_host_streams`` at the 3-die geometry
      - passes at 4 dies. At 3 dies no cycle has both host streams taking a grant (none in
        48,000 cycles, also with grants of up to 220 slots) since the streams take their

@@ -66,6 +66,7 @@ class Dwl:
     staged_at: int = None
     programmed: bool = False
     status: int = None
+    failed_at: int = None
 
     @property
     def key(self):
@@ -148,7 +149,7 @@ class AllocEnv:
                       "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
                       "early_closes": 0, "gc_pads": 0, "open_sets": 0, "open_set_failures": 0,
                       "pool_requests": 0, "gate_named": 0,
-                      "reserve_redrives": 0}
+                      "reserve_redrives": 0, "passed_over": 0}
         self.traffic = True
         self.open_failed_sbs = set()
         self.blocked_dies = set()
@@ -176,6 +177,7 @@ class AllocEnv:
         self.ar_beats = deque()
         self.error_reads = set()
         self.dram_errors_expected = 0
+        self.hold_full_at = None
         self.statuses = []
         self.status_held = None
         self.map = {}
@@ -482,6 +484,8 @@ class AllocEnv:
                 self.hold_after_query = False
         self.check_answer(where)
         self.check_gate(where)
+        if not int(dut.failed_merge_ready.value):
+            self.hold_full_at = self.cycle
 
         if value("i_status_valid") and value("o_status_ready"):
             self.take_status(self.status_held, where)
@@ -786,6 +790,21 @@ class AllocEnv:
         sb = stream.sbs[stream.position + 1]
         return sb, 0, self.good_dies(sb)[0], True
 
+    def position_after(self, sb, wl, die):
+        after = [other for other in self.good_dies(sb) if other > die]
+        if after:
+            return sb, wl, after[0]
+        if wl + 1 < self.wls:
+            return sb, wl + 1, self.good_dies(sb)[0]
+        return None
+
+    def passed_over(self, stream, die):
+        """Whether the stream may pass over the die: its last die word line there failed and the
+        holding table has been full since, so its slots may still wait in the slot table."""
+        previous = stream.inflight.get(die)
+        return previous is not None and previous.status == m.DIE_PROGRAM_FAIL and \
+            self.hold_full_at is not None and self.hold_full_at >= previous.failed_at
+
     def next_slots(self, stream_index):
         """S_d of the stream's next die word line, from the model's member masks."""
         sb, _, die, _ = self.next_open(self.streams[stream_index])
@@ -795,6 +814,10 @@ class AllocEnv:
         stream = self.streams[notice["stream"]]
         assert stream.open_records_left == 0, f"{where}: open before the OPEN records went out"
         sb, wl, die, switch = self.next_open(stream)
+        while (notice["sb"], notice["wl"], notice["die"]) != (sb, wl, die) and \
+                self.passed_over(stream, die) and self.position_after(sb, wl, die):
+            sb, wl, die = self.position_after(sb, wl, die)
+            self.stats["passed_over"] += 1
         if switch:
             stream.position += 1
             self.stats["switches"] += 1
@@ -1140,6 +1163,7 @@ class AllocEnv:
             assert event == {"stream": dwl.stream, "die": dwl.die, "sb": dwl.sb, "wl": dwl.wl,
                              "planes": failed}, f"{where}: program failure report {event}"
             dwl.status = m.DIE_PROGRAM_FAIL
+            dwl.failed_at = self.cycle
             for slot in dwl.slots:
                 slot.failed = True
                 if slot.changed:
