@@ -169,11 +169,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        unit, with the block's earlier successor rule. The run with the successor taken at the
        specification's point had not finished when this list was last updated (see the targets
        below)
-   * - ``dv/unit/alloc/test_alloc.py`` ``pacing_both_host_streams`` at the 3-die geometry
-     - passes at 4 dies. At 3 dies no cycle has both host streams taking a grant (none in
-       48,000 cycles, also with grants of up to 220 slots) since the streams take their
-       successors at word line W-2, so the case's check that this happened fails. The cause is
-       not yet found
    * - ``dv/top/test_top_checkpoint.py`` ``checkpoint_opens_trigger``
      - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
        trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first

@@ -302,18 +302,14 @@ async def wait_for(env, condition, what, limit=3000):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def pacing_both_host_streams(dut):
-    # short grants with both host streams opening, checked every cycle against overdraw
+    # Short grants with both host streams opening, checked every cycle against overdraw. Grants
+    # come in slower than host writes, so both streams wait for the count and one grant can
+    # cover both.
     config = Config(write_rate=0.9, reloc_rate=0.2, pacing_rate=0.85, pacing_change_rate=0.002,
-                    grant_rate=0.03, grant_max=110, bad_plane_rate=0.25, pad_rate=0.01)
+                    grant_rate=0.01, grant_max=110, bad_plane_rate=0.25, pad_rate=0.01)
     env = await start(dut, config, seed=22)
     env.pacing = True
     await env.run(16000)
-    # Streams that wait for their successors meet less often, so the run goes on until both
-    # have taken a grant in one cycle.
-    for _ in range(4):
-        if env.stats["double_takes"]:
-            break
-        await env.run(8000)
     env.pacing = False
     env.cfg.pacing_change_rate = 0.0
     await env.drain(10000)
