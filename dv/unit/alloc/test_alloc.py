@@ -105,7 +105,7 @@ async def refresh_closes_open_superblock(dut):
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def erase_failures_and_dram_errors(dut):
-    config = Config(erase_fail_rate=0.2, dram_error_rate=0.3, bad_plane_rate=0.2)
+    config = Config(erase_fail_rate=0.3, dram_error_rate=0.3, bad_plane_rate=0.2)
     env = await start(dut, config, seed=15)
     await env.run(10000)
     await env.drain(6000)
