@@ -169,16 +169,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        unit, with the block's earlier successor rule. The run with the successor taken at the
        specification's point had not finished when this list was last updated (see the targets
        below)
-   * - ``dv/unit/alloc/test_alloc.py`` ``redrive_takes_reserve`` at the 3-die geometry
-     - passes at 4 dies. At 3 dies the GC stream opened die 1 where the unit model expected die
-       0 (cycle 4,418). The model does not follow a stream that passes over a die whose failed
-       slots wait for room in a full holding table, which 30% program failures can cause; this
-       reading is not yet confirmed
-   * - ``dv/unit/alloc/test_alloc.py`` ``pacing_both_host_streams`` at the 3-die geometry
-     - passes at 4 dies. At 3 dies no cycle has both host streams taking a grant (none in
-       48,000 cycles, also with grants of up to 220 slots) since the streams take their
-       successors at word line W-2, so the case's check that this happened fails. The cause is
-       not yet found
    * - ``dv/top/test_top_checkpoint.py`` ``checkpoint_opens_trigger``
      - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
        trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first
@@ -313,10 +303,6 @@ Weaknesses found and not yet fixed
    * - All program failures in flight share one hold of the durable sequence.
      - A barrier waits until every failure is settled and every record numbered before the last
        of them is durable, so a run of failures delays every flush and erase-gate barrier.
-   * - A handle of a failed slot that was still live was released before any copy programmed.
-     - Seen in the allocator unit testbench at 3 dies (``redrive_takes_reserve`` with 600-cycle
-       programs and 30% or 50% of them failing, cycle about 1,060), not yet analysed. The
-       committed case uses 300-cycle programs, where it was not seen.
    * - The erase gate asks the holding table only, not the stream slot tables.
      - Failed slots that wait in a stream slot table for room in the holding table are not seen,
        so a superblock whose count is zero (every such slot dead) could leave the gate before
