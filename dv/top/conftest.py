@@ -73,7 +73,9 @@ KNOWN_FAILURES = {
     ("test_top_cut", "mount_bad_summary"):
         NOT_RUN_WIRED,
     ("test_top_cut", "full_size_cut"):
-        NOT_RUN_WIRED,
+        "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
+        "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
+        "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "trim_in_failed_word_line"):
         NOT_RUN_WIRED,
     ("test_top_cut", "open_records_unreadable"):

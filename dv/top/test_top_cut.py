@@ -49,8 +49,9 @@ WAIT_CYCLES = 200_000
 PROGRAM_CYCLES = 1_500
 ERASE_CYCLES = 3_500
 CUT_ROUNDS = 3
-# a full-size mount rebuilds every count from the 256 MiB bitmap, 16.8 M beats of DRAM reads
-FULL_MOUNT_CYCLES = 20_000_000
+# A full-size mount from the format root first writes zero to the whole 7.5 GB map (469 M DRAM
+# beats), which the simulation cannot reach, so the bound only keeps the expected failure short.
+FULL_MOUNT_CYCLES = 50_000
 
 
 async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=()):
