@@ -641,14 +641,18 @@ class Environment:
         """Flushes, lets the block go idle and checks the map, bitmap, counts, data and buffers.
 
         method "reads" learns each LBA's slot by reading it through the host port, "checkpoint" also
-        checks DRAM after a checkpoint. The default is "checkpoint" once format has committed a root.
+        checks DRAM after a checkpoint. The default is "checkpoint" once format has committed a root,
+        except at full size.
         """
         if method not in (None, "reads", "checkpoint"):
             raise ValueError(f"unknown end check {method}")
         await self.drain()
         await self.flush()
         problems = await self.settle()
-        method = method or ("checkpoint" if self.root_committed else "reads")
+        # A checkpoint at full size programs the whole 7.5 GB map, which no simulation reaches, so
+        # the full-size cases check by reads alone.
+        full_size = self.geometry.lbas > 1 << 20
+        method = method or ("checkpoint" if self.root_committed and not full_size else "reads")
         if method == "checkpoint" and not self.root_committed:
             raise AssertionError("the checkpoint end check needs a checkpoint unit, and format committed no root (ROOT_SEQ 0)")
         problems += await self.check_by_reads(lbas)
