@@ -513,14 +513,19 @@ class Environment:
         await self.regs.write("CONTROL", control)
         reads = len(self.channels.page_reads)
 
-        # STATUS and CONTROL rather than INT_STATUS, so that a build without the interrupt registers runs too
+        # STATUS and CONTROL rather than INT_STATUS, so that a build without the interrupt registers runs too.
+        # CONTROL is read before STATUS. MOUNTED is set in the cycle the request bit clears, so a format that
+        # ends between the two reads is then seen as mounted rather than as a failure.
         requested = control & (CONTROL_FORMAT | CONTROL_MOUNT)
         waited = 0
         self.waiting.append("MOUNTED")
         try:
-            while not await self.regs.read("STATUS") & status_bit("MOUNTED"):
+            while True:
+                running = await self.regs.read("CONTROL") & requested
+                if await self.regs.read("STATUS") & status_bit("MOUNTED"):
+                    break
                 self.check()
-                if not await self.regs.read("CONTROL") & requested:
+                if not running:
                     cause = await self.regs.read("FATAL_CAUSE")
                     raise AssertionError(f"format or mount ended unmounted with FATAL_CAUSE {cause}")
                 if timeout is not None and waited >= timeout:
