@@ -164,11 +164,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        after the last relocation). GC still runs through the end reads while the pool is below
        GC_STOP
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - ran to its end with the free pool never below the reserve, and failed its 5% check: the
-       block's write amplification was 14.11 against 11.05 for the model without a checkpoint
-       unit, with the block's earlier successor rule. The run with the successor taken at the
-       specification's point had not finished when this list was last updated (see the targets
-       below)
+     - runs to its end with the free pool never below the reserve, and fails its 5% check. With
+       the checkpoint unit wired in and the successor taken at the specification's point, the
+       block's write amplification is 17.02 against 11.05 for the model without a checkpoint
+       unit and 15.42 with one (see the targets below). The case still compares with the model
+       without a checkpoint unit
    * - ``dv/unit/alloc/test_alloc.py`` ``redrive_takes_reserve`` at the 3-die geometry
      - passes at 4 dies. At 3 dies the GC stream opened die 1 where the unit model expected die
        0 (cycle 4,418). The model does not follow a stream that passes over a die whose failed
@@ -366,7 +366,12 @@ Targets not yet measured or not met
    * - target
      - state
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - missed after two attempts. Second attempt, like for like: on the test's shortened trace
+     - missed after three attempts. Third attempt, with the checkpoint unit wired in and each
+       successor taken at word line W-2: on the same trace the block gives 17.02, the model with
+       a checkpoint unit 15.42 and the model without one 11.05. The block walked 304 victims
+       against the model's 279 (mean valid fraction 0.891 against 0.889), and wrote 3360
+       checkpoint slots against 2688 and 408 padding slots against 114. The free pool was never
+       below the reserve (lowest 2, reserve 2). Second attempt, like for like: on the test's shortened trace
        (fill of N, then N/12 one-block overwrites, measured over the last half) the block gives
        14.11 and the model without a checkpoint unit 11.05, with the free pool checked in every
        cycle and never below the reserve (lowest 5, reserve 2) (``make test``,

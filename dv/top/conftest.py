@@ -28,10 +28,9 @@ KNOWN_FAILURES = {
         "final flush, walking victims back to back without going idle, and the case has not been run to its end "
         "with the GC stream pad PAD_CYCLES after the first unpadded relocation",
     ("test_top_gc_wa", "wa_random_overwrite"):
-        "failed its 5% check with write amplification 14.11 against 11.05 for the model without a checkpoint unit "
-        "(15.42 with one, 14.68 with its checkpoint slots left out) while the block took a successor for every stream "
-        "at format and whenever a stream moved to a new superblock. The successor is now taken at word line W-2 as in "
-        "the model, and the run has not yet been repeated",
+        "fails its 5% check with the checkpoint unit wired in and the successor taken at word line W-2: write "
+        "amplification 17.02 against 11.05 for the model without a checkpoint unit and 15.42 with one, with 304 "
+        "victims against the latter's 279 and 3360 checkpoint slots against 2688",
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
