@@ -1,14 +1,18 @@
 from xdist.scheduler import LoadScheduling
 
 # Wall time in minutes, build included, of the longest tests on a loaded 8-core machine, the top
-# level's as the known issues give them and the units' from runs under pytest -n 2. The full-size
-# cut is not yet measured and is given the time of the other full-size cases. Other top-level
+# level's as the known issues give them and the units' from runs under pytest -n 2. The soak,
+# pacing, cut and reset cases are estimates from single runs on a loaded machine. Other top-level
 # cases take about three minutes and other tests about one.
 COSTS = {
     "dv/top/test_top_gc_wa.py::test_top_gc_wa": 28,
     "dv/top/test_top_full.py::test_top_full": 10,
     "dv/top/test_top_gc_rate.py::test_top_gc_rate": 10,
     "dv/top/test_top_cut.py::test_top_cut_full": 10,
+    "dv/top/test_top_soak.py::test_top_soak": 15,
+    "dv/top/test_top_pacing.py::test_top_pacing": 15,
+    "dv/top/test_top_cut.py::test_top_cut": 8,
+    "dv/top/test_top_reset.py::test_top_reset": 6,
     "dv/unit/alloc/test_alloc.py::test_write_alloc": 14,
     "dv/unit/frontend/test_frontend.py::test_frontend": 10,
     "dv/unit/mount/test_mount.py::test_mount": 8,
