@@ -88,6 +88,10 @@ module dcf_mount
 
   mount_state_e                                          state_r;
   fatal_cause_e                                          cause_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // mount needs only the layout bases
+  regs_config_t                                          config_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  fail_r;
   logic                                                  info_error_r;
 
@@ -220,6 +224,12 @@ module dcf_mount
       i_dram_r.resp == AXI_RESP_OKAY && !info_error_r && !fresh_r) ||
       (state_r == MOUNT_CLEAR && clear_done);
 
+  // The layout registers hold still during a mount. A register here starts the long compare
+  // paths to the DRAM requests at a flop.
+  always_ff @(posedge i_clk) begin
+    config_r <= i_config;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       root_page_r <= '0;
@@ -227,10 +237,10 @@ module dcf_mount
       tail_page_r <= '0;
       staging_page_r <= '0;
     end else if (root_start) begin
-      root_page_r <= i_config.scratch_base + SCRATCH_MOUNT_ROOT;
-      summary_page_r <= i_config.scratch_base + SCRATCH_MOUNT_SUMMARY;
-      tail_page_r <= i_config.scratch_base + SCRATCH_MOUNT_TAIL;
-      staging_page_r <= i_config.scratch_base + SCRATCH_ROOT_STAGING;
+      root_page_r <= config_r.scratch_base + SCRATCH_MOUNT_ROOT;
+      summary_page_r <= config_r.scratch_base + SCRATCH_MOUNT_SUMMARY;
+      tail_page_r <= config_r.scratch_base + SCRATCH_MOUNT_TAIL;
+      staging_page_r <= config_r.scratch_base + SCRATCH_ROOT_STAGING;
     end
   end
 
@@ -273,8 +283,8 @@ module dcf_mount
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (clear_start),
-      .i_map_page     (i_config.map_base),
-      .i_bitmap_page  (i_config.bitmap_base),
+      .i_map_page     (config_r.map_base),
+      .i_bitmap_page  (config_r.bitmap_base),
       .o_done         (clear_done),
       .o_fail         (clear_fail),
       .o_dram_aw_valid(clear_aw_valid),
@@ -304,11 +314,11 @@ module dcf_mount
       .i_sbs_used       (committed_r.sbs_used),
       .i_sbs            (committed_r.sbs),
       .i_root_page      (root_page_r),
-      .i_map_page       (i_config.map_base),
-      .i_bitmap_page    (i_config.bitmap_base),
-      .i_bad_block_page (i_config.bad_block_base),
-      .i_read_count_page(i_config.read_count_base),
-      .i_table_page     (i_config.scratch_base),
+      .i_map_page       (config_r.map_base),
+      .i_bitmap_page    (config_r.bitmap_base),
+      .i_bad_block_page (config_r.bad_block_base),
+      .i_read_count_page(config_r.read_count_base),
+      .i_table_page     (config_r.scratch_base),
       .o_done           (load_done),
       .o_fail           (load_fail),
       .o_die_valid      (load_die_valid),
@@ -338,9 +348,9 @@ module dcf_mount
       .i_root_page     (root_page_r),
       .i_summary_page  (summary_page_r),
       .i_tail_page     (tail_page_r),
-      .i_sort_page     (i_config.sort_base),
-      .i_sort_size     (i_config.sort_size),
-      .i_bad_block_page(i_config.bad_block_base),
+      .i_sort_page     (config_r.sort_base),
+      .i_sort_size     (config_r.sort_size),
+      .i_bad_block_page(config_r.bad_block_base),
       .o_done          (scan_done),
       .o_fail          (scan_fail),
       .o_summary_lost  (summary_lost),
@@ -383,8 +393,8 @@ module dcf_mount
       .i_start        (state_r == MOUNT_SCAN && scan_done),
       .i_s0           (committed_r.s0),
       .i_count        (replay_count),
-      .i_sort_page    (i_config.sort_base),
-      .i_map_page     (i_config.map_base),
+      .i_sort_page    (config_r.sort_base),
+      .i_map_page     (config_r.map_base),
       .o_done         (replay_done),
       .o_fail         (replay_fail),
       .o_replay_valid (replay_op_valid),
@@ -468,8 +478,8 @@ module dcf_mount
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (rebuild_start),
-      .i_bitmap_page   (i_config.bitmap_base),
-      .i_table_page    (i_config.scratch_base),
+      .i_bitmap_page   (config_r.bitmap_base),
+      .i_table_page    (config_r.scratch_base),
       .i_sbs_used      (committed_r.sbs_used),
       .i_checkpoint_sbs(committed_r.sbs),
       .i_scanned       (scanned_r),
@@ -517,7 +527,7 @@ module dcf_mount
       .i_dropped         (resume_dropped),
       .i_skipped         (resume_skipped),
       .i_fresh           (~in_place),
-      .i_bad_block_page  (i_config.bad_block_base),
+      .i_bad_block_page  (config_r.bad_block_base),
       .i_pad_page        (summary_page_r),
       .i_root_page       (root_page_r),
       .i_staging_page    (staging_page_r),
