@@ -40,9 +40,6 @@ KNOWN_FAILURES = {
     ("test_top_checkpoint", "image_program_failure"):
         "a program failure in a checkpoint image does not retire the failed block, because nothing takes the checkpoint "
         "unit's failed statuses to the health manager, so the bad-block part of the next image lacks it",
-    ("test_top_checkpoint", "root_wrap"):
-        "STATUS.ROOT_SB read 0 once root superblock 0 was full, where the next root goes to superblock 1; ROOT_SB "
-        "now applies the cursor's full flag, and the case has not been run since",
     ("test_top_cut", "random_cuts"):
         NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_checkpoint_segments"):
@@ -52,8 +49,6 @@ KNOWN_FAILURES = {
     ("test_top_cut", "cut_during_checkpoint_root"):
         NOT_RUN_WIRED,
     ("test_top_cut", "cut_after_summary_before_checkpoint"):
-        NOT_RUN_WIRED,
-    ("test_top_cut", "cut_during_mount"):
         NOT_RUN_WIRED,
     ("test_top_cut", "program_fail_flush_cut"):
         NOT_RUN_WIRED,
