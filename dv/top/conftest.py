@@ -52,17 +52,11 @@ KNOWN_FAILURES = {
         NOT_RUN_WIRED,
     ("test_top_cut", "program_fail_flush_cut"):
         NOT_RUN_WIRED,
-    ("test_top_cut", "cut_after_open"):
-        NOT_RUN_WIRED,
     ("test_top_cut", "double_cut"):
-        NOT_RUN_WIRED,
-    ("test_top_cut", "unmapped_trim_span"):
         NOT_RUN_WIRED,
     ("test_top_cut", "cut_during_root_switch"):
         NOT_RUN_WIRED,
     ("test_top_cut", "lost_record_orphan"):
-        NOT_RUN_WIRED,
-    ("test_top_cut", "checkpoint_dram_error_cut"):
         NOT_RUN_WIRED,
     ("test_top_cut", "mount_bad_summary"):
         NOT_RUN_WIRED,
