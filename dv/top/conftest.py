@@ -52,13 +52,7 @@ KNOWN_FAILURES = {
         NOT_RUN_WIRED,
     ("test_top_cut", "program_fail_flush_cut"):
         NOT_RUN_WIRED,
-    ("test_top_cut", "double_cut"):
-        NOT_RUN_WIRED,
-    ("test_top_cut", "cut_during_root_switch"):
-        NOT_RUN_WIRED,
     ("test_top_cut", "lost_record_orphan"):
-        NOT_RUN_WIRED,
-    ("test_top_cut", "mount_bad_summary"):
         NOT_RUN_WIRED,
     ("test_top_cut", "full_size_cut"):
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
@@ -66,14 +60,14 @@ KNOWN_FAILURES = {
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "trim_in_failed_word_line"):
         NOT_RUN_WIRED,
-    ("test_top_cut", "open_records_unreadable"):
-        NOT_RUN_WIRED,
     ("test_top_cut", "retired_die_in_checkpoint"):
         NOT_RUN_WIRED,
     ("test_top_cut", "mount_pad_no_room"):
         NOT_RUN_WIRED,
     ("test_top_cut", "ninth_resume_position"):
-        NOT_RUN_WIRED,
+        "expects one resume position per stream from every mount, while mount now adds one only for a stream that "
+        "moves to a fresh superblock (design specification, Resume), so mount 1 holds none; the case has to follow "
+        "the rule, and the checkpoint in place of a ninth position is not built",
     ("test_top_cut", "gc_empties_new_superblock"):
         NOT_RUN_WIRED,
     ("test_top_soak", "soak_cuts"):
