@@ -12,8 +12,13 @@ if str(DV) not in sys.path:
 
 
 NOT_RUN_WIRED = (
-    "not yet run since the checkpoint unit and the mount sequencer were wired into dcf_top; every mount first writes "
-    "the whole sort area as holes, SORT_SIZE x 256 entries, which is a long simulation at the testbench's layout"
+    "not yet run to its end since the checkpoint unit and the mount sequencer were wired into dcf_top"
+)
+
+TAIL_READS = (
+    "mounts, and fails the mount-read check: the model of mount's reads expects tail-check reads of word lines "
+    "(every member plane, three pages) that the block's mount does not make; which side departs from the design "
+    "specification (Tail check) is not yet found"
 )
 
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
@@ -41,19 +46,19 @@ KNOWN_FAILURES = {
         "a program failure in a checkpoint image does not retire the failed block, because nothing takes the checkpoint "
         "unit's failed statuses to the health manager, so the bad-block part of the next image lacks it",
     ("test_top_cut", "random_cuts"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "cut_during_checkpoint_segments"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "cut_during_checkpoint_barrier"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "cut_during_checkpoint_root"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "cut_after_summary_before_checkpoint"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "program_fail_flush_cut"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "lost_record_orphan"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "full_size_cut"):
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
