@@ -132,7 +132,7 @@ Not yet built
    * - Mutants of the checkpoint unit
      - none drawn yet. The mount sequencer's share (M72 to M79) is in the table
    * - Layout
-     - only synthesis and pre-placement timing are run (``doc/synthesis.rst``)
+     - only synthesis and pre-placement timing are run (Synthesis and timing)
    * - Retirement of a block that fails a checkpoint image or root program
      - the checkpoint unit abandons the checkpoint or moves the root on, but nothing takes its
        failed statuses to the health manager, so the block stays in the bad-block table as good
@@ -173,23 +173,40 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
        trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first
        checkpoint after format starts at once
-   * - ``dv/top/test_top_checkpoint.py`` ``root_wrap``
-     - ``STATUS.ROOT_SB`` read 0 once root superblock 0 was full, where the next root goes to
-       root superblock 1. ``ROOT_SB`` now applies the cursor's full flag, and the case has not
-       been run since.
    * - ``dv/top/test_top_checkpoint.py`` ``image_program_failure``
      - a program failure in a checkpoint image does not retire the failed block, because nothing
        takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
        the next image lacks it
-   * - ``dv/top/test_top_cut.py``, every case (three random seeds and ``full_size_cut`` among them)
-     - not yet run since the checkpoint unit and the mount sequencer were wired into the block
+   * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 1 to 3), ``cut_during_checkpoint_segments``,
+       ``cut_during_checkpoint_barrier``, ``cut_during_checkpoint_root``,
+       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut`` and
+       ``lost_record_orphan``
+     - each mounts and then fails the mount-read check. The model of mount's reads expects
+       tail-check reads of word lines (every member plane, three pages) that the block's mount
+       does not make. Which side departs from the design specification (Tail check) is not yet
+       found, so the read-back and invariant checks after these mounts have not been reached
+   * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
+     - the case expects one resume position per stream from every mount, while mount now adds one
+       only for a stream that moves to a fresh superblock (design specification, Resume), so the
+       first mount root holds none. The case has to follow the rule, and a checkpoint in place of
+       a ninth position is not built
+   * - ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line``, ``retired_die_in_checkpoint``,
+       ``mount_pad_no_room`` and ``gc_empties_new_superblock``
+     - new cases for the recovery holes of the later review. They had not been run to their end
+       with both units wired when this list was written
+   * - ``dv/top/test_top_cut.py`` ``full_size_cut``
+     - a full-size mount from the format root, whose image is fresh, first writes zero to the
+       whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
+       load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
+       ends at its 50,000-cycle mount bound
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 1 to 3
-     - not yet run since the checkpoint unit and the mount sequencer were wired into the block
+     - not yet run to its end since the checkpoint unit and the mount sequencer were wired into
+       the block
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
    * - ``dv/top/test_top_map_errors.py`` ``orphans_cleared_by_gc``
-     - not yet run since the checkpoint unit was wired into the block
+     - not yet run to its end since the checkpoint unit was wired into the block
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell
