@@ -374,7 +374,8 @@ Targets not yet measured or not met
        a checkpoint unit 15.42 and the model without one 11.05. The block walked 304 victims
        against the model's 279 (mean valid fraction 0.891 against 0.889), and wrote 3360
        checkpoint slots against 2688 and 408 padding slots against 114. The free pool was never
-       below the reserve (lowest 2, reserve 2). Second attempt, like for like: on the test's shortened trace
+       below the reserve (lowest 2, reserve 2) (``make test``, ``dv/top/test_top_gc_wa.py``). The
+       cause of the remaining gap is not yet found. Second attempt, like for like: on the test's shortened trace
        (fill of N, then N/12 one-block overwrites, measured over the last half) the block gives
        14.11 and the model without a checkpoint unit 11.05, with the free pool checked in every
        cycle and never below the reserve (lowest 5, reserve 2) (``make test``,
@@ -382,7 +383,7 @@ Targets not yet measured or not met
        with its checkpoint slots left out. Victims agree (mean valid fraction 0.884 against
        0.882); the block walked more of them (269 against 207) because its successor rule then
        held three more superblocks out of the pool, and with that rule the model gives 13.96.
-       The allocator now takes each successor at the point the specification gives. First attempt: 14.06 against 16.19 for a model that counted
+       First attempt: 14.06 against 16.19 for a model that counted
        checkpoint slots. The model's figure for the plan's run is 14.05, and 11.03 without a
        checkpoint unit (``dv/tb/test_models.py``).
    * - Read rate at full size with writes and GC underneath
@@ -397,9 +398,14 @@ Targets not yet measured or not met
        machine. Alone, the map cache (+155.4 ps), valid tracker (+309.8 ps), GC engine
        (+831.6 ps, after its die offer was registered), die port (+273.2 ps), DRAM port
        (+690.2 ps) and health manager (+829.8 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``,
-       Synthesis and timing, Results). The runs of the front end, allocator and journal were
-       stopped at 40 minutes in technology mapping, and the checkpoint unit and mount sequencer
-       have not been synthesized alone.
+       Synthesis and timing, Results), and so does the checkpoint unit (+555.2 ps). The mount
+       sequencer alone missed by 609.9 ps on its layout inputs (``i_config`` to
+       ``o_dram_ar_valid``, 40 levels), and the inputs are now registered; that change has not
+       been through synthesis again. The runs of the front end, allocator and journal were
+       stopped at 40 minutes in technology mapping. The full-size ``dcf_top`` was not run again.
    * - Mount reads
-     - not measured. The mount sequencer is wired, but the power-cut tests that count the reads
-       against the model have not been run since, and mount deviates as listed above.
+     - not met in test. The power-cut cases check every page that mount reads against the model
+       of the reads it may make, and mount reads nothing beyond the roots, the image, the
+       summaries and the tail-check word lines. Most cases fail that check because the model
+       expects tail-check reads that the block does not make (see the failing tests), so the
+       count of tail-check pages is not yet given, and mount deviates as listed above.
