@@ -405,7 +405,8 @@ Targets not yet measured or not met
        stopped at 40 minutes in technology mapping. The full-size ``dcf_top`` was not run again.
    * - Mount reads
      - not met in test. The power-cut cases check every page that mount reads against the model
-       of the reads it may make, and mount reads nothing beyond the roots, the image, the
-       summaries and the tail-check word lines. Most cases fail that check because the model
+       of the reads it may make. In the cases that pass (for example ``double_cut`` and
+       ``cut_during_mount``) mount read nothing beyond the roots, the image, the summaries and
+       the tail-check word lines. Most other cases fail that check because the model
        expects tail-check reads that the block does not make (see the failing tests), so the
        count of tail-check pages is not yet given, and mount deviates as listed above.
