@@ -39,9 +39,12 @@ at the top level, a program failure is re-driven through the holding table, and 
 retires blocks, poisons LBAs after uncorrectable reads and refreshes read-disturbed superblocks,
 closing an open one early. Format commits the first root through the checkpoint unit, checkpoints
 run in traffic, and superblocks are protected from their open until a checkpoint commits. A restart
-after reset mounts from the newest root. Most power-cut tests have not been run since mount was
-wired, because every mount first writes the whole sort area, a long simulation at the
-testbench's layout.
+after reset mounts from the newest root. Power-cut cases pass for a cut right after a superblock
+change, two cuts with a mount between them, a cut during mount, a cut during the root superblock
+switch, an unmapped trim span, a DRAM write-back error during a checkpoint, an uncorrectable
+summary in the middle of a die's log and an unreadable copy of a successor's OPEN records. The
+random cut runs and several directed cut cases still fail the check of the pages that mount
+reads, and a full-size mount cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
