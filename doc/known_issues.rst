@@ -181,10 +181,14 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        ``cut_during_checkpoint_barrier``, ``cut_during_checkpoint_root``,
        ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut`` and
        ``lost_record_orphan``
-     - each mounts and then fails the mount-read check. The model of mount's reads expects
-       tail-check reads of word lines (every member plane, three pages) that the block's mount
-       does not make. Which side departs from the design specification (Tail check) is not yet
-       found, so the read-back and invariant checks after these mounts have not been reached
+     - each mounts and then fails the mount-read check. The block's tail check stops reading a
+       word line at its first page that is not OK and drops its records, where the design
+       specification (Tail check) reads every member plane and all three pages, so the model
+       finds pages unread. The records are dropped either way. The read-back and invariant
+       checks after these mounts are therefore not reached. ``random_cuts`` seed 1 also meets a
+       torn word line whose summary page reads erased while other pages do not, which the scan
+       takes as empty, and mount then programs its pad onto pages that are not erased. The
+       specification has no rule for that case yet
    * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
      - the case expects one resume position per stream from every mount, while mount now adds one
        only for a stream that moves to a fresh superblock (design specification, Resume), so the

@@ -16,9 +16,10 @@ NOT_RUN_WIRED = (
 )
 
 TAIL_READS = (
-    "mounts, and fails the mount-read check: the model of mount's reads expects tail-check reads of word lines "
-    "(every member plane, three pages) that the block's mount does not make; which side departs from the design "
-    "specification (Tail check) is not yet found"
+    "mounts, and fails the mount-read check: the block's tail check stops reading a word line at its first page "
+    "that is not OK, where the design specification (Tail check) reads every member plane and all three pages, so "
+    "the model finds pages unread; random_cuts seed 1 also meets a torn word line whose summary reads erased, and "
+    "mount then programs its pad onto pages that are not erased, a case the specification has no rule for"
 )
 
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
