@@ -257,6 +257,12 @@ Weaknesses found and not yet fixed
      - That is ``SORT_SIZE`` x 256 beats, 2,097,152 with the 8,192 pages that the testbench sets
        to stay above the reset value of ``SEQ_SPAN_MARK``, so each mount at the top level is a
        long simulation.
+   * - Mount's tail check departs from the design specification (Tail check) in two more ways,
+       found by reading the code.
+     - It skips the full read of a die whose member block the bad-block table names, and when a
+       tail word line's summary is uncorrectable it reads only the word line below in full, not
+       the tail itself. The records are dropped as the specification asks, so only the pages read
+       differ. No run has shown either.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.
