@@ -179,8 +179,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        the next image lacks it
    * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 1 to 3), ``cut_during_checkpoint_segments``,
        ``cut_during_checkpoint_barrier``, ``cut_during_checkpoint_root``,
-       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut`` and
-       ``lost_record_orphan``
+       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut``,
+       ``lost_record_orphan``, ``trim_in_failed_word_line`` and ``retired_die_in_checkpoint``
      - each mounts and then fails the mount-read check. The block's tail check stops reading a
        word line at its first page that is not OK and drops its records, where the design
        specification (Tail check) reads every member plane and all three pages, so the model
@@ -194,10 +194,9 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        only for a stream that moves to a fresh superblock (design specification, Resume), so the
        first mount root holds none. The case has to follow the rule, and a checkpoint in place of
        a ninth position is not built
-   * - ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line``, ``retired_die_in_checkpoint``,
-       ``mount_pad_no_room`` and ``gc_empties_new_superblock``
-     - new cases for the recovery holes of the later review. They had not been run to their end
-       with both units wired when this list was written
+   * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
+     - a new case for protection at open. It had not been run to its end with both units wired
+       when this list was written
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

@@ -65,11 +65,9 @@ KNOWN_FAILURES = {
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "trim_in_failed_word_line"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "retired_die_in_checkpoint"):
-        NOT_RUN_WIRED,
-    ("test_top_cut", "mount_pad_no_room"):
-        NOT_RUN_WIRED,
+        TAIL_READS,
     ("test_top_cut", "ninth_resume_position"):
         "expects one resume position per stream from every mount, while mount now adds one only for a stream that "
         "moves to a fresh superblock (design specification, Resume), so mount 1 holds none; the case has to follow "
