@@ -152,17 +152,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
 
    * - test
      - reason
-   * - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch``
-     - with every die idle after the final flush, GC destination die word lines stay
-       unprogrammed and hold 83 buffer references, and the bitmap still changes during the end
-       reads because GC relocates again. A run with signals sampled after the final flush showed
-       GC still active (free pool 8 to 11), walking victims with 60 to 290 valid slots back to
-       back, so the engine never went idle to pad its filling die word line. The pad PAD_CYCLES
-       after the first unpadded relocation is the fix for the unbounded wait, but the case has
-       not been run to its end with it. A copy of the case that waits 48,000 cycles after the
-       final flush before its end checks passed with an earlier form of the pad (PAD_CYCLES
-       after the last relocation). GC still runs through the end reads while the pool is below
-       GC_STOP
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
      - runs to its end with the free pool never below the reserve, and fails its 5% check. With
        the checkpoint unit wired in and the successor taken at the specification's point, the

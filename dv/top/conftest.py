@@ -28,11 +28,6 @@ TAIL_READS = (
 KNOWN_FAILURES = {
     ("test_top_map_errors", "orphans_cleared_by_gc"):
         "not yet run since the checkpoint unit was wired into dcf_top",
-    ("test_top_gc_gate", "gate_read_epoch"):
-        "with every die idle after the final flush, GC destination die word lines stay unprogrammed and hold "
-        "buffer references, and the bitmap still changes during the end reads; GC was seen still active after the "
-        "final flush, walking victims back to back without going idle, and the case has not been run to its end "
-        "with the GC stream pad PAD_CYCLES after the first unpadded relocation",
     ("test_top_gc_wa", "wa_random_overwrite"):
         "fails its 5% check against the model with the checkpoint unit: write amplification 17.02 against 15.42 "
         "(11.05 for the model without one), with 304 victims against 279, 3360 checkpoint slots against 2688 and "
