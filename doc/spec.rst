@@ -639,7 +639,7 @@ Checkpoint unit
      - superblock record reads for the superblock table, one outstanding at a time
    * - ``o_pool_req_valid``, ``i_pool_req_ready``, ``i_pool_grant_valid``, ``i_pool_grant_sb``
      - valid tracker
-     - one superblock per request, taken under the host rule and ahead of a stream request in
+     - one superblock per request, taken from any superblock in the pool and ahead of a stream request in
        the same cycle. The grant opens the superblock straight into ``CHECKPOINT``, unprotected,
        and comes one cycle after the handshake.
    * - ``o_sb_update_valid``, ``i_sb_update_ready``, ``o_sb_update``
@@ -1460,7 +1460,9 @@ fails (see `Erase failure`_). The per-block read counts of the superblock restar
 Host streams take a superblock only while the free pool holds more than RESERVE + 1. The GC
 stream takes one while the pool holds more than RESERVE, and takes one from the reserve only for
 a re-drive destination or for records that have no other place (see `Record routing`_). The
-checkpoint takes superblocks under the host rule. A GC request is for a re-drive destination
+checkpoint takes superblocks while the pool holds any, the reserve included, because superblocks
+opened since the last committed checkpoint are protected, and at the reserve only a checkpoint can
+make them victims again. A GC request is for a re-drive destination
 while a re-drive waits for a GC-stream slot, and the tracker then grants it while the pool holds
 any superblock.
 

@@ -365,7 +365,7 @@ module dcf_valid_tracker
       .i_req_valid  (pool_req_valid),
       .o_req_ready  (pool_req_ready),
       .i_req_stream (pool_req_stream),
-      .i_req_redrive(i_pool_req_redrive && !checkpoint_pick),
+      .i_req_redrive(checkpoint_pick || i_pool_req_redrive),
       .o_grant_valid(pool_grant_valid),
       .o_grant_sb   (pool_grant_sb),
       .o_count      (o_pool_count)
@@ -373,10 +373,11 @@ module dcf_valid_tracker
 
   // The checkpoint unit's request goes ahead of a stream's when the host rule lets it through,
   // and otherwise waits so that a GC request is never held behind it.
-  assign checkpoint_pick = i_checkpoint_pool_valid &&
-      (!i_pool_req_valid || o_pool_count > i_reserve + 1'b1);
+  assign checkpoint_pick = i_checkpoint_pool_valid;
   assign pool_req_valid = i_pool_req_valid || i_checkpoint_pool_valid;
-  assign pool_req_stream = checkpoint_pick ? STREAM_HOT : i_pool_req_stream;
+  // A checkpoint may take from the reserve. Superblocks opened since the last committed checkpoint
+  // are protected, so at the reserve only a checkpoint can give GC a victim again.
+  assign pool_req_stream = checkpoint_pick ? STREAM_GC : i_pool_req_stream;
   assign o_checkpoint_pool_ready = pool_req_ready && checkpoint_pick;
   assign o_pool_req_ready = pool_req_ready && !checkpoint_pick;
 
