@@ -192,13 +192,13 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 1 to 3
-     - not yet run to its end since the checkpoint unit and the mount sequencer were wired into
-       the block
+     - seed 1: after a cut and mount, a read of LBA 0x5d8 gave status unwritten where the model
+       expects its data, poison or an uncorrectable read. It is not yet reduced to a short case,
+       so whether the block lost a write acknowledged before a completed flush (data loss) or the
+       model misplaces it is open. Seeds 2 and 3 had not ended when this list was written
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
-   * - ``dv/top/test_top_map_errors.py`` ``orphans_cleared_by_gc``
-     - not yet run to its end since the checkpoint unit was wired into the block
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

@@ -26,8 +26,6 @@ TAIL_READS = (
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
 # through the environment's progress watchdog.
 KNOWN_FAILURES = {
-    ("test_top_map_errors", "orphans_cleared_by_gc"):
-        "not yet run since the checkpoint unit was wired into dcf_top",
     ("test_top_gc_wa", "wa_random_overwrite"):
         "fails its 5% check against the model with the checkpoint unit: write amplification 17.02 against 15.42 "
         "(11.05 for the model without one), with 304 victims against 279, 3360 checkpoint slots against 2688 and "
@@ -70,7 +68,9 @@ KNOWN_FAILURES = {
     ("test_top_cut", "gc_empties_new_superblock"):
         NOT_RUN_WIRED,
     ("test_top_soak", "soak_cuts"):
-        NOT_RUN_WIRED,
+        "seed 1: after a cut and mount a read of LBA 0x5d8 gave status 1 (unwritten) where the model expects its "
+        "data, poison or an uncorrectable read; not yet reduced to a short case, so whether the block lost the write "
+        "or the model misplaces it is open",
 }
 
 
