@@ -831,6 +831,9 @@ async def gate_waits_for_holding_table(dut):
         granted.append(harness.format_order[len(granted)])
         await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
     first, second, third = granted
+    # an open protects, and only a committed checkpoint's unprotect lets a superblock leave the gate
+    for sb in granted:
+        await harness.update(UPDATE_UNPROTECT, sb)
     held.add(first)
     mark = len(harness.gate.freed)
     for sb in (first, second):
