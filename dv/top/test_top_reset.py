@@ -27,12 +27,16 @@ async def formatted(dut):
 async def reset_with_first_cycle_access(env):
     """Reset, with a command and an APB read presented in the first cycle after reset."""
     accesses = {}
+    # the command must be presented in that cycle whatever host backpressure the case has set
+    probability = env.host.command_probability
 
     def queue_accesses():
+        env.host.command_probability = 1.0
         accesses["command"] = env.host.submit(OP_READ, 0, 1)
         accesses["id"] = env.regs.host.read_nowait(BY_NAME["ID"].offset)
 
     await env.reset(before_release=queue_accesses)
+    env.host.command_probability = probability
     await env.wait_until(lambda: accesses["command"].completed is not None, READY_WAIT + 256, "NOT_READY completion")
     assert accesses["command"].status == STATUS_NOT_READY
     first = env.first_cycle
