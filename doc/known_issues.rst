@@ -353,10 +353,6 @@ Weaknesses found and not yet fixed
    * - The soak injects no program failure on a die word line whose summary holds OPEN records.
      - Such a failure stops the stream at its successor (Not yet built, above), which would end
        every seed in the progress watchdog. The soak counts the programs it passed over.
-   * - ``dv/top/test_top_reset.py`` ``reset_in_traffic`` checks a command in the first cycle
-       after reset while the host model still applies backpressure.
-     - Whether the command is presented in that cycle then depends on the random draw; the
-       fixed seed presents it.
 Targets not yet measured or not met
 ===================================
 
