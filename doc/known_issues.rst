@@ -351,8 +351,10 @@ Weaknesses found and not yet fixed
        valid tracker and the journal have no DRAM error handling yet, and a GC bitmap error
        quarantines its victim, which the small geometry cannot spare for long.
    * - The soak injects no program failure on a die word line whose summary holds OPEN records.
-     - Such a failure stops the stream at its successor (Not yet built, above), which would end
-       every seed in the progress watchdog. The soak counts the programs it passed over.
+     - Such a failure stopped the stream at its successor when the soak was written. The OPEN
+       records are now journaled again after a failure, and the soak has not been extended to
+       them. It counts the programs it passed over.
+
 Targets not yet measured or not met
 ===================================
 
