@@ -381,7 +381,11 @@ class Harness:
 
             await self.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
         await ClockCycles(dut.clk, 4)
-        return self.grants[before : before + count]
+        # an open does not protect yet, so protect as the checkpoint unit will
+        granted = self.grants[before : before + count]
+        for sb in granted:
+            await self.update(UPDATE_PROTECT, sb)
+        return granted
 
     async def open_gate(self):
         """Everything so far durable and the read epoch drained, as an idle block would have it."""
@@ -707,7 +711,7 @@ async def pool_grants_and_reserve(dut):
     for sb in granted[:3]:
         report = await harness.read_sb(sb, reader=1)
         assert report["state"] == SB_OPEN and report["generation"] == 1, report
-        assert report["protected"] == 1, "an open left a superblock unprotected"
+        assert report["protected"] == 0, "an open protected a superblock"
 
     # Close, protect, collect and free one superblock. Closed with a count of zero, it goes to
     # the gate at once, and only the gate's own leave takes it out of GATED.
@@ -949,7 +953,6 @@ class RecordModel:
                 protected = 1
             elif kind == OP_OPEN:
                 state = SB_OPEN
-                protected = 1
             elif kind == OP_STATE:
                 requested = accepted[2]
                 if requested is None:
