@@ -74,6 +74,14 @@ Deviations
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
+   * - A superblock is not protected when a stream opens it.
+     - With protection at open, a pool at the reserve was left with no unprotected victim and no
+       room for the checkpoint that would end the protections (``test_top_gc_gate.py``
+       ``reserve_trim_flush`` hung at its end checkpoint). Letting the checkpoint take from the
+       reserve ended the hang but took the pool below the reserve. Until a checkpoint reserve or an
+       earlier trigger is specified, a superblock opened after the last committed checkpoint can be
+       collected and erased before a checkpoint covers it, so a cut can lose records
+       (``test_top_cut.py`` ``gc_empties_new_superblock``).
    * - The erase gate takes the map cache's next sequence number at entry as the bound that its
        clearing records must pass, not the newest clearing record's own number.
      - Valid-tracker operations carry no sequence number. The bound is never below the true one,
@@ -184,13 +192,18 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        first mount root holds none. The case has to follow the rule, and a checkpoint in place of
        a ninth position is not built
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
-     - a new case for protection at open. It had not been run to its end with both units wired
-       when this list was written
+     - a superblock is not protected when a stream opens it (see the deviations), so GC collects
+       and the erase gate erases a superblock holding records newer than the last committed S0
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
+   * - ``dv/top/test_top_soak.py`` ``soak_failures``, seed 1
+     - at the end check after a checkpoint, 246 problems, the first LBA 0x42 mapped to a slot
+       whose bitmap bit is clear (invariant 1). Seeds 2 and 3 pass. The layer passed on all three
+       seeds before the checkpoint unit was wired, when its end check read every LBA back instead
+       of checking DRAM after a checkpoint. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 1 to 3
      - seed 1: after a cut and mount, a read of LBA 0x5d8 gave status unwritten where the model
        expects its data, poison or an uncorrectable read. It is not yet reduced to a short case,

@@ -66,7 +66,13 @@ KNOWN_FAILURES = {
         "moves to a fresh superblock (design specification, Resume), so mount 1 holds none; the case has to follow "
         "the rule, and the checkpoint in place of a ninth position is not built",
     ("test_top_cut", "gc_empties_new_superblock"):
-        NOT_RUN_WIRED,
+        "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
+        "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
+    ("test_top_soak", "soak_failures"):
+        "seed 1 (seeds 2 and 3 pass): at the end check after a checkpoint, 246 problems, the first LBA 0x42 mapped "
+        "to a slot whose bitmap bit is clear; not yet reduced to a short case. The layer passed on all three seeds "
+        "before the checkpoint unit was wired, when the end check read every LBA instead of checking DRAM after a "
+        "checkpoint",
     ("test_top_soak", "soak_cuts"):
         "seed 1: after a cut and mount a read of LBA 0x5d8 gave status 1 (unwritten) where the model expects its "
         "data, poison or an uncorrectable read; not yet reduced to a short case, so whether the block lost the write "

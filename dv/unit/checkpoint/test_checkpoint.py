@@ -583,7 +583,7 @@ async def checkpoint_image_root_and_protection(dut):
     async def close(sb, protected=1):
         await FallingEdge(dut.clk)
         dut.sb_event_valid.value = 1
-        dut.sb_event_op.value = SB_OP_CLOSE << 32
+        dut.sb_event_op.value = SB_OP_CLOSE << (len(dut.sb_event_op) - 3)
         dut.sb_event_previous.value = (SB_OPEN << 17) | (protected << 16)
         dut.sb_event.value = (sb << 42) | (SB_CLOSED << 17) | (protected << 16)
         await FallingEdge(dut.clk)
