@@ -24,10 +24,12 @@ Deviations
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
        cover is checked again.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
-       that belong to no slot have no other place, or when mount opens a fresh superblock for a
-       stream that cannot resume in its old one.
-     - Both cases need a superblock to make progress. The write amplification run, which checks
-       the pool against RESERVE, has no program failure and no cut.
+       that belong to no slot have no other place, when mount opens a fresh superblock for a
+       stream that cannot resume in its old one, or when a checkpoint takes its superblocks.
+     - Each needs a superblock to make progress. A checkpoint takes any superblock in the pool
+       and goes ahead of a waiting stream, so that a checkpoint requested at the reserve ends.
+       ``reserve_trim_flush`` passes with it (pool never below 2). The write amplification run,
+       which checks the pool against RESERVE and takes checkpoints, has not been repeated since.
    * - The reference model journals one set of OPEN records per successor, not two.
      - The model was written before the second set. It counts four records fewer in the die word
        line of the second set, which can change the summary slots there and so its write
@@ -78,7 +80,8 @@ Deviations
      - With protection at open, a pool at the reserve was left with no unprotected victim and no
        room for the checkpoint that would end the protections (``test_top_gc_gate.py``
        ``reserve_trim_flush`` hung at its end checkpoint). Letting the checkpoint take from the
-       reserve ended the hang but took the pool below the reserve. Until a checkpoint reserve or an
+       reserve as well ended the hang but took the pool below the reserve in that case, so
+       protection at open is off while the checkpoint rule stays. Until a checkpoint reserve or an
        earlier trigger is specified, a superblock opened after the last committed checkpoint can be
        collected and erased before a checkpoint covers it, so a cut can lose records
        (``test_top_cut.py`` ``gc_empties_new_superblock``).
