@@ -4,7 +4,7 @@ YOSYS ?= yosys
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 # the durations of the longest tests are printed, for the costs in dv/conftest.py
-PYTEST_FLAGS ?= -q -n $(JOBS) --durations=40
+PYTEST_FLAGS ?= -q -rX -n $(JOBS) --durations=40
 RUMUR ?= rumur
 CC := cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
