@@ -1,3 +1,5 @@
+`include "tb_dram.svh"
+
 module tb_valid_tracker
   import dcf_pkg::*;
 #(
@@ -77,35 +79,7 @@ module tb_valid_tracker
     output logic [             SB_W:0] gated_count,
     output logic                       idle,
     output logic                       dram_error,
-    output logic [       AXI_ID_W-1:0] axi_awid,
-    output logic [     AXI_ADDR_W-1:0] axi_awaddr,
-    output logic [      AXI_LEN_W-1:0] axi_awlen,
-    output logic [                2:0] axi_awsize,
-    output logic [                1:0] axi_awburst,
-    output logic                       axi_awvalid,
-    input  logic                       axi_awready,
-    output logic [     AXI_DATA_W-1:0] axi_wdata,
-    output logic [     AXI_STRB_W-1:0] axi_wstrb,
-    output logic                       axi_wlast,
-    output logic                       axi_wvalid,
-    input  logic                       axi_wready,
-    input  logic [       AXI_ID_W-1:0] axi_bid,
-    input  logic [                1:0] axi_bresp,
-    input  logic                       axi_bvalid,
-    output logic                       axi_bready,
-    output logic [       AXI_ID_W-1:0] axi_arid,
-    output logic [     AXI_ADDR_W-1:0] axi_araddr,
-    output logic [      AXI_LEN_W-1:0] axi_arlen,
-    output logic [                2:0] axi_arsize,
-    output logic [                1:0] axi_arburst,
-    output logic                       axi_arvalid,
-    input  logic                       axi_arready,
-    input  logic [       AXI_ID_W-1:0] axi_rid,
-    input  logic [     AXI_DATA_W-1:0] axi_rdata,
-    input  logic [                1:0] axi_rresp,
-    input  logic                       axi_rlast,
-    input  logic                       axi_rvalid,
-    output logic                       axi_rready
+    `TB_AXI_PORTS
 );
 
   localparam logic [2:0] VALID_CLIENT = DRAM_CLIENT_VALID;
