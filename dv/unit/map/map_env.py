@@ -125,6 +125,7 @@ class MapDram:
         self.read_log = []
         self.write_log = []
         self.tasks = []
+        self.responders = []
 
     def backpressure(self, probability, rng):
         """Each AXI channel of the model stalls a beat with the given probability."""
@@ -150,8 +151,11 @@ class MapDram:
         ]
 
     def reset(self):
-        for task in self.tasks:
-            task.cancel()
+        # write responses still waiting out their latency belong to bursts from before the reset
+        for task in self.tasks + self.responders:
+            if not task.done():
+                task.cancel()
+        self.responders = []
         for channel in (self.ar, self.r, self.aw, self.w, self.b):
             channel.clear()
         self.read_queue.clear()
@@ -242,7 +246,8 @@ class MapDram:
                 self.mem.write(address, data)
             self.writes += 1
             self.write_log.append((address, error))
-            cocotb.start_soon(self._respond(int(aw.awid), address, error))
+            self.responders = [task for task in self.responders if not task.done()]
+            self.responders.append(cocotb.start_soon(self._respond(int(aw.awid), address, error)))
 
     async def _respond(self, awid, address, error):
         await ClockCycles(self.dut.clk, self.write_latency)
