@@ -128,7 +128,7 @@ reports shown in ``QUARANTINED``.
      - in-flight command table, conflict check, splitting, read results, completions, flush
    * - map arbiter
      - ``dcf_map_arbiter``
-     - takes map operations from the five clients, keeps per-client order, applies the
+     - takes map operations from the three clients, keeps per-client order, applies the
        journal throttle
    * - map cache
      - ``dcf_map_cache`` and submodules
@@ -231,8 +231,8 @@ either returns the held handle or issues a one-slot read to the die. The rules a
 Map arbiter and map cache
 -------------------------
 
-The arbiter takes operations from five clients (front end, allocator, GC engine, health manager,
-mount sequencer) and passes them to the cache in one stream. Each client has its own queue of two
+The arbiter takes operations from three clients (front end, allocator, health manager) and
+passes them to the cache in one stream. Each client has its own queue of two
 requests, and the clients are granted by round robin. A client's next operation is granted in the
 slot after its previous one, while that one is still at tag compare, so a single client such as the
 front end can issue one operation per slot. Operations of one client are accepted in their queue
@@ -373,8 +373,8 @@ Map arbiter and cache
      - content
    * - ``req[c]``
      - client c to arbiter
-     - ``map_req_t``, one valid/ready channel per client (0 front end, 1 allocator, 2 GC, 3
-       health, 4 mount). Ready is asserted while the client's queue of two requests has room, so
+     - ``map_req_t``, one valid/ready channel per client (0 front end, 1 allocator, 2 health).
+       Ready is asserted while the client's queue of two requests has room, so
        every client can hand over a request in the same cycle. The handshake places the request
        in the queue and is not its acceptance. At most one operation is accepted per cycle. A
        trim covers ``lba`` to ``{lba[30:4], last}``, other operations use ``lba`` only.
@@ -834,7 +834,7 @@ GC engine
      - ``GC_ACTIVE`` status bit
 
 The engine has no map client of its own. Its compare-and-swap is issued by the allocator, which
-assigns the GC slot first, so arbiter client 2 stays idle. GC is enabled by ``MOUNTED``, and
+assigns the GC slot first. GC is enabled by ``MOUNTED``, and
 ``GC_START`` and ``GC_STOP`` reach the engine straight from the registers.
 
 The buffer port carries the messages of three sources, merged by round robin one message at a
@@ -950,7 +950,7 @@ ready output is low during reset.
      - 1, 1
      - checkpoint unit, one pulse when the mount root has programmed or has failed
 
-Mount writes the map in DRAM itself during replay, so its map arbiter client (4) stays idle. The
+Mount writes the map in DRAM itself during replay and has no map arbiter client. The
 map cache holds no line during mount, because no map operation is accepted before ``MOUNTED``.
 Mount and format both use DRAM client 4 and never run at the same time.
 
@@ -2142,7 +2142,7 @@ the DRAM client.
    * - ``poison``
      - from front end
      - ``poison_req_t`` {lba, ppa}, valid/ready, one per uncorrectable or erased host read
-   * - map client 3
+   * - map client 2
      - to arbiter
      - compare-and-swap with expected = {0, ppa} and new = {1, ppa}, ID 0 for a host poison and 1
        for a lost GC slot, response by client and ID

@@ -158,15 +158,13 @@ package dcf_pkg;
     MAP_TRIM   = 2'd3
   } map_op_e;
 
-  typedef enum logic [2:0] {
-    MAP_CLIENT_FRONTEND = 3'd0,
-    MAP_CLIENT_ALLOC    = 3'd1,
-    MAP_CLIENT_GC       = 3'd2,
-    MAP_CLIENT_HEALTH   = 3'd3,
-    MAP_CLIENT_MOUNT    = 3'd4
+  typedef enum logic [1:0] {
+    MAP_CLIENT_FRONTEND = 2'd0,
+    MAP_CLIENT_ALLOC    = 2'd1,
+    MAP_CLIENT_HEALTH   = 2'd2
   } map_client_e;
 
-  localparam int MAP_CLIENTS = 5;
+  localparam int MAP_CLIENTS = 3;
   localparam int MAP_REQ_ID_W = 16;
 
   typedef struct packed {

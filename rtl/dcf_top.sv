@@ -157,10 +157,7 @@ module dcf_top
 
   // map arbiter and cache
   logic             [                    MAP_CLIENTS-1:0]                 map_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // ready bits of clients not in this build
   logic             [                    MAP_CLIENTS-1:0]                 map_req_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   map_req_t         [                    MAP_CLIENTS-1:0]                 map_req;
   logic                                                                   map_op_valid;
   logic                                                                   map_op_ready;
@@ -671,14 +668,6 @@ module dcf_top
       .o_stat_read_block   (frontend_read_block),
       .o_stat_write_block  (frontend_write_block)
   );
-
-  // GC compare-and-swap goes through the allocator's map client
-  assign map_req_valid[MAP_CLIENT_GC] = 1'b0;
-  assign map_req[MAP_CLIENT_GC] = '0;
-
-  // mount sequencer map client
-  assign map_req_valid[MAP_CLIENT_MOUNT] = 1'b0;
-  assign map_req[MAP_CLIENT_MOUNT] = '0;
 
   dcf_map_arbiter u_map_arbiter (
       .i_clk           (i_clk),

@@ -24,7 +24,7 @@ package dcf_map_pkg;
 
   typedef logic [BEATS-1:0][AXI_DATA_W-1:0] line_data_t;
 
-  localparam int CLIENT_W = 3;
+  localparam int CLIENT_W = 2;
 
   // A DRAM or SECDED error loses the value, so the entry keeps only its poison bit.
   localparam entry_t ENTRY_POISON = '{poison: 1'b1, ppa: '0};

@@ -26,9 +26,9 @@ PPA = [("die", 6), ("plane", 2), ("block", 10), ("page", 11), ("slot", 2)]
 WRITE_BLOCK = [("tag", 8), ("offset", 16), ("lba", 31), ("handle", 16), ("stream", 2)]
 RELOCATION = [("lba", 31), ("victim", 31), ("handle", 16)]
 RELOCATION_DONE = [("victim", 31), ("lba", 31), ("success", 1)]
-MAP_REQ = [("op", 2), ("client", 3), ("id", 16), ("lba", 31), ("last", 4), ("expected", 32),
+MAP_REQ = [("op", 2), ("client", 2), ("id", 16), ("lba", 31), ("last", 4), ("expected", 32),
            ("desired", 32)]
-MAP_RESP = [("client", 3), ("id", 16), ("changed", 1), ("seq", 32), ("previous", 32)]
+MAP_RESP = [("client", 2), ("id", 16), ("changed", 1), ("seq", 32), ("previous", 32)]
 BUFFER_MSG = [("op", 1), ("handle", 16)]
 DIE_BEAT = [("die", 6), ("first", 1), ("last", 1), ("data", 128)]
 DIE_HEADER = [("kind", 2), ("die", 6), ("unit", 3), ("index", 13), ("priority_read", 1),

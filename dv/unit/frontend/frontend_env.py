@@ -49,9 +49,9 @@ CMD = [("op", 2), ("tag", 8), ("lba", 32), ("nlb", 16), ("cold", 1)]
 HANDLE = [("tag", 8), ("handle", 16)]
 RESULT = [("tag", 8), ("offset", 16), ("handle", 16), ("status", 4)]
 CPL = [("tag", 8), ("status", 4)]
-MAP_REQ = [("op", 2), ("client", 3), ("id", 16), ("lba", 31), ("last", 4), ("expected", 32),
+MAP_REQ = [("op", 2), ("client", 2), ("id", 16), ("lba", 31), ("last", 4), ("expected", 32),
            ("desired", 32)]
-MAP_RESP = [("client", 3), ("id", 16), ("changed", 1), ("seq", 32), ("previous", 32)]
+MAP_RESP = [("client", 2), ("id", 16), ("changed", 1), ("seq", 32), ("previous", 32)]
 WRITE_BLOCK = [("tag", 8), ("offset", 16), ("lba", 31), ("handle", 16), ("stream", 2)]
 ANSWER = [("hit", 1), ("handle", 16)]
 DIE_BEAT = [("die", 6), ("first", 1), ("last", 1), ("data", 128)]
@@ -632,7 +632,7 @@ class FrontendEnv:
             dut.i_map_resp_valid.value = 1
         elif rng.random() < self.knobs.foreign_resp_share:
             # responses for other clients must be ignored
-            dut.i_map_resp.value = pack(MAP_RESP, {"client": rng.randint(1, 4),
+            dut.i_map_resp.value = pack(MAP_RESP, {"client": rng.randint(1, 2),
                                                    "id": rng.randrange(1 << 16), "changed": 1,
                                                    "seq": rng.randrange(1 << 32),
                                                    "previous": rng.randrange(1 << 32)})

@@ -16,8 +16,8 @@ from health_model import (
     count_address,
 )
 
-MAP_REQ = [("op", 2), ("client", 3), ("id", 16), ("lba", 31), ("last", 4), ("expected", 32), ("desired", 32)]
-MAP_RESP = [("client", 3), ("id", 16), ("changed", 1), ("seq", 32), ("previous", 32)]
+MAP_REQ = [("op", 2), ("client", 2), ("id", 16), ("lba", 31), ("last", 4), ("expected", 32), ("desired", 32)]
+MAP_RESP = [("client", 2), ("id", 16), ("changed", 1), ("seq", 32), ("previous", 32)]
 POISON_REQ = [("lba", 31), ("ppa", 31)]
 MEDIA_FAIL = [("stream", 2), ("die", 6), ("sb", 10), ("wl", 10), ("planes", 4)]
 CONTROL = [("seq", 32), ("control", 1), ("kind", 4), ("stream", 2), ("sb", 10), ("chunk", 2), ("die", 6),
@@ -41,7 +41,7 @@ SUMMARY_HEADER = [("magic", 16), ("stream", 2), ("mount_pad", 1), ("previous_dro
 MAP_RECORD = [("seq", 32), ("control", 1), ("lba", 31), ("previous", 32), ("desired", 32)]
 
 MAP_CAS = 2
-CLIENT_HEALTH = 3
+CLIENT_HEALTH = 2
 KIND_READ, KIND_PROGRAM, KIND_ERASE = 0, 1, 2
 SLVERR = 2
 POISON_CREDITS = 8
@@ -342,7 +342,7 @@ class Bench:
         elif self.chance(0.1):
             # a response for another client, which the manager must ignore
             dut.i_map_resp_valid.value = 1
-            dut.i_map_resp.value = pack(MAP_RESP, client=self.rng.choice([0, 1, 2, 4]), id=1, changed=1)
+            dut.i_map_resp.value = pack(MAP_RESP, client=self.rng.choice([0, 1]), id=1, changed=1)
         while self.credit_pops and self.credit_pops[0] <= now:
             self.credit_pops.pop(0)
             self.credits += 1

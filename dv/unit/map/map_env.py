@@ -9,7 +9,7 @@ from cocotbext.axi import AxiBus, AxiResp
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 from cocotbext.axi.sparse_memory import SparseMemory
 
-CLIENTS = 5
+CLIENTS = 3
 CLIENT_ALLOC = 1
 LOOKUP, UPDATE, CAS, TRIM = 0, 1, 2, 3
 OP_NAMES = ("lookup", "update", "cas", "trim")
@@ -24,7 +24,7 @@ MAP_PAGE = 0x100
 MAP_BASE = MAP_PAGE << 12
 
 ARBITER_DEPTH = 2
-REQ_BITS = 120
+REQ_BITS = 119
 RESP_BITS = 84
 
 
@@ -50,7 +50,7 @@ def mapped(entry):
 
 def pack_request(op, ident, lba, last, expected, desired, client=0):
     value = op
-    value = (value << 3) | client
+    value = (value << 2) | client
     value = (value << 16) | ident
     value = (value << 31) | lba
     value = (value << 4) | last
@@ -61,7 +61,7 @@ def pack_request(op, ident, lba, last, expected, desired, client=0):
 
 def unpack_response(value):
     return {
-        "client": (value >> 81) & 0x7,
+        "client": (value >> 81) & 0x3,
         "id": (value >> 65) & 0xFFFF,
         "changed": (value >> 64) & 1,
         "seq": (value >> 32) & 0xFFFFFFFF,
@@ -275,7 +275,7 @@ class Request:
 
 
 class Harness:
-    """Drives the five clients and checks every result, record and valid-tracker operation
+    """Drives the three clients and checks every result, record and valid-tracker operation
     against a flat reference map updated in acceptance order."""
 
     def __init__(self, dut, seed=1, read_latency=20):

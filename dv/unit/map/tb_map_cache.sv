@@ -10,7 +10,7 @@ module tb_map_cache
     input  logic [MAP_CLIENTS*$bits(map_req_t)-1:0] req,
     output logic                                    accept_valid,
     output logic                                    reject_valid,
-    output logic [                             2:0] accept_client,
+    output logic [                             1:0] accept_client,
     output logic                                    resp_valid,
     output logic [           $bits(map_resp_t)-1:0] resp,
     output logic                                    record_valid,

@@ -50,7 +50,7 @@ async def test_random_traffic(dut):
     targets = harness.rng.sample([lba_of(line, offset) for line in lines for offset in range(16)], 12)
     for lba in targets:
         old = harness.ref.get(lba, 0)
-        harness.issue(3, CAS, lba, expected=old, desired=(old & PPA_MASK) | POISON)
+        harness.issue(2, CAS, lba, expected=old, desired=(old & PPA_MASK) | POISON)
     await harness.wait_idle()
     assert harness.stats["poisoned"] == poisoned + len(targets), "poison changes miscounted"
     await harness.clean()
@@ -100,7 +100,7 @@ async def test_lookup_rate_hit(dut):
     await harness.wait_idle()
     single = cycles_per_accept(harness, start)
 
-    dut._log.info("hit rate: %.2f cycles per lookup from five clients, %.2f from one client", many, single)
+    dut._log.info("hit rate: %.2f cycles per lookup from three clients, %.2f from one client", many, single)
     assert harness.dram.reads == fills, "a warmed lookup missed"
     assert harness.stats["misses"] == misses, "a lookup on a present line counted as a miss"
     assert harness.stats["hits"] >= 80 * CLIENTS + 200
@@ -288,8 +288,8 @@ async def test_map_double_bit(dut):
     await harness.wait_idle()
     harness.flip_data(lba_of(dirty_line, 11), [0, 31])
     harness.ref[lba_of(dirty_line, 11)] = POISON
-    harness.issue(3, LOOKUP, lba_of(dirty_line, 11))
-    harness.issue(4, UPDATE, lba_of(dirty_line, 11), desired=0x999)
+    harness.issue(2, LOOKUP, lba_of(dirty_line, 11))
+    harness.issue(1, UPDATE, lba_of(dirty_line, 11), desired=0x999)
     await harness.wait_idle()
     assert harness.counts["ecc_double"] == 2
 
@@ -320,7 +320,7 @@ async def test_fill_waits_for_write_back(dut):
     harness.issue(0, LOOKUP, lba_of(lines[8], 0))
     await ClockCycles(dut.clk, 12)
     for tag in range(8):
-        harness.issue(1 + tag % 4, LOOKUP, lba_of(lines[tag], tag))
+        harness.issue(1 + tag % 2, LOOKUP, lba_of(lines[tag], tag))
     await harness.wait_idle()
     await harness.clean()
     harness.check_dram()
@@ -336,9 +336,9 @@ async def test_all_ways_reserved(dut):
     harness.preload(lines + [other])
     await warm(harness, [other])
     for tag in range(9):
-        harness.issue(tag % 4, UPDATE, lba_of(lines[tag], 1), desired=0x300 + tag)
+        harness.issue(tag % 2, UPDATE, lba_of(lines[tag], 1), desired=0x300 + tag)
     for _ in range(20):
-        harness.issue(4, LOOKUP, lba_of(other, harness.rng.randrange(16)))
+        harness.issue(2, LOOKUP, lba_of(other, harness.rng.randrange(16)))
     await harness.wait_idle()
     await harness.clean()
     harness.check_dram()
@@ -413,7 +413,7 @@ async def test_same_entry_back_to_back(dut):
                 harness.issue(client, CAS, lba, expected=harness.rng.randrange(2), desired=0x40 + round_index)
             else:
                 harness.issue(client, UPDATE, lba, desired=(round_index << 4) | client | 0x1000)
-    harness.issue(3, TRIM, lba_of(line, 0), last=15)
+    harness.issue(1, TRIM, lba_of(line, 0), last=15)
     harness.issue(0, LOOKUP, lba)
     await harness.wait_idle()
     await harness.clean()
@@ -547,7 +547,7 @@ async def test_fill_during_commit_stall(dut):
     await warm(harness, hot)
 
     for index, line in enumerate(misses):
-        harness.issue(1 + index % 4, LOOKUP, lba_of(line, (5 * index) % LINE_ENTRIES))
+        harness.issue(1 + index % 2, LOOKUP, lba_of(line, (5 * index) % LINE_ENTRIES))
     reads = harness.dram.reads
     for _ in range(400):
         await RisingEdge(dut.clk)
