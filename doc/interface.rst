@@ -588,13 +588,10 @@ controller returns both unchanged and does not interpret them.
      - Health manager
      - Summary reads into DRAM after an uncorrectable or erased victim read
    * - 4
-     - Journal
-     - None. The value is reserved for the journal.
-   * - 5
      - Checkpoint
      - Checkpoint programs and erases, root programs and root superblock erases, including the roots
        of format and mount
-   * - 6
+   * - 5
      - Mount sequencer
      - Root probes, checkpoint reads, summary and tail reads, mount pad programs
 

@@ -681,7 +681,7 @@ Checkpoint unit
        ``CHECKPOINT_FAIL``)
    * - die client
      - die port
-     - context unit 5 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
+     - context unit 4 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
        erases and 1 for root programs and root superblock erases. Statuses are always taken.
    * - DRAM client
      - DRAM port
@@ -889,7 +889,7 @@ ready output is low during reset.
    * - ``o_die_valid``, ``i_die_ready``, ``o_die``
      - out, in, out
      - 1, 1, ``die_beat_t``
-     - die port client 6, reads with ``to_dram`` and mount pad programs
+     - die port client 5, reads with ``to_dram`` and mount pad programs
    * - ``i_die_ready_bits``, ``i_die_open``
      - in
      - 64, 64
@@ -897,7 +897,7 @@ ready output is low during reset.
    * - ``i_status_valid``, ``o_status_ready``, ``i_status``
      - in, out, in
      - 1, 1, ``die_status_t``
-     - die port, statuses of context unit 6, always taken
+     - die port, statuses of context unit 5, always taken
    * - ``o_dram_ar_*``, ``i_dram_r_*``, ``o_dram_r_ready``
      - out, in
      - ``dram_cmd_t``, ``dram_rbeat_t``

@@ -240,9 +240,8 @@ package dcf_pkg;
     DIE_UNIT_ALLOC    = 3'd1,
     DIE_UNIT_GC       = 3'd2,
     DIE_UNIT_HEALTH   = 3'd3,
-    DIE_UNIT_JOURNAL  = 3'd4,
-    DIE_UNIT_CKPT     = 3'd5,
-    DIE_UNIT_MOUNT    = 3'd6
+    DIE_UNIT_CKPT     = 3'd4,
+    DIE_UNIT_MOUNT    = 3'd5
   } die_unit_e;
 
   typedef struct packed {
@@ -446,7 +445,7 @@ package dcf_pkg;
   // additions for the die port, DRAM port and valid tracker
 
   // die port clients, one per context unit
-  localparam int DIE_CLIENTS = 7;
+  localparam int DIE_CLIENTS = 6;
   localparam int DIE_CLIENT_W = 3;
 
   typedef struct packed {

@@ -275,15 +275,9 @@ module dcf_top
   // die port
   logic             [                    DIE_CLIENTS-1:0]                 die_cmd_valid;
   logic             [                       MAX_DIES-1:0]                 die_open;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // ready bits of clients not in this build
   logic             [                    DIE_CLIENTS-1:0]                 die_cmd_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   die_beat_t        [                    DIE_CLIENTS-1:0]                 die_cmd;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // status of clients not in this build
   logic             [                    DIE_CLIENTS-1:0]                 die_status_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic             [                    DIE_CLIENTS-1:0]                 die_status_ready;
   die_status_t                                                            die_status;
   logic                                                                   dies_idle;
@@ -1546,9 +1540,6 @@ module dcf_top
   );
 
   // journal die client, reserved
-  assign die_cmd_valid[DIE_UNIT_JOURNAL] = 1'b0;
-  assign die_cmd[DIE_UNIT_JOURNAL] = '0;
-  assign die_status_ready[DIE_UNIT_JOURNAL] = 1'b1;
 
   dcf_die_port #(
       .NUM_DIES(NUM_DIES)

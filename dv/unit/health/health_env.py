@@ -11,6 +11,7 @@ from health_model import (
     SUMMARY_MAGIC,
     UNIT_FRONTEND,
     UNIT_GC,
+    UNIT_MOUNT,
     Counts,
     Refreshes,
     count_address,
@@ -170,7 +171,7 @@ class Bench:
                                   planes=1 << plane, block=block, page=page, slots=slots))
 
     def other_read(self, die, plane, block):
-        self.commands.append(pack(HEADER, kind=KIND_READ, die=die, unit=6, to_dram=1, planes=1 << plane,
+        self.commands.append(pack(HEADER, kind=KIND_READ, die=die, unit=UNIT_MOUNT, to_dram=1, planes=1 << plane,
                                   block=block, dram_addr=0x1000))
 
     def erase(self, die, planes, block, unit=1):

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from tb.runner import run_unit
 
-CLIENTS = 7
+CLIENTS = 6
 NUM_DIES = 8
 MAX_DIES = 64
 BEAT_W = 136
@@ -493,7 +493,7 @@ async def reset_in_traffic(dut):
     assert taken > 0, "no command after the dies reported idle"
 
 
-UNIT_ALLOC, UNIT_CKPT = 1, 5
+UNIT_ALLOC, UNIT_CKPT = 1, 4
 STREAM_HOT, STREAM_COLD, STREAM_GC = 0, 1, 2
 SOURCE_HANDLE, SOURCE_DRAM, SOURCE_PAD = 0, 1, 2
 PROGRAM_FAIL, ERASE_FAIL, UNCORRECTABLE = 1, 2, 3
