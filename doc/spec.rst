@@ -987,7 +987,9 @@ DRAM port
 ---------
 
 The map cache's IDs 0 to 31 pass through, and every other client gets ID {1, client 3 bits, sub 2
-bits}. An AW and its W burst are granted together. R and B are routed by ID.
+bits}. An AW and its W burst are granted together. R and B are routed by ID. The GC engine and the
+allocator only read, so the port has write channels for the map cache and DRAM clients 0 to 4
+only.
 
 The port keeps the start address of up to 64 outstanding read bursts and 32 write bursts, and holds
 new requests of a direction whose table is full. A response is matched to the oldest burst of its

@@ -457,8 +457,10 @@ package dcf_pkg;
 
   // DRAM port client channels
   // Port 0 is the map cache, whose tag is its full five-bit id. Port 1 + c is DRAM client c, which
-  // uses tag[1:0] as its sub id and leaves tag[4:2] at zero.
+  // uses tag[1:0] as its sub id and leaves tag[4:2] at zero. The GC engine and the allocator only
+  // read, so only ports 0 to 5 have write channels.
   localparam int DRAM_PORTS = 8;
+  localparam int DRAM_WRITE_PORTS = 6;
   localparam int DRAM_PORT_W = 3;
   localparam int DRAM_TAG_W = 5;
   localparam int DRAM_SUB_W = 2;

@@ -448,17 +448,17 @@ module dcf_top
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_valid;
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_ready;
   dram_cmd_t        [                     DRAM_PORTS-1:0]                 dram_ar;
-  logic             [                     DRAM_PORTS-1:0]                 dram_aw_valid;
-  logic             [                     DRAM_PORTS-1:0]                 dram_aw_ready;
-  dram_cmd_t        [                     DRAM_PORTS-1:0]                 dram_aw;
-  logic             [                     DRAM_PORTS-1:0]                 dram_w_valid;
-  logic             [                     DRAM_PORTS-1:0]                 dram_w_ready;
-  dram_wbeat_t      [                     DRAM_PORTS-1:0]                 dram_w;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_aw_valid;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_aw_ready;
+  dram_cmd_t        [               DRAM_WRITE_PORTS-1:0]                 dram_aw;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_w_valid;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_w_ready;
+  dram_wbeat_t      [               DRAM_WRITE_PORTS-1:0]                 dram_w;
   logic             [                     DRAM_PORTS-1:0]                 dram_r_valid;
   logic             [                     DRAM_PORTS-1:0]                 dram_r_ready;
   dram_rbeat_t                                                            dram_r;
-  logic             [                     DRAM_PORTS-1:0]                 dram_b_valid;
-  logic             [                     DRAM_PORTS-1:0]                 dram_b_ready;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_b_valid;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_b_ready;
   dram_bresp_t                                                            dram_b;
 
   // status for the registers
@@ -846,13 +846,6 @@ module dcf_top
       .o_dram_error         (),
       .o_fatal              ()
   );
-
-  // allocator DRAM port reads only
-  assign dram_aw_valid[PORT_ALLOC] = 1'b0;
-  assign dram_aw[PORT_ALLOC] = '0;
-  assign dram_w_valid[PORT_ALLOC] = 1'b0;
-  assign dram_w[PORT_ALLOC] = '0;
-  assign dram_b_ready[PORT_ALLOC] = 1'b1;
 
   // one ordered buffer stream
   dcf_alloc_merge #(
@@ -1583,13 +1576,6 @@ module dcf_top
       .o_erase_fail      (port_erase_fail),
       .o_uncorrectable   (port_uncorrectable)
   );
-
-  // GC engine DRAM port reads only
-  assign dram_aw_valid[PORT_GC] = 1'b0;
-  assign dram_aw[PORT_GC] = '0;
-  assign dram_w_valid[PORT_GC] = 1'b0;
-  assign dram_w[PORT_GC] = '0;
-  assign dram_b_ready[PORT_GC] = 1'b1;
 
   dcf_dram_port u_dram_port (
       .i_clk              (i_clk),

@@ -5,110 +5,111 @@ module dcf_dram_port
     parameter int READS_TRACKED = 64,
     parameter int WRITES_TRACKED = 32
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic        [DRAM_PORTS-1:0] i_ar_valid,
-    output logic        [DRAM_PORTS-1:0] o_ar_ready,
-    input  dram_cmd_t   [DRAM_PORTS-1:0] i_ar,
-    input  logic        [DRAM_PORTS-1:0] i_aw_valid,
-    output logic        [DRAM_PORTS-1:0] o_aw_ready,
-    input  dram_cmd_t   [DRAM_PORTS-1:0] i_aw,
-    input  logic        [DRAM_PORTS-1:0] i_w_valid,
-    output logic        [DRAM_PORTS-1:0] o_w_ready,
-    input  dram_wbeat_t [DRAM_PORTS-1:0] i_w,
-    output logic        [DRAM_PORTS-1:0] o_r_valid,
-    input  logic        [DRAM_PORTS-1:0] i_r_ready,
-    output dram_rbeat_t                  o_r,
-    output logic        [DRAM_PORTS-1:0] o_b_valid,
-    input  logic        [DRAM_PORTS-1:0] i_b_ready,
-    output dram_bresp_t                  o_b,
-    output logic                         o_read_error_valid,
-    output dram_error_t                  o_read_error,
-    output logic                         o_write_error_valid,
-    output dram_error_t                  o_write_error,
-    output logic        [  AXI_ID_W-1:0] o_axi_awid,
-    output logic        [AXI_ADDR_W-1:0] o_axi_awaddr,
-    output logic        [ AXI_LEN_W-1:0] o_axi_awlen,
-    output logic        [           2:0] o_axi_awsize,
-    output logic        [           1:0] o_axi_awburst,
-    output logic                         o_axi_awvalid,
-    input  logic                         i_axi_awready,
-    output logic        [AXI_DATA_W-1:0] o_axi_wdata,
-    output logic        [AXI_STRB_W-1:0] o_axi_wstrb,
-    output logic                         o_axi_wlast,
-    output logic                         o_axi_wvalid,
-    input  logic                         i_axi_wready,
-    input  logic        [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic        [AXI_RESP_W-1:0] i_axi_bresp,
-    input  logic                         i_axi_bvalid,
-    output logic                         o_axi_bready,
-    output logic        [  AXI_ID_W-1:0] o_axi_arid,
-    output logic        [AXI_ADDR_W-1:0] o_axi_araddr,
-    output logic        [ AXI_LEN_W-1:0] o_axi_arlen,
-    output logic        [           2:0] o_axi_arsize,
-    output logic        [           1:0] o_axi_arburst,
-    output logic                         o_axi_arvalid,
-    input  logic                         i_axi_arready,
-    input  logic        [  AXI_ID_W-1:0] i_axi_rid,
-    input  logic        [AXI_DATA_W-1:0] i_axi_rdata,
-    input  logic        [AXI_RESP_W-1:0] i_axi_rresp,
-    input  logic                         i_axi_rlast,
-    input  logic                         i_axi_rvalid,
-    output logic                         o_axi_rready
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic        [      DRAM_PORTS-1:0] i_ar_valid,
+    output logic        [      DRAM_PORTS-1:0] o_ar_ready,
+    input  dram_cmd_t   [      DRAM_PORTS-1:0] i_ar,
+    input  logic        [DRAM_WRITE_PORTS-1:0] i_aw_valid,
+    output logic        [DRAM_WRITE_PORTS-1:0] o_aw_ready,
+    input  dram_cmd_t   [DRAM_WRITE_PORTS-1:0] i_aw,
+    input  logic        [DRAM_WRITE_PORTS-1:0] i_w_valid,
+    output logic        [DRAM_WRITE_PORTS-1:0] o_w_ready,
+    input  dram_wbeat_t [DRAM_WRITE_PORTS-1:0] i_w,
+    output logic        [      DRAM_PORTS-1:0] o_r_valid,
+    input  logic        [      DRAM_PORTS-1:0] i_r_ready,
+    output dram_rbeat_t                        o_r,
+    output logic        [DRAM_WRITE_PORTS-1:0] o_b_valid,
+    input  logic        [DRAM_WRITE_PORTS-1:0] i_b_ready,
+    output dram_bresp_t                        o_b,
+    output logic                               o_read_error_valid,
+    output dram_error_t                        o_read_error,
+    output logic                               o_write_error_valid,
+    output dram_error_t                        o_write_error,
+    output logic        [        AXI_ID_W-1:0] o_axi_awid,
+    output logic        [      AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic        [       AXI_LEN_W-1:0] o_axi_awlen,
+    output logic        [                 2:0] o_axi_awsize,
+    output logic        [                 1:0] o_axi_awburst,
+    output logic                               o_axi_awvalid,
+    input  logic                               i_axi_awready,
+    output logic        [      AXI_DATA_W-1:0] o_axi_wdata,
+    output logic        [      AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                               o_axi_wlast,
+    output logic                               o_axi_wvalid,
+    input  logic                               i_axi_wready,
+    input  logic        [        AXI_ID_W-1:0] i_axi_bid,
+    input  logic        [      AXI_RESP_W-1:0] i_axi_bresp,
+    input  logic                               i_axi_bvalid,
+    output logic                               o_axi_bready,
+    output logic        [        AXI_ID_W-1:0] o_axi_arid,
+    output logic        [      AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic        [       AXI_LEN_W-1:0] o_axi_arlen,
+    output logic        [                 2:0] o_axi_arsize,
+    output logic        [                 1:0] o_axi_arburst,
+    output logic                               o_axi_arvalid,
+    input  logic                               i_axi_arready,
+    input  logic        [        AXI_ID_W-1:0] i_axi_rid,
+    input  logic        [      AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic        [      AXI_RESP_W-1:0] i_axi_rresp,
+    input  logic                               i_axi_rlast,
+    input  logic                               i_axi_rvalid,
+    output logic                               o_axi_rready
 );
 
   localparam int CLIENT_W = AXI_ID_W - 1 - DRAM_SUB_W;
   localparam int ORDER_COUNT_W = $clog2(WRITE_ORDER_DEPTH + 1);
   localparam logic [DRAM_PORT_W:0] PORT_LIMIT = (DRAM_PORT_W + 1)'(DRAM_PORTS);
+  localparam logic [DRAM_PORT_W:0] WRITE_PORT_LIMIT = (DRAM_PORT_W + 1)'(DRAM_WRITE_PORTS);
   localparam int BEAT_W = $clog2(AXI_STRB_W);
   localparam int DIRECTIONS = 2;
   localparam int DIR_READ = 0;
   localparam int DIR_WRITE = 1;
 
-  logic        [   DRAM_PORTS-1:0]                 ar_grant;
-  logic        [  DRAM_PORT_W-1:0]                 ar_index;
-  logic                                            ar_load;
-  logic                                            ar_valid_r;
-  logic        [     AXI_ID_W-1:0]                 ar_id_r;
-  logic        [   AXI_ADDR_W-1:0]                 ar_addr_r;
-  logic        [    AXI_LEN_W-1:0]                 ar_len_r;
-  logic        [   DRAM_PORTS-1:0]                 aw_grant;
-  logic        [  DRAM_PORT_W-1:0]                 aw_index;
-  logic                                            aw_load;
-  logic                                            aw_valid_r;
-  logic        [     AXI_ID_W-1:0]                 aw_id_r;
-  logic        [   AXI_ADDR_W-1:0]                 aw_addr_r;
-  logic        [    AXI_LEN_W-1:0]                 aw_len_r;
-  logic                                            order_ready;
-  logic                                            order_valid;
-  logic        [  DRAM_PORT_W-1:0]                 order_head;
-  logic        [ORDER_COUNT_W-1:0]                 order_count;
-  logic                                            w_load;
-  logic                                            w_valid_r;
-  dram_wbeat_t                                     w_r;
-  logic                                            r_valid_r;
-  logic        [  DRAM_PORT_W-1:0]                 r_port_r;
-  logic                                            r_known_r;
-  dram_rbeat_t                                     r_r;
-  logic                                            b_valid_r;
-  logic        [  DRAM_PORT_W-1:0]                 b_port_r;
-  logic                                            b_known_r;
-  dram_bresp_t                                     b_r;
-  logic                                            r_take;
-  logic                                            b_take;
+  logic        [      DRAM_PORTS-1:0]                 ar_grant;
+  logic        [     DRAM_PORT_W-1:0]                 ar_index;
+  logic                                               ar_load;
+  logic                                               ar_valid_r;
+  logic        [        AXI_ID_W-1:0]                 ar_id_r;
+  logic        [      AXI_ADDR_W-1:0]                 ar_addr_r;
+  logic        [       AXI_LEN_W-1:0]                 ar_len_r;
+  logic        [DRAM_WRITE_PORTS-1:0]                 aw_grant;
+  logic        [     DRAM_PORT_W-1:0]                 aw_index;
+  logic                                               aw_load;
+  logic                                               aw_valid_r;
+  logic        [        AXI_ID_W-1:0]                 aw_id_r;
+  logic        [      AXI_ADDR_W-1:0]                 aw_addr_r;
+  logic        [       AXI_LEN_W-1:0]                 aw_len_r;
+  logic                                               order_ready;
+  logic                                               order_valid;
+  logic        [     DRAM_PORT_W-1:0]                 order_head;
+  logic        [   ORDER_COUNT_W-1:0]                 order_count;
+  logic                                               w_load;
+  logic                                               w_valid_r;
+  dram_wbeat_t                                        w_r;
+  logic                                               r_valid_r;
+  logic        [     DRAM_PORT_W-1:0]                 r_port_r;
+  logic                                               r_known_r;
+  dram_rbeat_t                                        r_r;
+  logic                                               b_valid_r;
+  logic        [     DRAM_PORT_W-1:0]                 b_port_r;
+  logic                                               b_known_r;
+  dram_bresp_t                                        b_r;
+  logic                                               r_take;
+  logic                                               b_take;
 
   // requests and responses seen by the trackers, by direction
-  logic        [   DIRECTIONS-1:0]                 reserve;
-  logic        [   DIRECTIONS-1:0]                 room;
-  logic        [   DIRECTIONS-1:0]                 issue_r;
-  logic        [   DIRECTIONS-1:0][  AXI_ID_W-1:0] issue_id;
-  logic        [   DIRECTIONS-1:0][AXI_ADDR_W-1:0] issue_addr;
-  logic        [   DIRECTIONS-1:0]                 answer;
-  logic        [   DIRECTIONS-1:0]                 answer_end;
-  logic        [   DIRECTIONS-1:0]                 answer_error;
-  logic        [   DIRECTIONS-1:0][  AXI_ID_W-1:0] answer_id;
-  logic        [   DIRECTIONS-1:0]                 error_valid;
-  dram_error_t [   DIRECTIONS-1:0]                 error;
+  logic        [      DIRECTIONS-1:0]                 reserve;
+  logic        [      DIRECTIONS-1:0]                 room;
+  logic        [      DIRECTIONS-1:0]                 issue_r;
+  logic        [      DIRECTIONS-1:0][  AXI_ID_W-1:0] issue_id;
+  logic        [      DIRECTIONS-1:0][AXI_ADDR_W-1:0] issue_addr;
+  logic        [      DIRECTIONS-1:0]                 answer;
+  logic        [      DIRECTIONS-1:0]                 answer_end;
+  logic        [      DIRECTIONS-1:0]                 answer_error;
+  logic        [      DIRECTIONS-1:0][  AXI_ID_W-1:0] answer_id;
+  logic        [      DIRECTIONS-1:0]                 error_valid;
+  dram_error_t [      DIRECTIONS-1:0]                 error;
 
   // id of a port's request
   function automatic logic [AXI_ID_W-1:0] axi_id(input logic [DRAM_PORT_W-1:0] port,
@@ -182,7 +183,8 @@ module dcf_dram_port
       room[DIR_WRITE];
 
   dcf_rr_arb #(
-      .N(DRAM_PORTS)
+      .N          (DRAM_WRITE_PORTS),
+      .INDEX_WIDTH(DRAM_PORT_W)
   ) u_aw_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -307,7 +309,7 @@ module dcf_dram_port
   always_ff @(posedge i_clk) begin
     if (o_axi_bready) begin
       b_port_r  <= DRAM_PORT_W'(id_port(i_axi_bid));
-      b_known_r <= id_port(i_axi_bid) < PORT_LIMIT;
+      b_known_r <= id_port(i_axi_bid) < WRITE_PORT_LIMIT;
       b_r.tag   <= id_tag(i_axi_bid);
       b_r.resp  <= i_axi_bresp;
     end
@@ -505,7 +507,9 @@ module dcf_dram_port
   for (genvar port = 1; port < DRAM_PORTS; port++) begin : g_client
     assert property (i_ar_valid[port] |-> i_ar[port].tag[DRAM_TAG_W-1:DRAM_SUB_W] == '0)
     else $error("DRAM client %0d read tag beyond its sub id", port - 1);
+  end
 
+  for (genvar port = 1; port < DRAM_WRITE_PORTS; port++) begin : g_write_client
     assert property (i_aw_valid[port] |-> i_aw[port].tag[DRAM_TAG_W-1:DRAM_SUB_W] == '0)
     else $error("DRAM client %0d write tag beyond its sub id", port - 1);
   end
@@ -515,7 +519,9 @@ module dcf_dram_port
         i_ar[port]
     ))
     else $error("DRAM port %0d read request changed while stalled", port);
+  end
 
+  for (genvar port = 0; port < DRAM_WRITE_PORTS; port++) begin : g_write_port
     assert property (i_aw_valid[port] && !o_aw_ready[port] |=> i_aw_valid[port] && $stable(
         i_aw[port]
     ))

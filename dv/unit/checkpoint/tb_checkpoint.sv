@@ -88,43 +88,43 @@ module tb_checkpoint
   localparam int CKPT_PORT = 1 + int'(DRAM_CLIENT_CKPT);
   localparam int CKPT_CLIENT = int'(DIE_UNIT_CKPT);
 
-  logic                          hold_r = 1'b1;
-  logic                          unit_rst_n;
+  logic                               hold_r = 1'b1;
+  logic                               unit_rst_n;
 
-  logic        [ DRAM_PORTS-1:0] ar_valid;
-  logic        [ DRAM_PORTS-1:0] ar_ready;
-  dram_cmd_t   [ DRAM_PORTS-1:0] ar;
-  logic        [ DRAM_PORTS-1:0] aw_valid;
-  logic        [ DRAM_PORTS-1:0] aw_ready;
-  dram_cmd_t   [ DRAM_PORTS-1:0] aw;
-  logic        [ DRAM_PORTS-1:0] w_valid;
-  logic        [ DRAM_PORTS-1:0] w_ready;
-  dram_wbeat_t [ DRAM_PORTS-1:0] w;
-  logic        [ DRAM_PORTS-1:0] r_valid;
-  logic        [ DRAM_PORTS-1:0] r_ready;
-  dram_rbeat_t                   r;
-  logic        [ DRAM_PORTS-1:0] b_valid;
-  logic        [ DRAM_PORTS-1:0] b_ready;
-  dram_bresp_t                   b;
-  logic                          ckpt_ar_valid;
-  dram_cmd_t                     ckpt_ar;
-  logic                          ckpt_r_ready;
-  logic                          ckpt_aw_valid;
-  dram_cmd_t                     ckpt_aw;
-  logic                          ckpt_w_valid;
-  dram_wbeat_t                   ckpt_w;
-  logic                          ckpt_b_ready;
+  logic        [      DRAM_PORTS-1:0] ar_valid;
+  logic        [      DRAM_PORTS-1:0] ar_ready;
+  dram_cmd_t   [      DRAM_PORTS-1:0] ar;
+  logic        [DRAM_WRITE_PORTS-1:0] aw_valid;
+  logic        [DRAM_WRITE_PORTS-1:0] aw_ready;
+  dram_cmd_t   [DRAM_WRITE_PORTS-1:0] aw;
+  logic        [DRAM_WRITE_PORTS-1:0] w_valid;
+  logic        [DRAM_WRITE_PORTS-1:0] w_ready;
+  dram_wbeat_t [DRAM_WRITE_PORTS-1:0] w;
+  logic        [      DRAM_PORTS-1:0] r_valid;
+  logic        [      DRAM_PORTS-1:0] r_ready;
+  dram_rbeat_t                        r;
+  logic        [DRAM_WRITE_PORTS-1:0] b_valid;
+  logic        [DRAM_WRITE_PORTS-1:0] b_ready;
+  dram_bresp_t                        b;
+  logic                               ckpt_ar_valid;
+  dram_cmd_t                          ckpt_ar;
+  logic                               ckpt_r_ready;
+  logic                               ckpt_aw_valid;
+  dram_cmd_t                          ckpt_aw;
+  logic                               ckpt_w_valid;
+  dram_wbeat_t                        ckpt_w;
+  logic                               ckpt_b_ready;
 
-  logic        [DIE_CLIENTS-1:0] cmd_valid;
-  logic        [DIE_CLIENTS-1:0] cmd_ready;
-  die_beat_t   [DIE_CLIENTS-1:0] cmd;
-  logic        [DIE_CLIENTS-1:0] client_status_valid;
-  logic        [DIE_CLIENTS-1:0] client_status_ready;
-  die_status_t                   client_status;
-  logic        [   MAX_DIES-1:0] dies_open;
-  logic                          ckpt_die_valid;
-  die_beat_t                     ckpt_die;
-  logic                          ckpt_status_ready;
+  logic        [     DIE_CLIENTS-1:0] cmd_valid;
+  logic        [     DIE_CLIENTS-1:0] cmd_ready;
+  die_beat_t   [     DIE_CLIENTS-1:0] cmd;
+  logic        [     DIE_CLIENTS-1:0] client_status_valid;
+  logic        [     DIE_CLIENTS-1:0] client_status_ready;
+  die_status_t                        client_status;
+  logic        [        MAX_DIES-1:0] dies_open;
+  logic                               ckpt_die_valid;
+  die_beat_t                          ckpt_die;
+  logic                               ckpt_status_ready;
 
   // With random initial state the simulator can see a clock edge at time zero, before the test
   // drives reset, so the units are held in reset for that edge.

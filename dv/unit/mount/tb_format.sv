@@ -42,38 +42,38 @@ module tb_format
 
   localparam int FORMAT_PORT = 1 + int'(DRAM_CLIENT_MOUNT);
 
-  logic                          hold_r = 1'b1;
-  logic                          unit_rst_n;
+  logic                                hold_r = 1'b1;
+  logic                                unit_rst_n;
 
-  logic         [DRAM_PORTS-1:0] ar_valid;
-  logic         [DRAM_PORTS-1:0] ar_ready;
-  dram_cmd_t    [DRAM_PORTS-1:0] ar;
-  logic         [DRAM_PORTS-1:0] aw_valid;
-  logic         [DRAM_PORTS-1:0] aw_ready;
-  dram_cmd_t    [DRAM_PORTS-1:0] aw;
-  logic         [DRAM_PORTS-1:0] w_valid;
-  logic         [DRAM_PORTS-1:0] w_ready;
-  dram_wbeat_t  [DRAM_PORTS-1:0] w;
-  logic         [DRAM_PORTS-1:0] r_valid;
-  logic         [DRAM_PORTS-1:0] r_ready;
-  dram_rbeat_t                   r;
-  logic         [DRAM_PORTS-1:0] b_valid;
-  logic         [DRAM_PORTS-1:0] b_ready;
-  dram_bresp_t                   b;
-  fatal_cause_e                  cause;
-  dram_error_t                   dram_error;
-  logic                          format_aw_valid;
-  dram_cmd_t                     format_aw;
-  logic                          format_w_valid;
-  dram_wbeat_t                   format_w;
-  logic                          format_b_ready;
-  logic                          format_ar_valid;
-  dram_cmd_t                     format_ar;
-  logic                          format_r_ready;
-  logic         [          15:0] responses_r;
-  logic         [AXI_RESP_W-1:0] bresp;
-  logic         [          15:0] read_beats_r;
-  logic         [AXI_RESP_W-1:0] rresp;
+  logic         [      DRAM_PORTS-1:0] ar_valid;
+  logic         [      DRAM_PORTS-1:0] ar_ready;
+  dram_cmd_t    [      DRAM_PORTS-1:0] ar;
+  logic         [DRAM_WRITE_PORTS-1:0] aw_valid;
+  logic         [DRAM_WRITE_PORTS-1:0] aw_ready;
+  dram_cmd_t    [DRAM_WRITE_PORTS-1:0] aw;
+  logic         [DRAM_WRITE_PORTS-1:0] w_valid;
+  logic         [DRAM_WRITE_PORTS-1:0] w_ready;
+  dram_wbeat_t  [DRAM_WRITE_PORTS-1:0] w;
+  logic         [      DRAM_PORTS-1:0] r_valid;
+  logic         [      DRAM_PORTS-1:0] r_ready;
+  dram_rbeat_t                         r;
+  logic         [DRAM_WRITE_PORTS-1:0] b_valid;
+  logic         [DRAM_WRITE_PORTS-1:0] b_ready;
+  dram_bresp_t                         b;
+  fatal_cause_e                        cause;
+  dram_error_t                         dram_error;
+  logic                                format_aw_valid;
+  dram_cmd_t                           format_aw;
+  logic                                format_w_valid;
+  dram_wbeat_t                         format_w;
+  logic                                format_b_ready;
+  logic                                format_ar_valid;
+  dram_cmd_t                           format_ar;
+  logic                                format_r_ready;
+  logic         [                15:0] responses_r;
+  logic         [      AXI_RESP_W-1:0] bresp;
+  logic         [                15:0] read_beats_r;
+  logic         [      AXI_RESP_W-1:0] rresp;
 
   // With random initial state the simulator can see a clock edge at time zero, before the test
   // drives reset, so the units are held in reset for that edge.

@@ -60,40 +60,40 @@ module tb_mount
 
   localparam int MOUNT_PORT = 1 + int'(DRAM_CLIENT_MOUNT);
 
-  logic                          hold_r = 1'b1;
-  logic                          unit_rst_n;
+  logic                                hold_r = 1'b1;
+  logic                                unit_rst_n;
 
-  logic         [DRAM_PORTS-1:0] ar_valid;
-  logic         [DRAM_PORTS-1:0] ar_ready;
-  dram_cmd_t    [DRAM_PORTS-1:0] ar;
-  logic         [DRAM_PORTS-1:0] aw_valid;
-  logic         [DRAM_PORTS-1:0] aw_ready;
-  dram_cmd_t    [DRAM_PORTS-1:0] aw;
-  logic         [DRAM_PORTS-1:0] w_valid;
-  logic         [DRAM_PORTS-1:0] w_ready;
-  dram_wbeat_t  [DRAM_PORTS-1:0] w;
-  logic         [DRAM_PORTS-1:0] r_valid;
-  logic         [DRAM_PORTS-1:0] r_ready;
-  dram_rbeat_t                   r;
-  logic         [DRAM_PORTS-1:0] b_valid;
-  logic         [DRAM_PORTS-1:0] b_ready;
-  dram_bresp_t                   b;
-  logic                          mount_ar_valid;
-  logic                          port_stalled_r;
-  logic                          ar_block;
-  dram_cmd_t                     mount_ar;
-  logic                          mount_r_ready;
-  logic                          mount_aw_valid;
-  dram_cmd_t                     mount_aw;
-  logic                          mount_w_valid;
-  dram_wbeat_t                   mount_w;
-  logic                          mount_b_ready;
+  logic         [      DRAM_PORTS-1:0] ar_valid;
+  logic         [      DRAM_PORTS-1:0] ar_ready;
+  dram_cmd_t    [      DRAM_PORTS-1:0] ar;
+  logic         [DRAM_WRITE_PORTS-1:0] aw_valid;
+  logic         [DRAM_WRITE_PORTS-1:0] aw_ready;
+  dram_cmd_t    [DRAM_WRITE_PORTS-1:0] aw;
+  logic         [DRAM_WRITE_PORTS-1:0] w_valid;
+  logic         [DRAM_WRITE_PORTS-1:0] w_ready;
+  dram_wbeat_t  [DRAM_WRITE_PORTS-1:0] w;
+  logic         [      DRAM_PORTS-1:0] r_valid;
+  logic         [      DRAM_PORTS-1:0] r_ready;
+  dram_rbeat_t                         r;
+  logic         [DRAM_WRITE_PORTS-1:0] b_valid;
+  logic         [DRAM_WRITE_PORTS-1:0] b_ready;
+  dram_bresp_t                         b;
+  logic                                mount_ar_valid;
+  logic                                port_stalled_r;
+  logic                                ar_block;
+  dram_cmd_t                           mount_ar;
+  logic                                mount_r_ready;
+  logic                                mount_aw_valid;
+  dram_cmd_t                           mount_aw;
+  logic                                mount_w_valid;
+  dram_wbeat_t                         mount_w;
+  logic                                mount_b_ready;
 
-  regs_config_t                  config_bits;
-  die_beat_t                     beat;
-  fatal_cause_e                  cause;
-  logic         [AXI_RESP_W-1:0] bresp;
-  logic         [AXI_RESP_W-1:0] rresp;
+  regs_config_t                        config_bits;
+  die_beat_t                           beat;
+  fatal_cause_e                        cause;
+  logic         [      AXI_RESP_W-1:0] bresp;
+  logic         [      AXI_RESP_W-1:0] rresp;
 
   // With random initial state the simulator can see a clock edge at time zero, before the test
   // drives reset, so the units are held in reset for that edge.

@@ -12,6 +12,8 @@ from cocotbext.axi.sparse_memory import SparseMemory
 from tb.runner import run_unit
 
 PORTS = 8
+# the GC engine and allocator ports (6 and 7) only read
+WRITE_PORTS = 6
 CMD_W = 47
 WBEAT_W = 145
 
@@ -43,10 +45,10 @@ class Bench:
             self.ram.write_if.log.setLevel("WARNING")
             self.ram.read_if.log.setLevel("WARNING")
         self.ar = [deque() for _ in range(PORTS)]
-        self.aw = [deque() for _ in range(PORTS)]
-        self.w = [deque() for _ in range(PORTS)]
+        self.aw = [deque() for _ in range(WRITE_PORTS)]
+        self.w = [deque() for _ in range(WRITE_PORTS)]
         self.r_seen = [[] for _ in range(PORTS)]
-        self.b_seen = [[] for _ in range(PORTS)]
+        self.b_seen = [[] for _ in range(WRITE_PORTS)]
         self.ar_ids = []
         self.aw_ids = []
         self.errors = {False: [], True: []}
@@ -87,7 +89,7 @@ class Bench:
             for name, queues, width in (("ar", self.ar, CMD_W), ("aw", self.aw, CMD_W), ("w", self.w, WBEAT_W)):
                 valid = 0
                 vector = 0
-                for port in range(PORTS):
+                for port in range(len(queues)):
                     if queues[port]:
                         valid |= 1 << port
                         vector |= queues[port][0] << (port * width)
@@ -95,7 +97,7 @@ class Bench:
                 getattr(dut, name).value = vector
                 vectors[name] = valid
             dut.r_ready.value = sum(1 << p for p in range(PORTS) if random.random() < self.response_ready)
-            dut.b_ready.value = sum(1 << p for p in range(PORTS) if random.random() < self.response_ready)
+            dut.b_ready.value = sum(1 << p for p in range(WRITE_PORTS) if random.random() < self.response_ready)
 
             await ReadOnly()
             taken = {name: int(getattr(dut, f"{name}_ready").value) for name in ("ar", "aw", "w")}
@@ -128,7 +130,7 @@ class Bench:
 
             await RisingEdge(dut.clk)
             for name, queues in (("ar", self.ar), ("aw", self.aw), ("w", self.w)):
-                for port in range(PORTS):
+                for port in range(len(queues)):
                     if (taken[name] >> port) & 1:
                         queues[port].popleft()
 
@@ -286,10 +288,10 @@ async def reads_routed_by_id(dut):
 async def writes_follow_their_address(dut):
     bench = await start(dut, 2)
     expected = {}
-    responses = [[] for _ in range(PORTS)]
+    responses = [[] for _ in range(WRITE_PORTS)]
     requests = {}
     for number in range(16):
-        for port in random.sample(range(PORTS), PORTS):
+        for port in random.sample(range(WRITE_PORTS), WRITE_PORTS):
             tag = random_tag(port)
             length = random.randrange(4)
             addr = 0x1000_0000 | (port << 20) | (number << 8)
@@ -302,7 +304,7 @@ async def writes_follow_their_address(dut):
             requests[addr] = expected_id(port, tag)
     total = sum(len(items) for items in responses)
     await bench.wait_for(lambda: sum(len(items) for items in bench.b_seen) == total)
-    for port in range(PORTS):
+    for port in range(WRITE_PORTS):
         assert bench.b_seen[port] == responses[port], f"write responses of port {port}"
     assert bench.errors == {False: [], True: []}, f"error reports with no error response: {bench.errors}"
     for addr, data in expected.items():
@@ -372,23 +374,24 @@ async def reset_in_traffic(dut):
     write_data = random.getrandbits(128)
     bench.ram.write(0x2_0000, read_data.to_bytes(16, "little"))
     bench.ar[2].append(cmd(3, 0x2_0000, 0))
-    bench.aw[6].append(cmd(2, 0x3_0000, 0))
-    bench.w[6].append(wbeat(write_data, 1))
+    bench.aw[5].append(cmd(2, 0x3_0000, 0))
+    bench.w[5].append(wbeat(write_data, 1))
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     await ReadOnly()
     assert int(dut.ar_ready.value) == 1 << 2, "read not taken in the first cycle after reset"
-    assert int(dut.aw_ready.value) == 1 << 6, "write not taken in the first cycle after reset"
+    assert int(dut.aw_ready.value) == 1 << 5, "write not taken in the first cycle after reset"
     assert int(dut.axi_rready.value) and int(dut.axi_bready.value), "response ready low after reset"
 
-    await bench.wait_for(lambda: bench.r_seen[2] and bench.b_seen[6], limit=200)
+    await bench.wait_for(lambda: bench.r_seen[2] and bench.b_seen[5], limit=200)
     await ClockCycles(dut.clk, 20)
     assert bench.r_seen[2] == [(3, read_data, 0, 1)], f"read after reset returned {bench.r_seen[2]}"
-    assert bench.b_seen[6] == [(2, 0)], f"write after reset answered {bench.b_seen[6]}"
+    assert bench.b_seen[5] == [(2, 0)], f"write after reset answered {bench.b_seen[5]}"
     value = int.from_bytes(bench.ram.read(0x3_0000, 16), "little")
     assert value == write_data, f"DRAM word after reset holds {value:#x}, expected {write_data:#x}"
     assert bench.ram.read(0x8000, 16) == bytes(16), "a write abandoned in reset reached DRAM"
-    others = [port for port in range(PORTS) if port not in (2, 6) and (bench.r_seen[port] or bench.b_seen[port])]
+    others = [port for port in range(PORTS) if port != 2 and bench.r_seen[port]]
+    others += [port for port in range(WRITE_PORTS) if port != 5 and bench.b_seen[port]]
     assert not others, f"responses for requests abandoned in reset on ports {others}"
     assert [addr for _, addr in bench.ar_ids] == [0x2_0000], f"AXI reads {bench.ar_ids}"
     assert [addr for _, addr in bench.aw_ids] == [0x3_0000], f"AXI writes {bench.aw_ids}"
@@ -402,22 +405,25 @@ async def error_responses_reported(dut):
     slave = Interconnect(dut)
     bench = await start(dut, 5, ram=False)
     cocotb.start_soon(slave.run())
-    expected_bursts = 0
+    expected_reads = 0
+    expected_writes = 0
     for number in range(40):
         for port in range(PORTS):
             # few tags, so that several bursts share an id
             tag = random.randrange(2)
             bench.ar[port].append(cmd(tag, (port << 28) | (number << 12) | (random.randrange(16) << 4), random.choice((0, 1, 3))))
-            length = random.choice((0, 1, 3))
-            bench.aw[port].append(cmd(tag, (1 << 33) | (port << 28) | (number << 12) | (random.randrange(16) << 4), length))
-            for index in range(length + 1):
-                bench.w[port].append(wbeat(random.getrandbits(128), int(index == length)))
-            expected_bursts += 1
+            expected_reads += 1
+            if port < WRITE_PORTS:
+                length = random.choice((0, 1, 3))
+                bench.aw[port].append(cmd(tag, (1 << 33) | (port << 28) | (number << 12) | (random.randrange(16) << 4), length))
+                for index in range(length + 1):
+                    bench.w[port].append(wbeat(random.getrandbits(128), int(index == length)))
+                expected_writes += 1
     peak = 0
     for _ in range(60000):
         await RisingEdge(dut.clk)
         peak = max(peak, slave.outstanding())
-        done = slave.read_bursts == slave.write_bursts == expected_bursts and not slave.outstanding()
+        done = slave.read_bursts == expected_reads and slave.write_bursts == expected_writes and not slave.outstanding()
         if done:
             break
     assert done, f"{slave.read_bursts} reads and {slave.write_bursts} writes issued, {slave.outstanding()} outstanding"
