@@ -147,10 +147,6 @@ Not yet built
    * - Retirement of a block that fails a checkpoint image or root program
      - the checkpoint unit abandons the checkpoint or moves the root on, but nothing takes its
        failed statuses to the health manager, so the block stays in the bad-block table as good
-   * - Arbiter slots that nothing drives, and the map cache's DRAM error detail
-     - map arbiter clients 2 (GC) and 4 (mount), die port client 4 (journal) and the write
-       channels of DRAM clients GC and allocator are tied off in ``dcf_top`` rather than removed,
-       and the map cache still builds the error detail that the DRAM port already reports
 
 Failing and held tests
 ======================

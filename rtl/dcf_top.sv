@@ -724,8 +724,6 @@ module dcf_top
       .i_dram_b_valid   (dram_b_valid[PORT_MAP]),
       .o_dram_b_ready   (dram_b_ready[PORT_MAP]),
       .i_dram_b         (dram_b),
-      .o_dram_error     (),
-      .o_dram_error_info(),
       .o_writeback_fail (writeback_fail),
       .o_ecc_corrected  (ecc_corrected),
       .o_ecc_double     (ecc_double),

@@ -46,8 +46,6 @@ module dcf_map_cache
     input  logic                            i_dram_b_valid,
     output logic                            o_dram_b_ready,
     input  dram_bresp_t                     i_dram_b,
-    output logic                            o_dram_error,
-    output dram_error_t                     o_dram_error_info,
     output logic                            o_writeback_fail,
     output logic                            o_ecc_corrected,
     output logic                            o_ecc_double,
@@ -158,8 +156,6 @@ module dcf_map_cache
   logic                                            local_done;
   logic      [      LINE_W-1:0]                    ar_line;
   logic                                            read_error;
-  logic      [  AXI_ADDR_W-1:0]                    read_error_addr;
-  logic      [      MSHR_W-1:0]                    read_error_tag;
 
   // write-back slots
   logic      [ WRITE_BACKS-1:0]                    slot_hit;
@@ -169,8 +165,6 @@ module dcf_map_cache
   logic                                            victim_load;
   entry_t    [LINE_ENTRIES-1:0]                    victim_entries;
   logic                                            write_failed;
-  logic      [  AXI_ADDR_W-1:0]                    write_failed_addr;
-  logic      [   WB_SLOT_W-1:0]                    write_failed_slot;
   logic                                            slots_idle;
 
   // data macros
@@ -371,52 +365,50 @@ module dcf_map_cache
   assign mshr_release = replay_go && pop_last;
 
   dcf_map_mshr u_mshr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_map_page       (i_map_page),
-      .i_cam_line       (line_of(t0_r.op.lba)),
-      .o_cam_hit        (cam_hit),
-      .o_cam_index      (cam_index),
-      .o_cam_reserved   (cam_reserved),
-      .o_free_count     (mshr_free),
-      .i_alloc_valid    (mshr_alloc),
-      .i_alloc_line     (mshr_line),
-      .i_alloc_way      (mshr_way),
-      .i_alloc_wait     (mshr_wait),
-      .i_alloc_slot     (mshr_slot),
-      .o_alloc_index    (mshr_index),
-      .i_release_valid  (mshr_release),
-      .i_release_index  (replay_index),
-      .o_replay_valid   (replay_valid),
-      .o_replay_index   (replay_index),
-      .o_replay_way     (replay_way),
-      .o_replay_line    (replay_line),
-      .o_replay_dirty   (replay_dirty),
-      .i_slot_free      (slot_free),
-      .i_slot_failed    (slot_failed),
-      .o_local_slot     (local_slot),
-      .o_local_beat     (local_beat),
-      .i_local_data     (local_data),
-      .o_local_done     (local_done),
-      .o_fill_valid     (fill_valid),
-      .o_fill_way       (fill_way),
-      .o_fill_set       (fill_set),
-      .o_fill_beat      (fill_beat),
-      .o_fill_code      (fill_code),
-      .i_fill_write     (fill_write),
-      .o_dram_ar_valid  (o_dram_ar_valid),
-      .i_dram_ar_ready  (i_dram_ar_ready),
-      .o_dram_ar        (o_dram_ar),
-      .o_dram_ar_line   (ar_line),
-      .i_dram_r_valid   (i_dram_r_valid),
-      .o_dram_r_ready   (o_dram_r_ready),
-      .i_dram_r         (i_dram_r),
-      .o_read_error     (read_error),
-      .o_read_error_addr(read_error_addr),
-      .o_read_error_tag (read_error_tag),
-      .o_idle           (mshr_idle),
-      .i_hit_valid      (hit_check),
-      .i_hit_line       (line_of(t1_r.op.lba))
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_map_page     (i_map_page),
+      .i_cam_line     (line_of(t0_r.op.lba)),
+      .o_cam_hit      (cam_hit),
+      .o_cam_index    (cam_index),
+      .o_cam_reserved (cam_reserved),
+      .o_free_count   (mshr_free),
+      .i_alloc_valid  (mshr_alloc),
+      .i_alloc_line   (mshr_line),
+      .i_alloc_way    (mshr_way),
+      .i_alloc_wait   (mshr_wait),
+      .i_alloc_slot   (mshr_slot),
+      .o_alloc_index  (mshr_index),
+      .i_release_valid(mshr_release),
+      .i_release_index(replay_index),
+      .o_replay_valid (replay_valid),
+      .o_replay_index (replay_index),
+      .o_replay_way   (replay_way),
+      .o_replay_line  (replay_line),
+      .o_replay_dirty (replay_dirty),
+      .i_slot_free    (slot_free),
+      .i_slot_failed  (slot_failed),
+      .o_local_slot   (local_slot),
+      .o_local_beat   (local_beat),
+      .i_local_data   (local_data),
+      .o_local_done   (local_done),
+      .o_fill_valid   (fill_valid),
+      .o_fill_way     (fill_way),
+      .o_fill_set     (fill_set),
+      .o_fill_beat    (fill_beat),
+      .o_fill_code    (fill_code),
+      .i_fill_write   (fill_write),
+      .o_dram_ar_valid(o_dram_ar_valid),
+      .i_dram_ar_ready(i_dram_ar_ready),
+      .o_dram_ar      (o_dram_ar),
+      .o_dram_ar_line (ar_line),
+      .i_dram_r_valid (i_dram_r_valid),
+      .o_dram_r_ready (o_dram_r_ready),
+      .i_dram_r       (i_dram_r),
+      .o_read_error   (read_error),
+      .o_idle         (mshr_idle),
+      .i_hit_valid    (hit_check),
+      .i_hit_line     (line_of(t1_r.op.lba))
   );
 
   dcf_map_oplist u_oplist (
@@ -435,38 +427,36 @@ module dcf_map_cache
   );
 
   dcf_map_writeback u_writeback (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_map_page         (i_map_page),
-      .i_cam_line         (line_of(t0_r.op.lba)),
-      .o_cam_hit          (slot_hit),
-      .o_slot_free        (slot_free),
-      .o_slot_failed      (slot_failed),
-      .o_free_index       (slot_index),
-      .i_alloc_valid      (t1_live && lookup_slot_alloc),
-      .i_alloc_line       (lookup_slot_line),
-      .i_load_valid       (victim_load),
-      .i_load_slot        (e_r.slot),
-      .i_load_entries     (victim_entries),
-      .i_local_slot       (local_slot),
-      .i_local_beat       (local_beat),
-      .o_local_data       (local_data),
-      .i_local_done       (local_done),
-      .o_dram_aw_valid    (o_dram_aw_valid),
-      .i_dram_aw_ready    (i_dram_aw_ready),
-      .o_dram_aw          (o_dram_aw),
-      .o_dram_w_valid     (o_dram_w_valid),
-      .i_dram_w_ready     (i_dram_w_ready),
-      .o_dram_w           (o_dram_w),
-      .i_dram_b_valid     (i_dram_b_valid),
-      .o_dram_b_ready     (o_dram_b_ready),
-      .i_dram_b           (i_dram_b),
-      .o_write_failed     (write_failed),
-      .o_write_failed_addr(write_failed_addr),
-      .o_write_failed_slot(write_failed_slot),
-      .i_read_valid       (o_dram_ar_valid && i_dram_ar_ready),
-      .i_read_line        (ar_line),
-      .o_idle             (slots_idle)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_map_page     (i_map_page),
+      .i_cam_line     (line_of(t0_r.op.lba)),
+      .o_cam_hit      (slot_hit),
+      .o_slot_free    (slot_free),
+      .o_slot_failed  (slot_failed),
+      .o_free_index   (slot_index),
+      .i_alloc_valid  (t1_live && lookup_slot_alloc),
+      .i_alloc_line   (lookup_slot_line),
+      .i_load_valid   (victim_load),
+      .i_load_slot    (e_r.slot),
+      .i_load_entries (victim_entries),
+      .i_local_slot   (local_slot),
+      .i_local_beat   (local_beat),
+      .o_local_data   (local_data),
+      .i_local_done   (local_done),
+      .o_dram_aw_valid(o_dram_aw_valid),
+      .i_dram_aw_ready(i_dram_aw_ready),
+      .o_dram_aw      (o_dram_aw),
+      .o_dram_w_valid (o_dram_w_valid),
+      .i_dram_w_ready (i_dram_w_ready),
+      .o_dram_w       (o_dram_w),
+      .i_dram_b_valid (i_dram_b_valid),
+      .o_dram_b_ready (o_dram_b_ready),
+      .i_dram_b       (i_dram_b),
+      .o_write_failed (write_failed),
+      .i_read_valid   (o_dram_ar_valid && i_dram_ar_ready),
+      .i_read_line    (ar_line),
+      .o_idle         (slots_idle)
   );
 
   // D: one macro for an entry, all sixteen for a victim
@@ -656,12 +646,6 @@ module dcf_map_cache
 
   assign o_clean_done = clean_done_r && i_rst_n;
 
-  // errors
-  assign o_dram_error = (read_error || write_failed) && i_rst_n;
-  assign o_dram_error_info.write = !read_error;
-  assign o_dram_error_info.id = read_error ? {AXI_ID_MAP_CACHE, read_error_tag} :
-      {AXI_ID_MAP_CACHE, MSHR_W'(write_failed_slot)};
-  assign o_dram_error_info.addr = read_error ? read_error_addr : write_failed_addr;
   assign o_writeback_fail = write_failed && i_rst_n;
 
   assign o_idle = !clearing_r && !t0_r.valid && !t1_r.valid && !d_r.valid && !e_r.valid &&
@@ -747,7 +731,7 @@ module dcf_map_cache
   assert property (disable iff (1'b0) !i_rst_n |-> !o_op_ready && !o_accept_valid &&
                    !o_reject_valid && !o_resp_valid && !o_record_valid && !o_valid_op_valid &&
                    !o_dram_ar_valid && !o_dram_r_ready && !o_dram_aw_valid && !o_dram_w_valid &&
-                   !o_dram_b_ready && !o_drain_done && !o_clean_done && !o_dram_error &&
+                   !o_dram_b_ready && !o_drain_done && !o_clean_done &&
                    !o_writeback_fail && !o_ecc_corrected && !o_ecc_double)
   else $error("map cache handshake or event in reset");
 

@@ -43,8 +43,6 @@ module dcf_map_mshr
     output logic                                           o_dram_r_ready,
     input  dram_rbeat_t                                    i_dram_r,
     output logic                                           o_read_error,
-    output logic        [  AXI_ADDR_W-1:0]                 o_read_error_addr,
-    output logic        [      MSHR_W-1:0]                 o_read_error_tag,
     output logic                                           o_idle,
     input  logic                                           i_hit_valid,
     input  logic        [      LINE_W-1:0]                 i_hit_line
@@ -346,11 +344,9 @@ module dcf_map_mshr
   end
 
   assign o_read_error = r_take && i_dram_r.resp != AXI_RESP_OKAY;
-  assign o_read_error_addr = line_address(i_map_page, line_r[r_mshr]);
-  assign o_read_error_tag = r_mshr;
 
   // replay queue, in fill completion order
-  assign replay_push = fill_last;
+  assign replay_push  = fill_last;
 
   dcf_fifo #(
       .WIDTH(MSHR_W),

@@ -29,8 +29,6 @@ module dcf_map_writeback
     output logic                           o_dram_b_ready,
     input  dram_bresp_t                    i_dram_b,
     output logic                           o_write_failed,
-    output logic        [  AXI_ADDR_W-1:0] o_write_failed_addr,
-    output logic        [   WB_SLOT_W-1:0] o_write_failed_slot,
     input  logic                           i_read_valid,
     input  logic        [      LINE_W-1:0] i_read_line,
     output logic                           o_idle
@@ -173,11 +171,9 @@ module dcf_map_writeback
     end
   end
 
-  assign o_local_data = data_r[i_local_slot][i_local_beat];
+  assign o_local_data   = data_r[i_local_slot][i_local_beat];
 
   assign o_write_failed = i_dram_b_valid && b_error && retried_r[b_slot];
-  assign o_write_failed_addr = line_address(i_map_page, line_r[b_slot]);
-  assign o_write_failed_slot = b_slot;
 
   always_comb begin
     o_idle = !sending_r;

@@ -90,7 +90,7 @@ def unpack_valid_op(value):
 
 RESET_LOW = (
     "req_ready", "accept_valid", "reject_valid", "resp_valid", "record_valid", "valid_op_valid",
-    "drain_done", "clean_done", "dram_error", "writeback_fail", "ecc_corrected", "ecc_double",
+    "drain_done", "clean_done", "writeback_fail", "ecc_corrected", "ecc_double",
     "axi_arvalid", "axi_awvalid", "axi_wvalid", "axi_rready", "axi_bready",
 )
 
@@ -301,7 +301,7 @@ class Harness:
         self.record_ready = 1.0
         self.valid_op_ready = 1.0
         self.cycle = 0
-        self.counts = {"dram_error": 0, "writeback_fail": 0, "ecc_corrected": 0, "ecc_double": 0,
+        self.counts = {"writeback_fail": 0, "ecc_corrected": 0, "ecc_double": 0,
                        "clean_done": 0, "records": 0, "responses": 0, "rejects": 0, "squashes": 0}
         self.results = []
         self.running = None
@@ -585,7 +585,7 @@ class Harness:
                 self.check_record(unpack_record(int(dut.record.value)))
             if int(dut.valid_op_valid.value) and int(dut.valid_op_ready.value):
                 self.check_valid_op(unpack_valid_op(int(dut.valid_op.value)))
-            for name in ("dram_error", "writeback_fail", "ecc_corrected", "ecc_double", "clean_done"):
+            for name in ("writeback_fail", "ecc_corrected", "ecc_double", "clean_done"):
                 if int(getattr(dut, name).value):
                     self.counts[name] += 1
             if int(dut.design_rst_n.value):

@@ -26,8 +26,6 @@ module tb_map_cache
     output logic                                    drain_done,
     input  logic                                    clean_start,
     output logic                                    clean_done,
-    output logic                                    dram_error,
-    output logic                                    dram_error_write,
     output logic                                    writeback_fail,
     output logic                                    ecc_corrected,
     output logic                                    ecc_double,
@@ -36,7 +34,7 @@ module tb_map_cache
     output logic                                    stat_miss,
     output logic                                    stat_relocation,
     output logic                                    stat_cas_failed,
-    output logic [                 STAT_POISON_W-1:0] stat_poisoned,
+    output logic [               STAT_POISON_W-1:0] stat_poisoned,
     output logic [                    AXI_ID_W-1:0] axi_awid,
     output logic [                  AXI_ADDR_W-1:0] axi_awaddr,
     output logic [                   AXI_LEN_W-1:0] axi_awlen,
@@ -95,7 +93,6 @@ module tb_map_cache
   dram_wbeat_t                    w;
   dram_rbeat_t                    r;
   dram_bresp_t                    b;
-  dram_error_t                    error_info;
 
   assign requests = req;
 
@@ -158,8 +155,6 @@ module tb_map_cache
       .i_dram_b_valid   (axi_bvalid),
       .o_dram_b_ready   (axi_bready),
       .i_dram_b         (b),
-      .o_dram_error     (dram_error),
-      .o_dram_error_info(error_info),
       .o_writeback_fail (writeback_fail),
       .o_ecc_corrected  (ecc_corrected),
       .o_ecc_double     (ecc_double),
@@ -174,7 +169,6 @@ module tb_map_cache
   assign resp = response;
   assign record = journal_record;
   assign valid_op = tracker_op;
-  assign dram_error_write = error_info.write;
 
   // AXI fields the DRAM port adds for the map cache
   assign axi_arid = {AXI_ID_MAP_CACHE, ar.tag};

@@ -191,8 +191,8 @@ async def test_reject_keeps_client_order(dut):
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_dram_error(dut):
-    """SLVERR and DECERR on fill beats poison the four entries of each failing beat, raise the
-    interrupt and reach DRAM through the dirty line."""
+    """SLVERR and DECERR on fill beats poison the four entries of each failing beat, and the
+    poison reaches DRAM through the dirty line."""
     harness = await setup(dut)
     line = line_in_set(7, 40)
     harness.preload([line])
@@ -203,7 +203,6 @@ async def test_map_dram_error(dut):
         harness.issue(offset % CLIENTS, LOOKUP, lba_of(line, offset))
     harness.issue(1, UPDATE, lba_of(line, 5), desired=0x1234)
     await harness.wait_idle()
-    assert harness.counts["dram_error"] == 2, f"{harness.counts['dram_error']} DRAM error pulses"
     assert harness.stats["poisoned"] == 8, f"{harness.stats['poisoned']} entries counted poisoned"
 
     # a trim over poisoned entries changes them with no bit to clear, so they take records only
@@ -217,8 +216,8 @@ async def test_map_dram_error(dut):
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_writeback_error(dut):
-    """One write-back error is retried; two leave the slot failed, raise the interrupt, and the
-    next miss on the line takes its fill from the slot."""
+    """One write-back error is retried; two leave the slot failed, report a write-back failure,
+    and the next miss on the line takes its fill from the slot."""
     harness = await setup(dut)
     first = line_in_set(3, 50)
     second = line_in_set(4, 51)
@@ -230,7 +229,6 @@ async def test_map_writeback_error(dut):
     harness.dram.fail_write(second, 2)
     await harness.clean()
     assert harness.counts["writeback_fail"] == 1, "second write-back error not reported"
-    assert harness.counts["dram_error"] == 1, "DRAM error pulses other than the second write error"
     harness.check_dram([lba_of(first, offset) for offset in range(LINE_ENTRIES)])
     assert harness.dram.entry(lba_of(second, 9)) != 0x222, "failed write-back reached DRAM"
 
