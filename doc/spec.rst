@@ -128,7 +128,7 @@ reports shown in ``QUARANTINED``.
      - in-flight command table, conflict check, splitting, read results, completions, flush
    * - map arbiter
      - ``dcf_map_arbiter``
-     - takes map operations from the five clients, keeps per-client order, applies the
+     - takes map operations from the three clients, keeps per-client order, applies the
        journal throttle
    * - map cache
      - ``dcf_map_cache`` and submodules
@@ -231,8 +231,8 @@ either returns the held handle or issues a one-slot read to the die. The rules a
 Map arbiter and map cache
 -------------------------
 
-The arbiter takes operations from five clients (front end, allocator, GC engine, health manager,
-mount sequencer) and passes them to the cache in one stream. Each client has its own queue of two
+The arbiter takes operations from three clients (front end, allocator, health manager) and
+passes them to the cache in one stream. Each client has its own queue of two
 requests, and the clients are granted by round robin. A client's next operation is granted in the
 slot after its previous one, while that one is still at tag compare, so a single client such as the
 front end can issue one operation per slot. Operations of one client are accepted in their queue
@@ -373,8 +373,8 @@ Map arbiter and cache
      - content
    * - ``req[c]``
      - client c to arbiter
-     - ``map_req_t``, one valid/ready channel per client (0 front end, 1 allocator, 2 GC, 3
-       health, 4 mount). Ready is asserted while the client's queue of two requests has room, so
+     - ``map_req_t``, one valid/ready channel per client (0 front end, 1 allocator, 2 health).
+       Ready is asserted while the client's queue of two requests has room, so
        every client can hand over a request in the same cycle. The handshake places the request
        in the queue and is not its acceptance. At most one operation is accepted per cycle. A
        trim covers ``lba`` to ``{lba[30:4], last}``, other operations use ``lba`` only.
@@ -681,7 +681,7 @@ Checkpoint unit
        ``CHECKPOINT_FAIL``)
    * - die client
      - die port
-     - context unit 5 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
+     - context unit 4 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
        erases and 1 for root programs and root superblock erases. Statuses are always taken.
    * - DRAM client
      - DRAM port
@@ -834,7 +834,7 @@ GC engine
      - ``GC_ACTIVE`` status bit
 
 The engine has no map client of its own. Its compare-and-swap is issued by the allocator, which
-assigns the GC slot first, so arbiter client 2 stays idle. GC is enabled by ``MOUNTED``, and
+assigns the GC slot first. GC is enabled by ``MOUNTED``, and
 ``GC_START`` and ``GC_STOP`` reach the engine straight from the registers.
 
 The buffer port carries the messages of three sources, merged by round robin one message at a
@@ -889,7 +889,7 @@ ready output is low during reset.
    * - ``o_die_valid``, ``i_die_ready``, ``o_die``
      - out, in, out
      - 1, 1, ``die_beat_t``
-     - die port client 6, reads with ``to_dram`` and mount pad programs
+     - die port client 5, reads with ``to_dram`` and mount pad programs
    * - ``i_die_ready_bits``, ``i_die_open``
      - in
      - 64, 64
@@ -897,7 +897,7 @@ ready output is low during reset.
    * - ``i_status_valid``, ``o_status_ready``, ``i_status``
      - in, out, in
      - 1, 1, ``die_status_t``
-     - die port, statuses of context unit 6, always taken
+     - die port, statuses of context unit 5, always taken
    * - ``o_dram_ar_*``, ``i_dram_r_*``, ``o_dram_r_ready``
      - out, in
      - ``dram_cmd_t``, ``dram_rbeat_t``
@@ -950,7 +950,7 @@ ready output is low during reset.
      - 1, 1
      - checkpoint unit, one pulse when the mount root has programmed or has failed
 
-Mount writes the map in DRAM itself during replay, so its map arbiter client (4) stays idle. The
+Mount writes the map in DRAM itself during replay and has no map arbiter client. The
 map cache holds no line during mount, because no map operation is accepted before ``MOUNTED``.
 Mount and format both use DRAM client 4 and never run at the same time.
 
@@ -987,7 +987,9 @@ DRAM port
 ---------
 
 The map cache's IDs 0 to 31 pass through, and every other client gets ID {1, client 3 bits, sub 2
-bits}. An AW and its W burst are granted together. R and B are routed by ID.
+bits}. An AW and its W burst are granted together. R and B are routed by ID. The GC engine and the
+allocator only read, so the port has write channels for the map cache and DRAM clients 0 to 4
+only.
 
 The port keeps the start address of up to 64 outstanding read bursts and 32 write bursts, and holds
 new requests of a direction whose table is full. A response is matched to the oldest burst of its
@@ -2142,7 +2144,7 @@ the DRAM client.
    * - ``poison``
      - from front end
      - ``poison_req_t`` {lba, ppa}, valid/ready, one per uncorrectable or erased host read
-   * - map client 3
+   * - map client 2
      - to arbiter
      - compare-and-swap with expected = {0, ppa} and new = {1, ppa}, ID 0 for a host poison and 1
        for a lost GC slot, response by client and ID

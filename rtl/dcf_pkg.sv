@@ -158,15 +158,13 @@ package dcf_pkg;
     MAP_TRIM   = 2'd3
   } map_op_e;
 
-  typedef enum logic [2:0] {
-    MAP_CLIENT_FRONTEND = 3'd0,
-    MAP_CLIENT_ALLOC    = 3'd1,
-    MAP_CLIENT_GC       = 3'd2,
-    MAP_CLIENT_HEALTH   = 3'd3,
-    MAP_CLIENT_MOUNT    = 3'd4
+  typedef enum logic [1:0] {
+    MAP_CLIENT_FRONTEND = 2'd0,
+    MAP_CLIENT_ALLOC    = 2'd1,
+    MAP_CLIENT_HEALTH   = 2'd2
   } map_client_e;
 
-  localparam int MAP_CLIENTS = 5;
+  localparam int MAP_CLIENTS = 3;
   localparam int MAP_REQ_ID_W = 16;
 
   typedef struct packed {
@@ -242,9 +240,8 @@ package dcf_pkg;
     DIE_UNIT_ALLOC    = 3'd1,
     DIE_UNIT_GC       = 3'd2,
     DIE_UNIT_HEALTH   = 3'd3,
-    DIE_UNIT_JOURNAL  = 3'd4,
-    DIE_UNIT_CKPT     = 3'd5,
-    DIE_UNIT_MOUNT    = 3'd6
+    DIE_UNIT_CKPT     = 3'd4,
+    DIE_UNIT_MOUNT    = 3'd5
   } die_unit_e;
 
   typedef struct packed {
@@ -448,7 +445,7 @@ package dcf_pkg;
   // additions for the die port, DRAM port and valid tracker
 
   // die port clients, one per context unit
-  localparam int DIE_CLIENTS = 7;
+  localparam int DIE_CLIENTS = 6;
   localparam int DIE_CLIENT_W = 3;
 
   typedef struct packed {
@@ -460,8 +457,10 @@ package dcf_pkg;
 
   // DRAM port client channels
   // Port 0 is the map cache, whose tag is its full five-bit id. Port 1 + c is DRAM client c, which
-  // uses tag[1:0] as its sub id and leaves tag[4:2] at zero.
+  // uses tag[1:0] as its sub id and leaves tag[4:2] at zero. The GC engine and the allocator only
+  // read, so only ports 0 to 5 have write channels.
   localparam int DRAM_PORTS = 8;
+  localparam int DRAM_WRITE_PORTS = 6;
   localparam int DRAM_PORT_W = 3;
   localparam int DRAM_TAG_W = 5;
   localparam int DRAM_SUB_W = 2;

@@ -157,10 +157,7 @@ module dcf_top
 
   // map arbiter and cache
   logic             [                    MAP_CLIENTS-1:0]                 map_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // ready bits of clients not in this build
   logic             [                    MAP_CLIENTS-1:0]                 map_req_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   map_req_t         [                    MAP_CLIENTS-1:0]                 map_req;
   logic                                                                   map_op_valid;
   logic                                                                   map_op_ready;
@@ -278,15 +275,9 @@ module dcf_top
   // die port
   logic             [                    DIE_CLIENTS-1:0]                 die_cmd_valid;
   logic             [                       MAX_DIES-1:0]                 die_open;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // ready bits of clients not in this build
   logic             [                    DIE_CLIENTS-1:0]                 die_cmd_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   die_beat_t        [                    DIE_CLIENTS-1:0]                 die_cmd;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // status of clients not in this build
   logic             [                    DIE_CLIENTS-1:0]                 die_status_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic             [                    DIE_CLIENTS-1:0]                 die_status_ready;
   die_status_t                                                            die_status;
   logic                                                                   dies_idle;
@@ -457,17 +448,17 @@ module dcf_top
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_valid;
   logic             [                     DRAM_PORTS-1:0]                 dram_ar_ready;
   dram_cmd_t        [                     DRAM_PORTS-1:0]                 dram_ar;
-  logic             [                     DRAM_PORTS-1:0]                 dram_aw_valid;
-  logic             [                     DRAM_PORTS-1:0]                 dram_aw_ready;
-  dram_cmd_t        [                     DRAM_PORTS-1:0]                 dram_aw;
-  logic             [                     DRAM_PORTS-1:0]                 dram_w_valid;
-  logic             [                     DRAM_PORTS-1:0]                 dram_w_ready;
-  dram_wbeat_t      [                     DRAM_PORTS-1:0]                 dram_w;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_aw_valid;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_aw_ready;
+  dram_cmd_t        [               DRAM_WRITE_PORTS-1:0]                 dram_aw;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_w_valid;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_w_ready;
+  dram_wbeat_t      [               DRAM_WRITE_PORTS-1:0]                 dram_w;
   logic             [                     DRAM_PORTS-1:0]                 dram_r_valid;
   logic             [                     DRAM_PORTS-1:0]                 dram_r_ready;
   dram_rbeat_t                                                            dram_r;
-  logic             [                     DRAM_PORTS-1:0]                 dram_b_valid;
-  logic             [                     DRAM_PORTS-1:0]                 dram_b_ready;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_b_valid;
+  logic             [               DRAM_WRITE_PORTS-1:0]                 dram_b_ready;
   dram_bresp_t                                                            dram_b;
 
   // status for the registers
@@ -672,14 +663,6 @@ module dcf_top
       .o_stat_write_block  (frontend_write_block)
   );
 
-  // GC compare-and-swap goes through the allocator's map client
-  assign map_req_valid[MAP_CLIENT_GC] = 1'b0;
-  assign map_req[MAP_CLIENT_GC] = '0;
-
-  // mount sequencer map client
-  assign map_req_valid[MAP_CLIENT_MOUNT] = 1'b0;
-  assign map_req[MAP_CLIENT_MOUNT] = '0;
-
   dcf_map_arbiter u_map_arbiter (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -741,8 +724,6 @@ module dcf_top
       .i_dram_b_valid   (dram_b_valid[PORT_MAP]),
       .o_dram_b_ready   (dram_b_ready[PORT_MAP]),
       .i_dram_b         (dram_b),
-      .o_dram_error     (),
-      .o_dram_error_info(),
       .o_writeback_fail (writeback_fail),
       .o_ecc_corrected  (ecc_corrected),
       .o_ecc_double     (ecc_double),
@@ -863,13 +844,6 @@ module dcf_top
       .o_dram_error         (),
       .o_fatal              ()
   );
-
-  // allocator DRAM port reads only
-  assign dram_aw_valid[PORT_ALLOC] = 1'b0;
-  assign dram_aw[PORT_ALLOC] = '0;
-  assign dram_w_valid[PORT_ALLOC] = 1'b0;
-  assign dram_w[PORT_ALLOC] = '0;
-  assign dram_b_ready[PORT_ALLOC] = 1'b1;
 
   // one ordered buffer stream
   dcf_alloc_merge #(
@@ -1557,9 +1531,6 @@ module dcf_top
   );
 
   // journal die client, reserved
-  assign die_cmd_valid[DIE_UNIT_JOURNAL] = 1'b0;
-  assign die_cmd[DIE_UNIT_JOURNAL] = '0;
-  assign die_status_ready[DIE_UNIT_JOURNAL] = 1'b1;
 
   dcf_die_port #(
       .NUM_DIES(NUM_DIES)
@@ -1603,13 +1574,6 @@ module dcf_top
       .o_erase_fail      (port_erase_fail),
       .o_uncorrectable   (port_uncorrectable)
   );
-
-  // GC engine DRAM port reads only
-  assign dram_aw_valid[PORT_GC] = 1'b0;
-  assign dram_aw[PORT_GC] = '0;
-  assign dram_w_valid[PORT_GC] = 1'b0;
-  assign dram_w[PORT_GC] = '0;
-  assign dram_b_ready[PORT_GC] = 1'b1;
 
   dcf_dram_port u_dram_port (
       .i_clk              (i_clk),

@@ -9,7 +9,7 @@ from cocotbext.axi import AxiBus, AxiResp
 from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 from cocotbext.axi.sparse_memory import SparseMemory
 
-CLIENTS = 5
+CLIENTS = 3
 CLIENT_ALLOC = 1
 LOOKUP, UPDATE, CAS, TRIM = 0, 1, 2, 3
 OP_NAMES = ("lookup", "update", "cas", "trim")
@@ -24,7 +24,7 @@ MAP_PAGE = 0x100
 MAP_BASE = MAP_PAGE << 12
 
 ARBITER_DEPTH = 2
-REQ_BITS = 120
+REQ_BITS = 119
 RESP_BITS = 84
 
 
@@ -50,7 +50,7 @@ def mapped(entry):
 
 def pack_request(op, ident, lba, last, expected, desired, client=0):
     value = op
-    value = (value << 3) | client
+    value = (value << 2) | client
     value = (value << 16) | ident
     value = (value << 31) | lba
     value = (value << 4) | last
@@ -61,7 +61,7 @@ def pack_request(op, ident, lba, last, expected, desired, client=0):
 
 def unpack_response(value):
     return {
-        "client": (value >> 81) & 0x7,
+        "client": (value >> 81) & 0x3,
         "id": (value >> 65) & 0xFFFF,
         "changed": (value >> 64) & 1,
         "seq": (value >> 32) & 0xFFFFFFFF,
@@ -90,7 +90,7 @@ def unpack_valid_op(value):
 
 RESET_LOW = (
     "req_ready", "accept_valid", "reject_valid", "resp_valid", "record_valid", "valid_op_valid",
-    "drain_done", "clean_done", "dram_error", "writeback_fail", "ecc_corrected", "ecc_double",
+    "drain_done", "clean_done", "writeback_fail", "ecc_corrected", "ecc_double",
     "axi_arvalid", "axi_awvalid", "axi_wvalid", "axi_rready", "axi_bready",
 )
 
@@ -125,6 +125,7 @@ class MapDram:
         self.read_log = []
         self.write_log = []
         self.tasks = []
+        self.responders = []
 
     def backpressure(self, probability, rng):
         """Each AXI channel of the model stalls a beat with the given probability."""
@@ -150,8 +151,11 @@ class MapDram:
         ]
 
     def reset(self):
-        for task in self.tasks:
-            task.cancel()
+        # write responses still waiting out their latency belong to bursts from before the reset
+        for task in self.tasks + self.responders:
+            if not task.done():
+                task.cancel()
+        self.responders = []
         for channel in (self.ar, self.r, self.aw, self.w, self.b):
             channel.clear()
         self.read_queue.clear()
@@ -242,7 +246,8 @@ class MapDram:
                 self.mem.write(address, data)
             self.writes += 1
             self.write_log.append((address, error))
-            cocotb.start_soon(self._respond(int(aw.awid), address, error))
+            self.responders = [task for task in self.responders if not task.done()]
+            self.responders.append(cocotb.start_soon(self._respond(int(aw.awid), address, error)))
 
     async def _respond(self, awid, address, error):
         await ClockCycles(self.dut.clk, self.write_latency)
@@ -270,7 +275,7 @@ class Request:
 
 
 class Harness:
-    """Drives the five clients and checks every result, record and valid-tracker operation
+    """Drives the three clients and checks every result, record and valid-tracker operation
     against a flat reference map updated in acceptance order."""
 
     def __init__(self, dut, seed=1, read_latency=20):
@@ -296,7 +301,7 @@ class Harness:
         self.record_ready = 1.0
         self.valid_op_ready = 1.0
         self.cycle = 0
-        self.counts = {"dram_error": 0, "writeback_fail": 0, "ecc_corrected": 0, "ecc_double": 0,
+        self.counts = {"writeback_fail": 0, "ecc_corrected": 0, "ecc_double": 0,
                        "clean_done": 0, "records": 0, "responses": 0, "rejects": 0, "squashes": 0}
         self.results = []
         self.running = None
@@ -580,7 +585,7 @@ class Harness:
                 self.check_record(unpack_record(int(dut.record.value)))
             if int(dut.valid_op_valid.value) and int(dut.valid_op_ready.value):
                 self.check_valid_op(unpack_valid_op(int(dut.valid_op.value)))
-            for name in ("dram_error", "writeback_fail", "ecc_corrected", "ecc_double", "clean_done"):
+            for name in ("writeback_fail", "ecc_corrected", "ecc_double", "clean_done"):
                 if int(getattr(dut, name).value):
                     self.counts[name] += 1
             if int(dut.design_rst_n.value):

@@ -50,7 +50,7 @@ async def test_random_traffic(dut):
     targets = harness.rng.sample([lba_of(line, offset) for line in lines for offset in range(16)], 12)
     for lba in targets:
         old = harness.ref.get(lba, 0)
-        harness.issue(3, CAS, lba, expected=old, desired=(old & PPA_MASK) | POISON)
+        harness.issue(2, CAS, lba, expected=old, desired=(old & PPA_MASK) | POISON)
     await harness.wait_idle()
     assert harness.stats["poisoned"] == poisoned + len(targets), "poison changes miscounted"
     await harness.clean()
@@ -100,7 +100,7 @@ async def test_lookup_rate_hit(dut):
     await harness.wait_idle()
     single = cycles_per_accept(harness, start)
 
-    dut._log.info("hit rate: %.2f cycles per lookup from five clients, %.2f from one client", many, single)
+    dut._log.info("hit rate: %.2f cycles per lookup from three clients, %.2f from one client", many, single)
     assert harness.dram.reads == fills, "a warmed lookup missed"
     assert harness.stats["misses"] == misses, "a lookup on a present line counted as a miss"
     assert harness.stats["hits"] >= 80 * CLIENTS + 200
@@ -191,8 +191,8 @@ async def test_reject_keeps_client_order(dut):
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_dram_error(dut):
-    """SLVERR and DECERR on fill beats poison the four entries of each failing beat, raise the
-    interrupt and reach DRAM through the dirty line."""
+    """SLVERR and DECERR on fill beats poison the four entries of each failing beat, and the
+    poison reaches DRAM through the dirty line."""
     harness = await setup(dut)
     line = line_in_set(7, 40)
     harness.preload([line])
@@ -203,7 +203,6 @@ async def test_map_dram_error(dut):
         harness.issue(offset % CLIENTS, LOOKUP, lba_of(line, offset))
     harness.issue(1, UPDATE, lba_of(line, 5), desired=0x1234)
     await harness.wait_idle()
-    assert harness.counts["dram_error"] == 2, f"{harness.counts['dram_error']} DRAM error pulses"
     assert harness.stats["poisoned"] == 8, f"{harness.stats['poisoned']} entries counted poisoned"
 
     # a trim over poisoned entries changes them with no bit to clear, so they take records only
@@ -217,8 +216,8 @@ async def test_map_dram_error(dut):
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_writeback_error(dut):
-    """One write-back error is retried; two leave the slot failed, raise the interrupt, and the
-    next miss on the line takes its fill from the slot."""
+    """One write-back error is retried; two leave the slot failed, report a write-back failure,
+    and the next miss on the line takes its fill from the slot."""
     harness = await setup(dut)
     first = line_in_set(3, 50)
     second = line_in_set(4, 51)
@@ -230,7 +229,6 @@ async def test_map_writeback_error(dut):
     harness.dram.fail_write(second, 2)
     await harness.clean()
     assert harness.counts["writeback_fail"] == 1, "second write-back error not reported"
-    assert harness.counts["dram_error"] == 1, "DRAM error pulses other than the second write error"
     harness.check_dram([lba_of(first, offset) for offset in range(LINE_ENTRIES)])
     assert harness.dram.entry(lba_of(second, 9)) != 0x222, "failed write-back reached DRAM"
 
@@ -288,8 +286,8 @@ async def test_map_double_bit(dut):
     await harness.wait_idle()
     harness.flip_data(lba_of(dirty_line, 11), [0, 31])
     harness.ref[lba_of(dirty_line, 11)] = POISON
-    harness.issue(3, LOOKUP, lba_of(dirty_line, 11))
-    harness.issue(4, UPDATE, lba_of(dirty_line, 11), desired=0x999)
+    harness.issue(2, LOOKUP, lba_of(dirty_line, 11))
+    harness.issue(1, UPDATE, lba_of(dirty_line, 11), desired=0x999)
     await harness.wait_idle()
     assert harness.counts["ecc_double"] == 2
 
@@ -320,7 +318,7 @@ async def test_fill_waits_for_write_back(dut):
     harness.issue(0, LOOKUP, lba_of(lines[8], 0))
     await ClockCycles(dut.clk, 12)
     for tag in range(8):
-        harness.issue(1 + tag % 4, LOOKUP, lba_of(lines[tag], tag))
+        harness.issue(1 + tag % 2, LOOKUP, lba_of(lines[tag], tag))
     await harness.wait_idle()
     await harness.clean()
     harness.check_dram()
@@ -336,9 +334,9 @@ async def test_all_ways_reserved(dut):
     harness.preload(lines + [other])
     await warm(harness, [other])
     for tag in range(9):
-        harness.issue(tag % 4, UPDATE, lba_of(lines[tag], 1), desired=0x300 + tag)
+        harness.issue(tag % 2, UPDATE, lba_of(lines[tag], 1), desired=0x300 + tag)
     for _ in range(20):
-        harness.issue(4, LOOKUP, lba_of(other, harness.rng.randrange(16)))
+        harness.issue(2, LOOKUP, lba_of(other, harness.rng.randrange(16)))
     await harness.wait_idle()
     await harness.clean()
     harness.check_dram()
@@ -413,7 +411,7 @@ async def test_same_entry_back_to_back(dut):
                 harness.issue(client, CAS, lba, expected=harness.rng.randrange(2), desired=0x40 + round_index)
             else:
                 harness.issue(client, UPDATE, lba, desired=(round_index << 4) | client | 0x1000)
-    harness.issue(3, TRIM, lba_of(line, 0), last=15)
+    harness.issue(1, TRIM, lba_of(line, 0), last=15)
     harness.issue(0, LOOKUP, lba)
     await harness.wait_idle()
     await harness.clean()
@@ -547,7 +545,7 @@ async def test_fill_during_commit_stall(dut):
     await warm(harness, hot)
 
     for index, line in enumerate(misses):
-        harness.issue(1 + index % 4, LOOKUP, lba_of(line, (5 * index) % LINE_ENTRIES))
+        harness.issue(1 + index % 2, LOOKUP, lba_of(line, (5 * index) % LINE_ENTRIES))
     reads = harness.dram.reads
     for _ in range(400):
         await RisingEdge(dut.clk)
