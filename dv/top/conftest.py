@@ -24,7 +24,8 @@ TAIL_READS = (
 
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
-# through the environment's progress watchdog.
+# through the environment's progress watchdog. A key of (file, case) covers every seed of the case, and
+# a key of (file, case, seed) covers that seed alone, for a case that fails on some seeds only.
 KNOWN_FAILURES = {
     ("test_top_gc_wa", "wa_random_overwrite"):
         "fails its 5% check against the model with the checkpoint unit: write amplification 17.02 against 15.42 "
@@ -68,13 +69,13 @@ KNOWN_FAILURES = {
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
-    ("test_top_soak", "soak_failures"):
-        "seed 1 (seeds 2 and 3 pass): at the end check after a checkpoint, 246 problems, the first LBA 0x42 mapped "
+    ("test_top_soak", "soak_failures", 1):
+        "at the end check after a checkpoint, 246 problems, the first LBA 0x42 mapped "
         "to a slot whose bitmap bit is clear; not yet reduced to a short case. The layer passed on all three seeds "
         "before the checkpoint unit was wired, when the end check read every LBA instead of checking DRAM after a "
         "checkpoint",
-    ("test_top_soak", "soak_cuts"):
-        "seed 1: after a cut and mount a read of LBA 0x5d8 gave status 1 (unwritten) where the model expects its "
+    ("test_top_soak", "soak_cuts", 1):
+        "after a cut and mount a read of LBA 0x5d8 gave status 1 (unwritten) where the model expects its "
         "data, poison or an uncorrectable read; not yet reduced to a short case, so whether the block lost the write "
         "or the model misplaces it is open",
 }
