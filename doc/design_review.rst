@@ -173,11 +173,12 @@ First review
        commits anyway. Separately, an uncorrectable summary ends a die's scan and loses the
        durable word lines after it.
      - data loss
-     - A write-back error during the drain abandons the checkpoint without a root. Mount counts
+     - A write-back error during the drain abandons the checkpoint without a root, and the next
+       drain writes the kept line again before it walks the cache. Mount counts
        and skips an uncorrectable summary and ends a superblock only at a word line that reads
        erased on every die. (Checkpoint, Scan)
-     - ``dv/top/test_top_cut.py`` ``checkpoint_dram_error_cut`` and ``mount_bad_summary``,
-       expected failures until mount is built
+     - ``dv/top/test_top_cut.py`` ``checkpoint_dram_error_cut``, ``checkpoint_after_failed_drain``
+       and ``mount_bad_summary``
 
 Second review
 =============

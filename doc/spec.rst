@@ -1272,6 +1272,12 @@ a later miss on that line takes its fill from the slot instead of DRAM, marks th
 frees the slot. A checkpoint drain writes such a slot again as well, because DRAM must hold every
 change up to S0, and an error response there fails the checkpoint.
 
+The drain writes every failed slot again when it starts, except one whose line is being filled
+into the cache, and then walks every set and writes back its dirty lines. No line is filled from
+a failed slot while the drain runs, and the walk starts only after every line already taken from
+one has been replayed into the cache as dirty. A line filled from a slot after the walk had
+passed its set would otherwise stay out of DRAM.
+
 Errors in the map
 -----------------
 

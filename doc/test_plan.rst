@@ -539,6 +539,10 @@ does a wait of a case for its cut point after 200,000 cycles.
    * - ``checkpoint_dram_error_cut``
      - both write-backs of one dirty map line fail during the drain; ``CHECKPOINT_FAIL`` and no
        new root, then cut and mount (DR-15)
+   * - ``checkpoint_after_failed_drain``
+     - 128 writes and a flush, then both write-backs of the line of LBA 100 fail in a checkpoint
+       drain, which commits no root. The next checkpoint must write the kept line and commit, and
+       after a cut and mount every LBA of the line reads back (DR-15)
    * - ``mount_bad_summary``
      - 1,200 writes and a flush, a cut, then the primary summary of word line 1 on the first die
        of the hot stream's superblock made uncorrectable. Mount skips it, counts it in

@@ -454,6 +454,32 @@ async def checkpoint_dram_error_cut(dut):
 
 
 @cocotb.test()
+async def checkpoint_after_failed_drain(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 128))
+    await env.drain()
+    await env.flush()
+
+    # the write-back slot keeps the line of LBA 100 after two errors, and the next checkpoint must write it
+    line = env.layout.MAP_BASE + 4 * (100 & ~15)
+    env.dram.inject_error(True, line, line + 64, AxiResp.SLVERR, count=2)
+    root_seq = await env.regs.read("ROOT_SEQ")
+    await run_checkpoint(env, CHECKPOINT_CYCLES)
+    problems = []
+    if await env.regs.read("ROOT_SEQ") != root_seq:
+        problems.append("a root committed over a failed write-back")
+    await run_checkpoint(env, CHECKPOINT_CYCLES)
+    if await env.regs.read("ROOT_SEQ") == root_seq:
+        problems.append("the checkpoint after the failed one committed no root")
+    report(env, problems, "two checkpoints, the first with a failed drain")
+
+    # nothing is written after the second checkpoint, so mount takes the line from its image
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
 async def mount_bad_summary(dut):
     env = await formatted(dut)
     hot = newest_root(read_roots(env.nand, env.geometry)).streams[0]

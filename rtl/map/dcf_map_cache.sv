@@ -193,6 +193,9 @@ module dcf_map_cache
   logic      [       SET_W-1:0]                    clean_set_r;
   logic                                            clean_inflight;
   logic                                            clean_done_r;
+  logic                                            local_hold;
+  logic      [ WRITE_BACKS-1:0]                    local_slots;
+  logic                                            local_pending;
 
   // statistics
   logic                                            entry_poisoned;
@@ -225,7 +228,7 @@ module dcf_map_cache
   assign a_open = phase_r && !clearing_r && !hold && i_rst_n;
   assign clean_inflight = (t0_r.valid && t0_r.source == SOURCE_CLEAN) ||
       (t1_r.valid && t1_r.source == SOURCE_CLEAN);
-  assign clean_want = clean_active_r && !clean_inflight;
+  assign clean_want = clean_active_r && !clean_inflight && !local_pending;
   assign replay_go = a_open && replay_valid;
   assign clean_go = a_open && !replay_valid && clean_want;
   assign o_op_ready = a_open && !replay_valid && !clean_want;
@@ -398,6 +401,9 @@ module dcf_map_cache
       .o_local_beat     (local_beat),
       .i_local_data     (local_data),
       .o_local_done     (local_done),
+      .i_local_hold     (local_hold),
+      .o_local_slots    (local_slots),
+      .o_local_pending  (local_pending),
       .o_fill_valid     (fill_valid),
       .o_fill_way       (fill_way),
       .o_fill_set       (fill_set),
@@ -452,6 +458,8 @@ module dcf_map_cache
       .i_local_beat       (local_beat),
       .o_local_data       (local_data),
       .i_local_done       (local_done),
+      .i_resend           (i_clean_start),
+      .i_resend_skip      (local_slots),
       .o_dram_aw_valid    (o_dram_aw_valid),
       .i_dram_aw_ready    (i_dram_aw_ready),
       .o_dram_aw          (o_dram_aw),
@@ -629,6 +637,10 @@ module dcf_map_cache
   assign o_drain_done = epoch_count_r[!epoch_r] == '0 && i_rst_n;
 
   // clean walk over every set
+  // No local fill starts during a walk, and the walk waits for those under way, because a line
+  // filled from a failed slot reaches the cache dirty and could land in a set already walked.
+  assign local_hold   = i_clean_start || clean_active_r || clean_drain_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clean_active_r <= 1'b0;

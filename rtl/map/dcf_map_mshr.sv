@@ -29,6 +29,9 @@ module dcf_map_mshr
     output logic        [      BEAT_W-1:0]                 o_local_beat,
     input  logic        [  AXI_DATA_W-1:0]                 i_local_data,
     output logic                                           o_local_done,
+    input  logic                                           i_local_hold,
+    output logic        [ WRITE_BACKS-1:0]                 o_local_slots,
+    output logic                                           o_local_pending,
     output logic                                           o_fill_valid,
     output logic        [       WAY_W-1:0]                 o_fill_way,
     output logic        [       SET_W-1:0]                 o_fill_set,
@@ -144,7 +147,22 @@ module dcf_map_mshr
       free[mshr] = state_r[mshr] == MSHR_FREE;
       issue[mshr] = state_r[mshr] == MSHR_ISSUE;
       wake[mshr] = state_r[mshr] == MSHR_WAIT && i_slot_free[slot_r[mshr]];
-      local_ready[mshr] = state_r[mshr] == MSHR_WAIT && i_slot_failed[slot_r[mshr]];
+      local_ready[mshr] = state_r[mshr] == MSHR_WAIT && i_slot_failed[slot_r[mshr]] && !i_local_hold;
+    end
+  end
+
+  // lines taken from a failed slot that are not yet back in the cache as dirty
+  always_comb begin
+    o_local_slots   = '0;
+    o_local_pending = 1'b0;
+    for (int mshr = 0; mshr < MSHRS; mshr++) begin
+      if (state_r[mshr] == MSHR_LOCAL) begin
+        o_local_slots[slot_r[mshr]] = 1'b1;
+        o_local_pending = 1'b1;
+      end
+      if (state_r[mshr] == MSHR_READY && dirty_fill_r[mshr]) begin
+        o_local_pending = 1'b1;
+      end
     end
   end
 

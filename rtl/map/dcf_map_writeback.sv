@@ -19,6 +19,8 @@ module dcf_map_writeback
     input  logic        [      BEAT_W-1:0] i_local_beat,
     output logic        [  AXI_DATA_W-1:0] o_local_data,
     input  logic                           i_local_done,
+    input  logic                           i_resend,
+    input  logic        [ WRITE_BACKS-1:0] i_resend_skip,
     output logic                           o_dram_aw_valid,
     input  logic                           i_dram_aw_ready,
     output dram_cmd_t                      o_dram_aw,
@@ -145,6 +147,18 @@ module dcf_map_writeback
       if (i_load_valid) begin
         state_r[i_load_slot] <= SLOT_SEND;
       end
+
+      // A failed slot is written once more for a checkpoint drain, so that DRAM holds its line. An
+      // error there fails the checkpoint and leaves the slot failed again.
+      if (i_resend) begin
+        for (int slot = 0; slot < WRITE_BACKS; slot++) begin
+          if (state_r[slot] == SLOT_FAILED && !i_resend_skip[slot]) begin
+            state_r[slot]   <= SLOT_SEND;
+            retried_r[slot] <= 1'b1;
+          end
+        end
+      end
+
       if (burst_end) begin
         state_r[send_slot_r] <= SLOT_WAIT;
       end
@@ -206,6 +220,9 @@ module dcf_map_writeback
 
   assert property (i_local_done |-> state_r[i_local_slot] == SLOT_FAILED)
   else $error("local fill from a slot that has not failed");
+
+  assert property (i_resend |-> !i_local_done || i_resend_skip[i_local_slot])
+  else $error("failed slot written again while a local fill reads it");
 
   assert property (o_dram_aw_valid && !i_dram_aw_ready |=> o_dram_aw_valid && $stable(o_dram_aw))
   else $error("write address changed before it was taken");

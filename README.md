@@ -42,11 +42,11 @@ run in traffic. Superblocks are not yet protected at their open, because that de
 at the reserve. A restart
 after reset mounts from the newest root. Power-cut cases pass for a cut right after a superblock
 change, two cuts with a mount between them, a cut during mount, a cut during the root superblock
-switch, an unmapped trim span, a DRAM write-back error during a checkpoint, an uncorrectable
-summary in the middle of a die's log, an unreadable copy of a successor's OPEN records and a
-stream with no room for its mount pad, which mount moves to a fresh superblock. The
-random cut runs and several directed cut cases still fail the check of the pages that mount
-reads, and a full-size mount cannot be simulated.
+switch, an unmapped trim span, a DRAM write-back error during a checkpoint and the checkpoint
+after it, an uncorrectable summary in the middle of a die's log, an unreadable copy of a
+successor's OPEN records and a stream with no room for its mount pad, which mount moves to a
+fresh superblock. The random cut runs and several directed cut cases still fail the check of
+the pages that mount reads, and a full-size mount cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
