@@ -105,10 +105,11 @@ Deviations
        at the simulation rate of a shared machine.
    * - The soak's ten-minute aim per seed is not shown, and GC runs only in the later part of
        each run.
-     - The soak ran on a machine loaded well past its cores, at 110 to 170 cycles per second:
-       ``soak_gc`` took 333,502 cycles and ``soak_failures`` 385,753 (seed 1), about 30 minutes
-       each. A longer run (``DCF_SOAK_FACTOR``) keeps GC running for more of it, and has not
-       been made.
+     - The soak ran on a machine loaded well past its cores. ``soak_failures`` seed 1 took
+       365,817 cycles in 21 minutes at a load average of about 22 on 8 cores. ``soak_cuts`` seed
+       1 took 66 minutes to its failure after the first mount, which alone took 332,964 cycles,
+       because every mount writes the whole sort area first. A longer run (``DCF_SOAK_FACTOR``)
+       keeps GC running for more of it, and has not been made.
 
 Not yet built
 =============
@@ -202,16 +203,19 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
-   * - ``dv/top/test_top_soak.py`` ``soak_failures``, seed 1
-     - at the end check after a checkpoint, 246 problems, the first LBA 0x42 mapped to a slot
-       whose bitmap bit is clear (invariant 1). Seeds 2 and 3 pass. The layer passed on all three
-       seeds before the checkpoint unit was wired, when its end check read every LBA back instead
-       of checking DRAM after a checkpoint. Not yet reduced to a short case
-   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 1 to 3
-     - seed 1: after a cut and mount, a read of LBA 0x5d8 gave status unwritten where the model
-       expects its data, poison or an uncorrectable read. It is not yet reduced to a short case,
-       so whether the block lost a write acknowledged before a completed flush (data loss) or the
-       model misplaces it is open. Seeds 2 and 3 had not ended when this list was written
+   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
+     - after the first cut and the mount from root 2 (S0 0x588), LBA 0x5df reads unwritten where
+       the model expects its data (tag 0x5e0), poison or an uncorrectable read. Its only write was
+       in the fill and, by the fill order, took a sequence number above S0, so mount must set the
+       entry from a replayed record, which it did not. Two uncorrectable slots and at least three
+       program failures were injected before the cut, and the mount-read check found 29 problems
+       of the tail check. The suspected cause is the tail check of the design specification,
+       which drops every record of a die's tail word line when any page of it reads
+       uncorrectable, so an uncorrectable slot in a confirmed and flushed tail word line loses
+       the records of the other slots. This has not been reduced to a short case. A second
+       cause of the same symptom, a checkpoint committed after an earlier drain had left a map
+       line in a failed write-back slot, is fixed (``test_top_cut.py``
+       ``checkpoint_after_failed_drain``)
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

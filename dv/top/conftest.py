@@ -69,15 +69,15 @@ KNOWN_FAILURES = {
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
-    ("test_top_soak", "soak_failures", 1):
-        "at the end check after a checkpoint, 246 problems, the first LBA 0x42 mapped "
-        "to a slot whose bitmap bit is clear; not yet reduced to a short case. The layer passed on all three seeds "
-        "before the checkpoint unit was wired, when the end check read every LBA instead of checking DRAM after a "
-        "checkpoint",
     ("test_top_soak", "soak_cuts", 1):
-        "after a cut and mount a read of LBA 0x5d8 gave status 1 (unwritten) where the model expects its "
-        "data, poison or an uncorrectable read; not yet reduced to a short case, so whether the block lost the write "
-        "or the model misplaces it is open",
+        "after the first cut, the mount from root 2 (S0 0x588) and the read-back, LBA 0x5df reads unwritten where "
+        "the model expects tag 0x5e0, poison or an uncorrectable read. Its only write was in the fill, which by the "
+        "fill order took a sequence number above S0, so mount must set it from a replayed record. Before the cut "
+        "two uncorrectable slots and at least three program failures were injected, and the mount-read check "
+        "found 29 problems of the tail check. Suspected cause: the design specification's tail check drops every "
+        "record of a die's tail word line when any of its pages reads uncorrectable, so an uncorrectable slot in a "
+        "confirmed and flushed tail word line loses the records of its other slots. Not yet reduced to a short "
+        "case; the write-back case that gives the same symptom is fixed",
 }
 
 
