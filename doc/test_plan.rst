@@ -579,6 +579,29 @@ does a wait of a case for its cut point after 200,000 cycles.
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written
 
+The end of a mount is seen at the interrupt output as well. During these mounts the testbench
+reads INT_STATUS, CONTROL and STATUS in that order every 64 cycles, so a ``MOUNT_DONE`` seen
+before ``MOUNTED`` fails, and so does ``o_irq`` seen high before an enabled bit is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case (``dv/top/test_top_stats.py``)
+     - stimulus and check
+   * - ``mount_done_interrupt``
+     - format, 300 random commands over 2,048 LBAs, a flush and a reset, then a mount with
+       ``MOUNT_DONE`` and ``MOUNT_FAIL`` enabled. ``MOUNT_DONE`` is set and ``MOUNT_FAIL`` is
+       not, FATAL_CAUSE reads 0, ``o_irq`` is high, follows INT_ENABLE and falls when the bit is
+       cleared by writing 1. Every LBA then reads back against the model
+   * - ``mount_fail_interrupt``
+     - MOUNT after reset on blank media. The only die commands are the 2D root probes of word
+       line 0 (slot 0, lower page, plane 0, each die of both root superblocks).
+       ``MOUNT_FAIL`` is set and ``MOUNT_DONE`` is not, FATAL_CAUSE reads 3 (no readable root),
+       ``o_irq`` follows INT_ENABLE and the W1C, and the block stays unmounted, so a host read
+       completes with ``NOT_READY``. A format then ends with ``MOUNT_DONE``, and 100 random
+       commands and the end checks follow
+
 Not yet written:
 
 .. list-table::

@@ -19,6 +19,7 @@ from tb.formats import (
     SOURCE_DRAM,
     SOURCE_HANDLE,
     SOURCE_PAD,
+    STATUS_NOT_READY,
     STATUS_OK,
     STATUS_POISONED,
     STATUS_UNCORRECTABLE,
@@ -27,7 +28,7 @@ from tb.formats import (
     UNIT_CKPT,
 )
 from tb.model import Geometry
-from tb.regs import stream_fields
+from tb.regs import CONTROL_MOUNT, status_bit, stream_fields
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
@@ -35,6 +36,8 @@ HEADER = Path(__file__).resolve().parents[2] / "include" / "dcf_regs.h"
 ROOT_SBS = 2
 LINE = 16
 WAIT = 200_000
+MOUNT_WAIT = 400_000
+FATAL_NO_ROOT = 3
 
 STATISTICS = [
     "HOST_READS",
@@ -467,6 +470,115 @@ async def error_events_and_interrupts(dut):
     await expect_interrupt(env, "PROGRAM_FAIL")
     expected = tally.expected({gc_sb})
     assert await read(env, "NAND_ERASES") == expected["NAND_ERASES"]
+
+
+async def mount_with_interrupts(env, enabled):
+    """Sets MOUNT and polls INT_STATUS, then STATUS, until mount ends. A MOUNT_DONE seen in INT_STATUS
+    must be followed by MOUNTED in the later STATUS read, and an o_irq seen high by an enabled bit in
+    the later INT_STATUS read. Returns INT_STATUS and STATUS at the end."""
+    await env.program_layout()
+    await write(env, "CONTROL", CONTROL_MOUNT)
+    waited = 0
+    env.waiting.append("mount to end")
+    try:
+        while True:
+            irq = env.value("o_irq")
+            interrupts = await read(env, "INT_STATUS")
+            running = await read(env, "CONTROL") & CONTROL_MOUNT
+            status = await read(env, "STATUS")
+            if irq:
+                assert interrupts & enabled, f"o_irq high before INT_STATUS {interrupts:#06x} held an enabled bit"
+            if interrupts & INT_BITS["MOUNT_DONE"]:
+                assert status & status_bit("MOUNTED"), f"MOUNT_DONE set with STATUS {status:#x} not yet mounted"
+            if not running:
+                return interrupts, status
+            assert waited < MOUNT_WAIT, f"mount still running after {MOUNT_WAIT} cycles (STATUS {status:#x})"
+            await env.cycles(64)
+            waited += 64
+    finally:
+        env.waiting.remove("mount to end")
+
+
+@cocotb.test(timeout_time=60_000, timeout_unit="us")
+async def mount_done_interrupt(dut):
+    """Format, traffic and a flush, then a reset and a mount with MOUNT_DONE and MOUNT_FAIL enabled.
+    MOUNT_DONE rises with MOUNTED and not before, MOUNT_FAIL stays clear, FATAL_CAUSE reads 0, o_irq
+    follows INT_ENABLE and a W1C clears the bit. Every LBA then reads back against the model."""
+    env, _ = await formatted(dut)
+    await env.random_traffic(300, lbas=2048, mix=(3, 5, 1, 1))
+    await env.drain()
+    await env.flush()
+    await env.settle()
+    await env.reset()
+    assert await read(env, "INT_STATUS") == 0, "INT_STATUS holds bits across reset"
+    assert env.value("o_irq") == 0, "o_irq high after reset"
+
+    enabled = INT_BITS["MOUNT_DONE"] | INT_BITS["MOUNT_FAIL"]
+    await write(env, "INT_ENABLE", enabled)
+    assert await irq_after(env) == 0, "o_irq high with nothing set"
+    interrupts, status = await mount_with_interrupts(env, enabled)
+    assert status & status_bit("MOUNTED"), f"mount ended unmounted (STATUS {status:#x}, INT_STATUS {interrupts:#06x})"
+    env.host.mounted = True
+    interrupts = await read(env, "INT_STATUS")
+    assert interrupts & INT_BITS["MOUNT_DONE"], f"INT_STATUS {interrupts:#06x} lacks MOUNT_DONE after the mount"
+    assert not interrupts & INT_BITS["MOUNT_FAIL"], f"INT_STATUS {interrupts:#06x} holds MOUNT_FAIL after a mount that ended mounted"
+    assert await read(env, "FATAL_CAUSE") == 0, "FATAL_CAUSE set by a mount that ended mounted"
+    assert await irq_after(env) == 1, "o_irq low with MOUNT_DONE set and enabled"
+    await expect_interrupt(env, "MOUNT_DONE", enabled_before=enabled)
+    assert await irq_after(env) == 0, "o_irq high after MOUNT_DONE was cleared"
+    await write(env, "INT_ENABLE", 0)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def mount_fail_interrupt(dut):
+    """MOUNT on blank media after reset. Mount probes word line 0 of both root superblocks on every
+    die, finds no readable root and gives up: MOUNT_FAIL and not MOUNT_DONE, FATAL_CAUSE 3 (no readable
+    root), the block unmounted and host commands refused with NOT_READY. A later format mounts the
+    drive and raises MOUNT_DONE."""
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    geometry = env.geometry
+    enabled = INT_BITS["MOUNT_DONE"] | INT_BITS["MOUNT_FAIL"]
+    await write(env, "INT_ENABLE", enabled)
+    first_command = len(env.channels.die_commands)
+    first_read = len(env.channels.page_reads)
+    interrupts, status = await mount_with_interrupts(env, enabled)
+
+    # outcome
+    assert not status & (status_bit("MOUNTED") | status_bit("MOUNTING")), f"STATUS {status:#x} after a mount of blank media"
+    interrupts = await read(env, "INT_STATUS")
+    assert interrupts & INT_BITS["MOUNT_FAIL"], f"INT_STATUS {interrupts:#06x} lacks MOUNT_FAIL after a mount of blank media"
+    assert not interrupts & INT_BITS["MOUNT_DONE"], f"INT_STATUS {interrupts:#06x} holds MOUNT_DONE after a failed mount"
+    cause = await read(env, "FATAL_CAUSE")
+    assert cause == FATAL_NO_ROOT, f"FATAL_CAUSE reads {cause} after a mount of blank media, not {FATAL_NO_ROOT} (no readable root)"
+    assert await irq_after(env) == 1, "o_irq low with MOUNT_FAIL set and enabled"
+
+    # only the root probes at word line 0, one per die in each root superblock, and nothing else
+    commands = env.channels.die_commands[first_command:]
+    others = [command for command in commands if command.kind != DIE_READ]
+    assert not others, f"mount of blank media sent {len(others)} programs or erases, e.g. {dict(others[0].header)}"
+    probes = [(page.die, page.plane, page.block, page.page, page.slots) for page in env.channels.page_reads[first_read:]]
+    expected = sorted((die, 0, block, 0, 1) for block in range(ROOT_SBS) for die in range(geometry.dies))
+    assert sorted(probes) == expected, f"mount of blank media read {sorted(probes)}, the root search reads {expected}"
+
+    await expect_interrupt(env, "MOUNT_FAIL", enabled_before=enabled)
+    assert await irq_after(env) == 0, "o_irq high after MOUNT_FAIL was cleared"
+    command = env.host.submit(OP_READ, 0, 1)
+    await complete(env, command, WAIT)
+    assert command.status == STATUS_NOT_READY, f"{command.describe()} after a failed mount"
+
+    # format still works and ends with MOUNT_DONE
+    await env.format()
+    interrupts = await read(env, "INT_STATUS")
+    assert interrupts & INT_BITS["MOUNT_DONE"] and not interrupts & INT_BITS["MOUNT_FAIL"], (
+        f"INT_STATUS {interrupts:#06x} after the format that followed the failed mount"
+    )
+    await expect_interrupt(env, "MOUNT_DONE", enabled_before=enabled)
+    await write(env, "INT_ENABLE", 0)
+    await env.random_traffic(100, lbas=512)
+    await env.finish()
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
