@@ -45,7 +45,8 @@ cocotbext-axi and cocotbext-apb. Its models are:
        that loses unconfirmed programs and corrupts the other pages of a word line being
        programmed
    * - DRAM
-     - AxiRam on a sparse memory, with injected SLVERR and DECERR on chosen reads and writes
+     - AxiRam on a sparse memory, with injected SLVERR and DECERR on chosen reads and writes,
+       and write responses that a case may hold back
    * - registers
      - cocotbext-apb master
 
@@ -338,6 +339,18 @@ Streams, GC and the erase gate
        reserve plus one, then an uncorrectable slot in every closed superblock and 3,000 writes,
        trims and flushes. No hang, every trim and flush completes, the pool never falls below
        RESERVE in any cycle, and the end checks pass (DR-5)
+   * - ``buffered_set_drain`` (``dv/top/test_top_gc_gate.py``)
+     - ERASE_GATE_TIMEOUT 2,000. The hot stream's first superblock is filled by one-block writes
+       that cycle over 64 LBAs, so that at its close it holds at most 64 live slots, and it is
+       the only closed superblock. Once it is known, GC_START is set to B-3 and GC_STOP to B-2,
+       so GC is active with no eligible victim and chooses the superblock as soon as it closes.
+       From its word line W-2 on, every DRAM write that sets a bit of its bitmap has its
+       response held 2,500 cycles, so that when the last die word line is confirmed some sets
+       are in writes without a response or not yet written at all. The case fails if none is.
+       Each GC read of its bitmap must come after every such write has had its response and
+       must hold the bit of every slot that the NAND contents and the model show live. The
+       superblock must then reach ``FREE`` with count 0 (or be erased and opened again),
+       QUARANTINED must read 0 with ``QUARANTINE`` clear, and the end checks pass
    * - ``test_refresh_during_gc``
      - refresh requested while the same superblock is collected, then the superblock reused and
        filled; the stale request is dropped (DR-2)

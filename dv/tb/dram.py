@@ -78,6 +78,9 @@ class DramModel:
         self.error_listeners = []
         self.write_listeners = []
         self.read_listeners = []
+        # write_hold(address, beats) gives extra cycles before a write's response
+        self.write_hold = None
+        self.response_due = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -166,6 +169,7 @@ class DramModel:
             channel.clear()
         self.read_queue.clear()
         self.pending_writes.clear()
+        self.response_due.clear()
         self.start()
 
     @property
@@ -258,11 +262,22 @@ class DramModel:
                 self.error_log.append(("write", address, beats, int(aw.awid), resp))
                 for listener in self.error_listeners:
                     listener(True, address, beats, int(aw.awid))
-            cocotb.start_soon(self._respond(entry, resp, self.epoch))
+            extra = self.write_hold(address, beats) if self.write_hold is not None else 0
+            cocotb.start_soon(self._respond(entry, resp, self.epoch, extra))
 
-    async def _respond(self, entry, resp, epoch):
-        for _ in range(self.write_latency):
-            await RisingEdge(self.clock)
+    async def _respond(self, entry, resp, epoch, extra=0):
+        write_id = entry[2]
+        if extra or write_id in self.response_due:
+            # a held response also holds every later response of its ID, which must keep their order
+            due = max(self.cycle + self.write_latency + extra, self.response_due.get(write_id, 0) + 1)
+            self.response_due[write_id] = due
+            while self.cycle < due:
+                await RisingEdge(self.clock)
+            if self.response_due.get(write_id) == due:
+                del self.response_due[write_id]
+        else:
+            for _ in range(self.write_latency):
+                await RisingEdge(self.clock)
         # a write taken before a reset gets no response after it
         if epoch != self.epoch:
             return

@@ -1,10 +1,11 @@
 import pytest
 import cocotb
 
-from tb.env import SB_INFO_POLLS, SB_STATES, Environment
-from tb.formats import OP_FLUSH, OP_READ, OP_TRIM, OP_WRITE, UNIT_ALLOC, UNIT_FRONTEND, Ppa
+from tb.dram import GC_READ_ID_PREFIX
+from tb.env import KIB, SB_INFO_POLLS, SB_STATES, Environment
+from tb.formats import DIE_OK, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_TRIM, OP_WRITE, UNIT_ALLOC, UNIT_FRONTEND, Ppa
 from tb.model import Geometry
-from tb.regs import stream_fields
+from tb.regs import int_bit, stream_fields
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
@@ -13,6 +14,12 @@ HELD_DIE = 0
 LEFT_IN_VICTIM = 12
 HOLD_CYCLES = 6_000
 REUSE_WRITES = 12_000
+
+# buffered sets
+SET_WINDOW = 64
+SET_HOLD = 2_500
+GATE_TIMEOUT = 2_000
+FREE_WAIT = 200_000
 
 
 async def superblock_state(env, sb):
@@ -183,6 +190,200 @@ async def reserve_trim_flush(dut):
     assert env.value("o_pool_below") == 0, "free pool fell below RESERVE during the end checks"
 
 
+class BitmapWatch:
+    """The bitmap words of one superblock in DRAM. While holding is on, a write that sets a bit there
+    gets its response SET_HOLD cycles late. Each GC read of the words is checked against the slots that
+    the model and the NAND contents show live, and against set writes still without a response."""
+
+    def __init__(self, env, sb):
+        self.env = env
+        self.sb = sb
+        self.base = env.layout.BITMAP_BASE + sb * 256 * KIB
+        self.end = self.base + 3 * env.geometry.wls * 128
+        self.shadow = {address: env.dram.read_word(address) for address in range(self.base, self.end, 16)}
+        self.holding = False
+        self.watching = True
+        self.programs = 0
+        self.set_writes = []
+        self.issued = {}
+        self.held = 0
+        self.confirmed = set()
+        self.closed = None
+        self.at_close = None
+        self.gc_reads = 0
+        self.first_read = None
+        self.problems = []
+        env.dram.write_hold = self._hold
+        env.dram.read_listeners.append(self._read)
+        env.channels.listeners["command"].append(self._command)
+        env.channels.listeners["status"].append(self._status)
+
+    def word_of(self, ppa):
+        index = (ppa.die << 4) | (ppa.plane << 2) | ppa.slot
+        return self.base + 128 * ppa.page + 16 * (index // 128), index % 128
+
+    def live_words(self):
+        words = {}
+        for ppa in live_lbas(self.env, self.sb).values():
+            address, bit = self.word_of(ppa)
+            words[address] = words.get(address, 0) | 1 << bit
+        return words
+
+    def pending_sets(self):
+        # by identity, because a later write of the same word and ID gives an equal entry
+        pending = {id(entry) for entry in self.env.dram.pending_writes}
+        return [entry for entry in self.set_writes if id(entry) in pending]
+
+    def missing(self, low, high):
+        """Live slots whose bit DRAM lacks, over the words from low to high."""
+        gaps = []
+        for address, bits in self.live_words().items():
+            if low <= address < high:
+                lacking = bits & ~self.env.dram.read_word(address)
+                if lacking:
+                    gaps.append((address, lacking))
+        return gaps
+
+    def _hold(self, address, beats):
+        if not self.watching or address >= self.end or address + 16 * beats <= self.base:
+            return 0
+        sets = 0
+        for word in range(max(address, self.base), min(address + 16 * beats, self.end), 16):
+            value = self.env.dram.read_word(word)
+            sets |= value & ~self.shadow[word]
+            self.shadow[word] = value
+        if not sets:
+            return 0
+        entry = self.env.dram.pending_writes[-1]
+        self.set_writes.append(entry)
+        self.issued[id(entry)] = (self.env.cycle, sets, self.holding)
+        if not self.holding:
+            return 0
+        self.held += 1
+        return SET_HOLD
+
+    def _read(self, address, beats, arid):
+        end = address + 16 * beats
+        if not self.watching or arid >> 2 != GC_READ_ID_PREFIX or end <= self.base or address >= self.end:
+            return
+        self.gc_reads += 1
+        self.holding = False
+        if self.first_read is None:
+            self.first_read = self.env.cycle
+        pending = self.pending_sets()
+        for entry in pending:
+            cycle, sets, held = self.issued[id(entry)]
+            self.problems.append(
+                f"GC read bitmap words {address:#x} to {end:#x} of superblock {self.sb} at cycle {self.env.cycle} while the "
+                f"write at {entry[0]:#x} (ID {entry[2]:#x}, taken at cycle {cycle}, {'held' if held else 'not held'}) that set "
+                f"bits {sets:#x} had no response"
+            )
+        for word, lacking in self.missing(address, end):
+            self.problems.append(
+                f"GC read bitmap word {word:#x} of superblock {self.sb} at cycle {self.env.cycle} without the bits "
+                f"{lacking:#x} of live slots"
+            )
+
+    def _command(self, command, cycle):
+        # holding starts once the programs reach word line W-2, as counted at the die port
+        if command.kind != DIE_PROGRAM or command.header["unit"] != UNIT_ALLOC or command.header["block"] != self.sb:
+            return
+        self.programs += 1
+        if self.programs > self.env.geometry.dies * (self.env.geometry.wls - 2) and not self.gc_reads:
+            self.holding = True
+
+    def _status(self, status, cycle):
+        command = status.command
+        if self.closed is not None or command.kind != DIE_PROGRAM or status.fields["unit"] != UNIT_ALLOC:
+            return
+        if command.header["block"] != self.sb or status.fields["result"] != DIE_OK:
+            return
+        self.confirmed.add((command.die, command.header["page"] // 3))
+        if len(self.confirmed) == self.env.geometry.dies * self.env.geometry.wls:
+            self.closed = cycle
+            self.at_close = (len(self.pending_sets()), sum(bin(bits).count("1") for _, bits in self.missing(self.base, self.end)))
+
+
+@cocotb.test(timeout_time=3_000_000, timeout_unit="us")
+async def buffered_set_drain(dut):
+    env = Environment(dut)
+    env.keep_log()
+    await env.start()
+    await env.reset()
+    geometry = env.geometry
+    await env.format(thresholds={"RESERVE": 2, "GC_START": 4, "GC_STOP": 6, "ERASE_GATE_TIMEOUT": GATE_TIMEOUT})
+
+    # the hot stream's first superblock, written over a window of LBAs so that most of it goes stale
+    written = 0
+    victim = None
+    while victim is None:
+        assert written < geometry.capacity, f"STREAM_HOT shows no open superblock after {written} writes"
+        for _ in range(16):
+            await room(env)
+            env.host.submit(OP_WRITE, written % SET_WINDOW, 1)
+            written += 1
+        hot = stream_fields(await env.regs.read("STREAM_HOT"))
+        if hot["open"]:
+            victim = hot["sb"]
+    watch = BitmapWatch(env, victim)
+
+    # GC active with nothing eligible, so the victim is chosen as soon as it closes
+    pool = await env.regs.read("FREE_POOL")
+    start, stop = geometry.sbs - 3, geometry.sbs - 2
+    assert pool <= start, f"free pool {pool} after format, above the highest GC_START {start}"
+    await env.regs.write("GC_STOP", stop)
+    await env.regs.write("GC_START", start)
+    env.log.info(f"victim {victim}, free pool {pool}, GC_START {start}, GC_STOP {stop}")
+
+    # fill it exactly; sets made from its word line W-2 on are answered late
+    while True:
+        hot = stream_fields(await env.regs.read("STREAM_HOT"))
+        if hot["sb"] != victim:
+            break
+        assert written < 3 * geometry.capacity, f"the hot stream kept superblock {victim} through {written} writes"
+        for _ in range(8):
+            await room(env)
+            env.host.submit(OP_WRITE, written % SET_WINDOW, 1)
+            written += 1
+    await env.drain()
+    await env.flush()
+    await env.wait_until(lambda: watch.closed is not None, FREE_WAIT, f"superblock {victim} to close", step=16)
+    await env.wait_until(lambda: watch.gc_reads, FREE_WAIT, f"GC to read the bitmap of superblock {victim}", step=16)
+    pending, missing = watch.at_close
+    env.log.info(
+        f"superblock {victim} closed at cycle {watch.closed} after {written} writes with {pending} set writes unanswered "
+        f"and {missing} live slots missing in DRAM ({watch.held} responses held), first GC bitmap read at cycle {watch.first_read}"
+    )
+    assert pending or missing, f"superblock {victim} closed with every set in DRAM, so the case was not reached"
+
+    # collected to the free pool, not quarantined
+    waited = 0
+    while True:
+        state, count = await superblock_state(env, victim)
+        reused = any(erase[3] == victim and erase[0] > watch.closed for erase in env.channels.erases)
+        if state in ("FREE", "QUARANTINE") or reused:
+            break
+        assert waited < FREE_WAIT, f"superblock {victim} is {state} with count {count} {waited} cycles after its walk began"
+        await env.cycles(256)
+        waited += 256
+    watch.watching = False
+    env.dram.write_hold = None
+    quarantined = await env.regs.read("QUARANTINED")
+    interrupts = await env.regs.read("INT_STATUS")
+    env.log.info(f"superblock {victim} {'reused' if reused else state} with count {count}, QUARANTINED {quarantined}")
+    for problem in watch.problems:
+        env.log.error(problem)
+    assert not watch.problems, f"{len(watch.problems)} problems in the GC bitmap reads, first: {watch.problems[0]}"
+    assert state != "QUARANTINE", f"superblock {victim} quarantined with count {count}"
+    assert reused or count == 0, f"superblock {victim} FREE with count {count}"
+    assert quarantined == 0 and not interrupts & int_bit("QUARANTINE"), f"QUARANTINED {quarantined}, INT_STATUS {interrupts:#06x}"
+
+    await env.regs.write("GC_START", 4)
+    await env.regs.write("GC_STOP", 6)
+    await env.finish()
+
+
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
 def test_top_gc_gate(case):
     run_top("test_top_gc_gate", "gc_gate", GEOMETRY, testcase=case)
+
