@@ -420,5 +420,8 @@ Targets not yet measured or not met
        of the reads it may make. In the cases that pass (for example ``double_cut`` and
        ``cut_during_mount``) mount read nothing beyond the roots, the image, the summaries and
        the tail-check word lines. Most other cases fail that check because the model
-       expects tail-check reads that the block does not make (see the failing tests), so the
-       count of tail-check pages is not yet given, and mount deviates as listed above.
+       expects tail-check reads that the block does not make (see the failing tests), and mount
+       deviates as listed above. In ``double_cut`` at ``small`` the first mount read 192 pages
+       (21 root probes, 4 image pages, 119 summary reads of 44 summary pages and 48 tail-check
+       pages, that is 8 die word lines of 2 planes x 3 pages), and the second read 334 pages,
+       108 of them tail-check pages.
