@@ -17,8 +17,10 @@ Deviations
    * - Mount reads pages beyond the summaries, which the mount-read target does not allow.
      - The tail check reads each die's tail word line in full (every member plane, all three
        pages) because a torn or failed program can leave the summary page readable while data
-       pages are lost. Without it, mount could map flushed LBAs to torn slots. The mount test
-       will report the count of tail-check pages beside the target.
+       pages are lost. Without it, mount could map flushed LBAs to torn slots. It also reads the
+       word line of each stream's mount pad in full, because a torn program can leave the summary
+       page erased and other pages written, and a pad programmed there would meet pages that are
+       not erased.
    * - Mount also reads in full the word line below a tail word line whose summary is
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
@@ -261,12 +263,6 @@ Weaknesses found and not yet fixed
      - That is ``SORT_SIZE`` x 256 beats, 2,097,152 with the 8,192 pages that the testbench sets
        to stay above the reset value of ``SEQ_SPAN_MARK``, so each mount at the top level is a
        long simulation.
-   * - Mount's tail check departs from the design specification (Tail check) in two more ways,
-       found by reading the code.
-     - It skips the full read of a die whose member block the bad-block table names, and when a
-       tail word line's summary is uncorrectable it reads only the word line below in full, not
-       the tail itself. The records are dropped as the specification asks, so only the pages read
-       differ. No run has shown either.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.

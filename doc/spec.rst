@@ -2756,19 +2756,30 @@ Tail check
 For each die of each scanned superblock, the tail word line is the highest word line whose
 summary does not read erased. Mount reads it in full (every member plane, all three pages). If
 any page is uncorrectable or erased, the records of that word line are dropped, because its
-program may have been torn by the cut or may have failed. If the tail word line's summary is
-itself uncorrectable, the programmed word line below it is checked in the same way, because its
-PREV_DROPPED flag may have been lost. A program failure always leaves the failed die word line as
-the die's tail in that superblock, since the die is skipped afterwards. When a RETIRE record or
-the bad-block table names a member block of a die in a scanned superblock, the records of that
-die's tail word line are dropped whatever the full read finds, because a failed program can leave
-its summary and pages readable and its records are journaled again elsewhere with the same
-sequence numbers.
+program may have been torn by the cut or may have failed. A program failure always leaves the
+failed die word line as the die's tail in that superblock, since the die is skipped afterwards.
+When a RETIRE record or the bad-block table names a member block of a die in a scanned
+superblock, the records of that die's tail word line are dropped whatever its full read finds,
+because a failed program can leave its summary and pages readable and its records are journaled
+again elsewhere with the same sequence numbers.
+
+A tail word line whose summary is unreadable (uncorrectable, or lost for a header that differs)
+has no records to drop, but it is still read in full. The programmed word line below it is then
+read in full and checked in the same way, because the tail's PREV_DROPPED flag may have been
+lost, and the bad-block rule does not apply to it. If that word line's summary is unreadable too,
+the records held below it are released without a full read.
 
 The check runs when the second pass of a superblock ends. It reads the superblock's two bad-block
 words, which by then include every RETIRE record of the mount, and checks the word line each die
 still holds back. The full reads land in the four scratch pages below the working pages (offset
 0x1F_8000 of the scratch region).
+
+When the second pass of a stream's last chain ends and the stream has room for a mount pad (see
+`Resume`_), mount also reads word line L + 1 of the resume superblock in full on every member die,
+retired dies included. The pad is programmed only if every page of it reads erased. Otherwise the
+stream continues in a fresh superblock, as a stream without room does, because a program torn by
+the cut can leave the summary page erased while other pages of the word line hold data, and such
+pages cannot be programmed again. These pad reads count as tail-check reads.
 
 Replay
 ------
@@ -2820,8 +2831,8 @@ States are rebuilt as follows:
 
 - superblocks 0 and 1 are ``ROOT``, and the chosen checkpoint's superblocks are ``CHECKPOINT``;
 - scanned superblocks are ``OPEN`` (the resume superblocks) or ``CLOSED``, and protected;
-- the fresh superblock of each stream that has no room for a mount pad is ``OPEN`` and
-  protected (see `Resume`_);
+- the fresh superblock of each stream that gets no mount pad is ``OPEN`` and protected (see
+  `Resume`_);
 - superblocks ``QUARANTINE`` in the image stay so;
 - every other superblock is ``CLOSED`` with a nonzero count and ``FREE`` with a zero count.
 
@@ -2848,11 +2859,13 @@ Resume
 ------
 
 Each stream resumes in the superblock where its scan ended. Let L be the highest word line written
-on any die of it (-1 if none). If L + 2 <= W - 2, mount programs one MOUNT_PAD die word line at
-word line L + 1 on every member die not skipped after a program failure, each a summary with no
-records and PREV_DROPPED set when that die's tail word line was dropped, and the stream continues
-at word line L + 2. Otherwise the stream continues at word line 0 of a fresh superblock, and the
-superblock where its scan ended is ``CLOSED``.
+on any die of it, where a summary that does not read erased counts as written and so does every
+word line below the one the scan of that superblock started at (L is -1 if none). If
+L + 2 <= W - 2 and word line L + 1 reads erased in full (see `Tail check`_), mount programs one
+MOUNT_PAD die word line at word line L + 1 on every member die not skipped after a program
+failure, each a summary with no records and PREV_DROPPED set when the tail check of that die
+dropped records, and the stream continues at word line L + 2. Otherwise the stream continues at
+word line 0 of a fresh superblock, and the superblock where its scan ended is ``CLOSED``.
 
 The rebuild chooses the fresh superblocks. Walking in increasing superblock number, it gives each
 superblock that it would report ``FREE`` to the lowest-numbered stream still without one, and
@@ -2876,10 +2889,10 @@ superblock: that superblock at word line 0. A stream that continues in place nee
 the chains of the positions already in the root reach its superblock again, and its mount pad
 keeps the scan of that superblock going past the word lines written before the cut. A stream
 holds at most eight resume positions, so a ninth is needed only after eight mounts without a
-checkpoint between them that each found the stream's superblock nearly full. A mount that would
-need a ninth takes a checkpoint instead, which starts with none. Each mount therefore costs at
-most one word line per stream, and a stream opens a fresh superblock only when its current one is
-nearly full.
+checkpoint between them that each found the stream's superblock nearly full or its pad word line
+written. A mount that would need a ninth takes a checkpoint instead, which starts with none. Each
+mount therefore costs at most one word line per stream, and a stream opens a fresh superblock only
+when its current one is nearly full or a cut tore the word line above its highest written one.
 
 Mount builds the root's body in ``SCRATCH_ROOT_STAGING``. It copies every entry of the mounted
 root except entry 94 and writes the header with ``root_seq`` 0. The new position of a stream

@@ -1265,11 +1265,13 @@ def expected_mount_reads(geometry, read):
             if not readable and len(written) > 1:
                 tail(die, position.sb, written[-2][0], planes)
 
+        # the word lines below the first one scanned count as written
+        highest = max([first_wl - 1] + [written[-1][0] for written in found.values()])
         for sb, chunks in opens.items():
             if len(chunks) == OPEN_CHUNKS:
                 mask = sum(chunks[chunk] << 64 * chunk for chunk in range(OPEN_CHUNKS))
-                return Position(sb, 0, 0, mask)
-        return None
+                return Position(sb, 0, 0, mask), highest
+        return None, highest
 
     for stream in range(len(STREAM_NAMES)):
         starts = [root_position(entries, ROOT_STREAM_ENTRY + 3 * stream)]
@@ -1278,12 +1280,22 @@ def expected_mount_reads(geometry, read):
             for index in range(RESUME_POSITIONS)
         ]
         reached = set()
+        resume = None
         for start in starts:
             if start is None or start.sb in reached:
                 continue
             position, first_wl = start, start.wl
             while position is not None and position.sb not in reached:
                 reached.add(position.sb)
-                position, first_wl = scan(position, first_wl, stream), 0
+                successor, highest = scan(position, first_wl, stream)
+                resume = (position, highest)
+                position, first_wl = successor, 0
+
+        # pad check: the word line of the mount pad, on every member die, where the stream resumes
+        if resume is not None and resume[1] + 2 <= geometry.wls - 2:
+            position, highest = resume
+            for die in range(geometry.dies):
+                if die_planes(position.mask, die):
+                    tail(die, position.sb, highest + 1, die_planes(position.mask, die))
     return expected
 

@@ -725,8 +725,13 @@ def test_mount_read_set():
     tails |= wordline_pages(0, 0b11, 9, 0) | wordline_pages(1, 0b11, 9, 1)
     tails |= wordline_pages(0, 0b11, 10, 2)
     tails |= wordline_pages(0, 0b11, 7, 0) | wordline_pages(1, 0b01, 7, 0)
+
+    # the pad word line above the highest written one where each stream resumes
+    tails |= wordline_pages(0, 0b11, 9, 2) | wordline_pages(1, 0b11, 9, 2)
+    tails |= wordline_pages(0, 0b11, 10, 3) | wordline_pages(1, 0b11, 10, 3)
+    tails |= wordline_pages(0, 0b11, 7, 1) | wordline_pages(1, 0b01, 7, 1)
     assert set(expected.tails) == tails
-    assert expected.tail_pages == 45
+    assert expected.tail_pages == 78
 
     probes = [(die, block, wl) for block in (0, 1) for die in range(2) for wl in (0, 3, 1, 0)]
     assert expected.check(reads_of(expected, probes)) == []

@@ -180,6 +180,7 @@ module dcf_mount
   dram_wbeat_t                                           scan_w;
   logic             [    STREAMS-1:0][         SB_W-1:0] resume_sb;
   logic             [    STREAMS-1:0][           WL_W:0] resume_written;
+  logic             [    STREAMS-1:0]                    resume_torn;
 
   logic             [            1:0]                    info_field_r;
   logic             [            2:0]                    info_position_r;
@@ -362,6 +363,7 @@ module dcf_mount
       .o_resume_members(resume_members),
       .o_resume_dropped(resume_dropped),
       .o_resume_skipped(resume_skipped),
+      .o_resume_torn   (resume_torn),
       .o_protect_valid (scan_protect_valid),
       .i_protect_ready (1'b1),
       .o_protect_sb    (scan_protect_sb),
@@ -808,12 +810,12 @@ module dcf_mount
   end
 
   // A stream continues in place two word lines above its highest written one, after a mount pad,
-  // while that leaves room, and otherwise at word line 0 of the fresh superblock that the rebuild
-  // chose for it.
+  // while that leaves room and the pad's word line reads erased, and otherwise at word line 0 of the
+  // fresh superblock that the rebuild chose for it.
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       continue_wl[stream] = resume_written[stream] + (WL_W + 1)'(2'd2);
-      in_place[stream] = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2));
+      in_place[stream] = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2)) && !resume_torn[stream];
       o_resume[stream].open = 1'b1;
       o_resume[stream].sb = in_place[stream] ? resume_sb[stream] : fresh_sb[stream];
       o_resume[stream].wl = in_place[stream] ? continue_wl[stream][WL_W-1:0] : '0;

@@ -28,6 +28,7 @@ module dcf_mount_scan
     output logic           [    STREAMS-1:0][MEMBER_MASK_W-1:0] o_resume_members,
     output logic           [    STREAMS-1:0][     MAX_DIES-1:0] o_resume_dropped,
     output logic           [    STREAMS-1:0][     MAX_DIES-1:0] o_resume_skipped,
+    output logic           [    STREAMS-1:0]                    o_resume_torn,
     output logic                                                o_protect_valid,
     input  logic                                                i_protect_ready,
     output logic           [       SB_W-1:0]                    o_protect_sb,
@@ -81,7 +82,7 @@ module dcf_mount_scan
   // holes whatever S0 is.
   localparam logic [RECORD_W-1:0] HOLE = RECORD_W'(1'b1) << 95;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SCAN_IDLE,
     SCAN_CLEAR_ADDRESS,
     SCAN_CLEAR_DATA,
@@ -104,11 +105,19 @@ module dcf_mount_scan
     SCAN_DIE_NEXT,
     SCAN_TAIL_TABLE,
     SCAN_TAIL_DIE,
-    SCAN_TAIL_PAGE,
+    SCAN_TAIL_CHECKED,
+    SCAN_BELOW_CHECKED,
+    SCAN_TAIL_RELEASE,
+    SCAN_FULL_START,
+    SCAN_FULL_PAGE,
     SCAN_TAIL_NEXT,
     SCAN_SB_END,
     SCAN_RESUME_READ,
     SCAN_RESUME_TAKE,
+    SCAN_STREAM_END,
+    SCAN_PAD_START,
+    SCAN_PAD_FIRST,
+    SCAN_PAD_CHECKED,
     SCAN_DRAIN,
     SCAN_DONE,
     SCAN_FAIL
@@ -123,6 +132,7 @@ module dcf_mount_scan
 
   scan_state_e                          state_r;
   scan_state_e                          after_read_r;
+  scan_state_e                          after_full_r;
   pass_e                                pass_r;
   logic                                 control_pass_r;
   logic                                 error_r;
@@ -170,6 +180,15 @@ module dcf_mount_scan
   logic            [      MAX_DIES-1:0] held_valid_r;
   logic            [          WL_W-1:0] held_wl_r            [MAX_DIES];
 
+  // tail word line of each die and the programmed one below it
+  logic            [      MAX_DIES-1:0] tail_valid_r;
+  logic            [      MAX_DIES-1:0] tail_lost_r;
+  logic            [          WL_W-1:0] tail_wl_r            [MAX_DIES];
+  logic            [      MAX_DIES-1:0] below_valid_r;
+  logic            [          WL_W-1:0] below_wl_r           [MAX_DIES];
+  logic                                 tail_seen;
+  logic                                 header_match;
+
   // die read in progress
   logic            [          WL_W-1:0] read_wl_r;
   logic            [       PLANE_W-1:0] plane_r;
@@ -180,6 +199,10 @@ module dcf_mount_scan
   logic                                 read_ok_r;
   logic                                 read_erased_r;
   logic                                 die_issue;
+
+  // full read of a word line
+  logic                                 full_ok_r;
+  logic                                 full_erased_r;
 
   // summary being read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -217,6 +240,12 @@ module dcf_mount_scan
   // tail check
   logic            [ MEMBER_MASK_W-1:0] bad_r;
   logic                                 table_high_r;
+  logic                                 die_bad;
+
+  // pad check of the superblock where a stream resumes
+  logic                                 resume_found_r;
+  logic            [            WL_W:0] pad_next;
+  logic                                 pad_room;
 
   // record bursts ahead of the record being taken
   logic            [               7:0] ahead_r;
@@ -263,6 +292,15 @@ module dcf_mount_scan
       8'({position_r, 1'b0}) + 8'(position_r);
 
   assign die_planes = members_r[{die_r, 2'b00}+:MAX_PLANES] & PLANES;
+  assign die_bad = (bad_r[{die_r, 2'b00}+:MAX_PLANES] & die_planes) != '0;
+  assign pad_next = o_resume_written[stream_r] + (WL_W + 1)'(2'd2);
+  assign pad_room = pad_next <= (WL_W + 1)'(unsigned'(NUM_WLS - 2));
+
+  // the primary summary of a word line that does not read erased
+  assign header_match = header_r.magic == SUMMARY_MAGIC && header_r.sb == sb_r &&
+      header_r.wl == read_wl_r && header_r.die == die_r && header_r.summary_index == summary_index_r;
+  assign tail_seen = pass_r == PASS_FIRST && summary_index_r == '0 &&
+      ((state_r == SCAN_SUMMARY && !read_ok_r && !read_erased_r) || state_r == SCAN_HEADER);
   assign first_die = die_from(member_dies_r, '0);
   assign next_die = die_from(member_dies_r, (DIE_W + 1)'(die_r) + 1'b1);
 
@@ -399,6 +437,7 @@ module dcf_mount_scan
     if (!i_rst_n) begin
       state_r <= SCAN_IDLE;
       after_read_r <= SCAN_IDLE;
+      after_full_r <= SCAN_IDLE;
       pass_r <= PASS_FIRST;
       control_pass_r <= 1'b0;
       error_r <= 1'b0;
@@ -419,10 +458,15 @@ module dcf_mount_scan
       position_beat_r <= '0;
       visited_r <= '0;
       held_valid_r <= '0;
+      tail_valid_r <= '0;
+      tail_lost_r <= '0;
+      below_valid_r <= '0;
       dropped_r <= '0;
       skipped_r <= '0;
       o_resume_dropped <= '0;
       o_resume_skipped <= '0;
+      o_resume_torn <= '0;
+      resume_found_r <= 1'b0;
       read_wl_r <= '0;
       plane_r <= '0;
       level_r <= '0;
@@ -431,6 +475,8 @@ module dcf_mount_scan
       read_addr_r <= '0;
       read_ok_r <= 1'b0;
       read_erased_r <= 1'b0;
+      full_ok_r <= 1'b0;
+      full_erased_r <= 1'b0;
       summary_index_r <= '0;
       summaries_r <= '0;
       pad_drop_r <= 1'b0;
@@ -474,6 +520,16 @@ module dcf_mount_scan
         w_sent_r <= 1'b1;
       end
 
+      if (tail_seen) begin
+        nonerased_r <= 1'b1;
+        written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ? (WL_W + 1)'(wl_r) : written_r;
+        tail_valid_r[die_r] <= 1'b1;
+        tail_lost_r[die_r] <= state_r == SCAN_SUMMARY || !header_match;
+        tail_wl_r[die_r] <= wl_r;
+        below_valid_r[die_r] <= tail_valid_r[die_r];
+        below_wl_r[die_r] <= tail_wl_r[die_r];
+      end
+
       case (state_r)
         SCAN_IDLE, SCAN_DONE, SCAN_FAIL: begin
           if (i_start) begin
@@ -487,6 +543,8 @@ module dcf_mount_scan
             visited_r <= '0;
             seen_r <= 1'b0;
             top_index_r <= '0;
+            o_resume_torn <= '0;
+            resume_found_r <= 1'b0;
           end else if (state_r != SCAN_IDLE) begin
             state_r <= SCAN_IDLE;
           end
@@ -538,10 +596,12 @@ module dcf_mount_scan
           state_r <= SCAN_WL_START;
           wl_r <= start_wl_r;
           held_valid_r <= '0;
+          tail_valid_r <= '0;
+          below_valid_r <= '0;
           dropped_r <= '0;
           skipped_r <= '0;
           successor_chunks_r <= '0;
-          written_r <= '1;
+          written_r <= (WL_W + 1)'(start_wl_r) - 1'b1;
         end
 
         SCAN_WL_START: begin
@@ -599,11 +659,6 @@ module dcf_mount_scan
               state_r <= (pass_r == PASS_FIRST) ? SCAN_DIE_NEXT : SCAN_SUMMARY_NEXT;
             end else begin
               lost_r <= pass_r == PASS_FIRST && !control_pass_r;
-              if (pass_r == PASS_FIRST && summary_index_r == '0) begin
-                nonerased_r <= 1'b1;
-                written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ?
-                    (WL_W + 1)'(wl_r) : written_r;
-              end
               state_r <= (summary_index_r == '0 && pass_r == PASS_FIRST) ? SCAN_DIE_NEXT :
                   SCAN_SUMMARY_NEXT;
             end
@@ -616,9 +671,7 @@ module dcf_mount_scan
         SCAN_HEADER: begin
           record_r <= '0;
           ahead_r  <= '0;
-          if (header_r.magic != SUMMARY_MAGIC || header_r.sb != sb_r ||
-              header_r.wl != read_wl_r || header_r.die != die_r ||
-              header_r.summary_index != summary_index_r) begin
+          if (!header_match) begin
             lost_r <= pass_r == PASS_FIRST && !control_pass_r;
             state_r <= (summary_index_r == '0 && pass_r == PASS_FIRST) ? SCAN_DIE_NEXT :
                 SCAN_SUMMARY_NEXT;
@@ -627,11 +680,6 @@ module dcf_mount_scan
             if (summary_index_r == '0) begin
               summaries_r <= header_r.summaries;
               pad_drop_r  <= header_r.mount_pad && header_r.previous_dropped;
-              if (pass_r == PASS_FIRST) begin
-                nonerased_r <= 1'b1;
-                written_r <= (written_r == '1 || written_r < (WL_W + 1)'(wl_r)) ?
-                    (WL_W + 1)'(wl_r) : written_r;
-              end
             end
           end
         end
@@ -788,30 +836,75 @@ module dcf_mount_scan
         end
 
         SCAN_TAIL_DIE: begin
-          if ((bad_r[{die_r, 2'b00}+:MAX_PLANES] & die_planes) != '0) begin
-            skipped_r[die_r] <= 1'b1;
-            dropped_r[die_r] <= held_valid_r[die_r];
-            state_r <= SCAN_TAIL_NEXT;
-          end else if (!held_valid_r[die_r]) begin
+          skipped_r[die_r] <= die_bad;
+          if (!tail_valid_r[die_r]) begin
             state_r <= SCAN_TAIL_NEXT;
           end else begin
-            pass_r <= PASS_TAIL;
-            read_wl_r <= held_wl_r[die_r];
-            plane_r <= lowest_plane(die_planes);
-            level_r <= '0;
-            read_slots_r <= '1;
-            read_addr_r <= page_address(i_tail_page);
-            after_read_r <= SCAN_TAIL_PAGE;
-            state_r <= SCAN_READ;
+            read_wl_r <= tail_wl_r[die_r];
+            after_full_r <= SCAN_TAIL_CHECKED;
+            state_r <= SCAN_FULL_START;
           end
         end
 
-        // full read, page by page, then the records are released
-        SCAN_TAIL_PAGE: begin
-          if (!read_ok_r) begin
+        // A retired die's tail is dropped even when it reads whole, because its records were journaled
+        // again elsewhere. A tail whose summary is lost checks the word line below it instead.
+        SCAN_TAIL_CHECKED: begin
+          if (tail_lost_r[die_r] && below_valid_r[die_r]) begin
+            read_wl_r <= below_wl_r[die_r];
+            after_full_r <= SCAN_BELOW_CHECKED;
+            state_r <= SCAN_FULL_START;
+          end else if (tail_lost_r[die_r]) begin
+            state_r <= SCAN_TAIL_NEXT;
+          end else if (!full_ok_r || die_bad) begin
             dropped_r[die_r] <= 1'b1;
             state_r <= SCAN_TAIL_NEXT;
-          end else if (level_r != UPPER) begin
+          end else begin
+            state_r <= SCAN_TAIL_RELEASE;
+          end
+        end
+
+        SCAN_BELOW_CHECKED: begin
+          if (!held_valid_r[die_r]) begin
+            state_r <= SCAN_TAIL_NEXT;
+          end else if (held_wl_r[die_r] == below_wl_r[die_r] && !full_ok_r) begin
+            dropped_r[die_r] <= 1'b1;
+            state_r <= SCAN_TAIL_NEXT;
+          end else begin
+            state_r <= SCAN_TAIL_RELEASE;
+          end
+        end
+
+        SCAN_TAIL_RELEASE: begin
+          pass_r <= PASS_RELEASE;
+          after_release_tail_r <= 1'b1;
+          read_wl_r <= held_wl_r[die_r];
+          summary_index_r <= '0;
+          summaries_r <= 6'd1;
+          plane_r <= highest_plane(die_planes);
+          level_r <= UPPER;
+          slot_r <= 2'd3;
+          read_slots_r <= 4'b1000;
+          read_addr_r <= page_address(i_summary_page);
+          after_read_r <= SCAN_SUMMARY;
+          state_r <= SCAN_READ;
+        end
+
+        // full read of a word line, every member plane and level
+        SCAN_FULL_START: begin
+          plane_r <= lowest_plane(die_planes);
+          level_r <= '0;
+          read_slots_r <= '1;
+          read_addr_r <= page_address(i_tail_page);
+          full_ok_r <= 1'b1;
+          full_erased_r <= 1'b1;
+          after_read_r <= SCAN_FULL_PAGE;
+          state_r <= SCAN_READ;
+        end
+
+        SCAN_FULL_PAGE: begin
+          full_ok_r <= full_ok_r && read_ok_r;
+          full_erased_r <= full_erased_r && read_erased_r;
+          if (level_r != UPPER) begin
             level_r <= level_r + 1'b1;
             state_r <= SCAN_READ;
           end else if (plane_after(die_planes, plane_r) != plane_r) begin
@@ -819,17 +912,7 @@ module dcf_mount_scan
             level_r <= '0;
             state_r <= SCAN_READ;
           end else begin
-            pass_r <= PASS_RELEASE;
-            after_release_tail_r <= 1'b1;
-            summary_index_r <= '0;
-            summaries_r <= 6'd1;
-            plane_r <= highest_plane(die_planes);
-            level_r <= UPPER;
-            slot_r <= 2'd3;
-            read_slots_r <= 4'b1000;
-            read_addr_r <= page_address(i_summary_page);
-            after_read_r <= SCAN_SUMMARY;
-            state_r <= SCAN_READ;
+            state_r <= after_full_r;
           end
         end
 
@@ -853,6 +936,7 @@ module dcf_mount_scan
               state_r <= SCAN_SB_START;
             end else begin
               if (!control_pass_r) begin
+                resume_found_r <= 1'b1;
                 o_resume_sb[stream_r] <= sb_r;
                 o_resume_written[stream_r] <= written_r;
                 o_resume_members[stream_r] <= members_r;
@@ -860,8 +944,7 @@ module dcf_mount_scan
                 o_resume_skipped[stream_r] <= skipped_r;
               end
               if (int'(position_r) == RESUME_POSITIONS) begin
-                stream_r <= stream_r + 1'b1;
-                state_r  <= SCAN_STREAM;
+                state_r <= SCAN_STREAM_END;
               end else begin
                 state_r <= SCAN_RESUME_READ;
               end
@@ -893,17 +976,58 @@ module dcf_mount_scan
         SCAN_RESUME_TAKE: begin
           position_r <= position_r + 1'b1;
           if (!position_entry_r.valid) begin
-            stream_r <= stream_r + 1'b1;
-            state_r  <= SCAN_STREAM;
+            state_r <= SCAN_STREAM_END;
           end else if (!visited_r[position_entry_r.sb]) begin
             sb_r <= position_entry_r.sb;
             start_wl_r <= position_entry_r.wl;
             state_r <= SCAN_SB_START;
           end else if (position_r == LAST_POSITION) begin
-            stream_r <= stream_r + 1'b1;
-            state_r  <= SCAN_STREAM;
+            state_r <= SCAN_STREAM_END;
           end else begin
             state_r <= SCAN_RESUME_READ;
+          end
+        end
+
+        // The word line of the mount pad must read erased on every member die, because a torn program
+        // can leave its summary erased and other pages written.
+        SCAN_STREAM_END: begin
+          if (control_pass_r || !resume_found_r || !pad_room) begin
+            resume_found_r <= 1'b0;
+            stream_r <= stream_r + 1'b1;
+            state_r <= SCAN_STREAM;
+          end else begin
+            sb_r <= o_resume_sb[stream_r];
+            members_r <= o_resume_members[stream_r];
+            read_wl_r <= o_resume_written[stream_r][WL_W-1:0] + 1'b1;
+            state_r <= SCAN_PAD_START;
+          end
+        end
+
+        SCAN_PAD_START: begin
+          state_r <= SCAN_PAD_FIRST;
+        end
+
+        SCAN_PAD_FIRST: begin
+          die_r <= first_die[DIE_W-1:0];
+          after_full_r <= SCAN_PAD_CHECKED;
+          if (!first_die[DIE_W]) begin
+            state_r <= SCAN_FULL_START;
+          end else begin
+            resume_found_r <= 1'b0;
+            state_r <= SCAN_STREAM_END;
+          end
+        end
+
+        SCAN_PAD_CHECKED: begin
+          if (!full_erased_r) begin
+            o_resume_torn[stream_r] <= 1'b1;
+          end
+          if (!next_die[DIE_W]) begin
+            die_r   <= next_die[DIE_W-1:0];
+            state_r <= SCAN_FULL_START;
+          end else begin
+            resume_found_r <= 1'b0;
+            state_r <= SCAN_STREAM_END;
           end
         end
 
@@ -939,7 +1063,7 @@ module dcf_mount_scan
     if (state_r == SCAN_RESUME_READ && fetch_sent_r && response && position_beat_r == '0) begin
       position_entry_r <= position_entry_t'(i_dram_r.data);
     end
-    if (state_r == SCAN_SB_START) begin
+    if (state_r == SCAN_SB_START || state_r == SCAN_PAD_START) begin
       for (int die = 0; die < MAX_DIES; die++) begin
         member_dies_r[die] <= PRESENT[die] && (members_r[die*MAX_PLANES+:MAX_PLANES] & PLANES) != '0;
       end
@@ -974,6 +1098,11 @@ module dcf_mount_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == SCAN_SUMMARY_NEXT |-> burst_beats_r == '0 && !record_valid)
   else $error("records left over at the end of a summary");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SCAN_TAIL_CHECKED && !tail_lost_r[die_r] |->
+      held_valid_r[die_r] && held_wl_r[die_r] == tail_wl_r[die_r])
+  else $error("readable tail word line is not the held one");
 `endif
 
 endmodule

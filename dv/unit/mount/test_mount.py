@@ -815,14 +815,15 @@ def scan_scenario(bench, s0):
     # die 1's tail is torn, so its mount pad carries PREV_DROPPED
     journal.write(1, 12, cold_members, 1, 1, records(2), kept=False, spoil=(0, 1))
     # the newest word line of die 3 is its tail and reads good, so it is kept
-    # The hot and cold streams last wrote word line 1 of 14 and 12 and continue at word line 3, and GC
-    # wrote nothing in 13 and continues at word line 1, each after a mount pad.
-    resume = [(1, 14, 3), (1, 12, 3), (1, 13, 1)]
+    # The hot and cold streams last wrote word line 1 of 14 and 12 and continue at word line 3. GC wrote
+    # nothing in 13 after its position at word line 2, so word line 1 counts as its highest written one,
+    # and it continues at word line 3 too, each after a mount pad.
+    resume = [(1, 14, 3), (1, 12, 3), (1, 13, 3)]
     # Mount pads (design specification, Resume) as (stream, sb, wl, die, planes, previous dropped): die 1 of
     # superblock 14 has a retired block and gets none.
     pads = [(0, 14, 2, 0, 0b11, 0), (0, 14, 2, 2, 0b11, 0), (0, 14, 2, 3, 0b01, 0),
             (1, 12, 2, 0, 0b01, 0), (1, 12, 2, 1, 0b01, 1), (1, 12, 2, 2, 0b10, 0), (1, 12, 2, 3, 0b10, 0),
-            (2, 13, 0, 1, 0b10, 0), (2, 13, 0, 2, 0b01, 0)]
+            (2, 13, 2, 1, 0b10, 0), (2, 13, 2, 2, 0b01, 0)]
     return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1, "pads": pads}
 
 
@@ -858,7 +859,7 @@ def scan_checkpoint():
         "streams": [
             (11, 3, 1, True, members_of([(d, p) for d in range(4) for p in range(2)])),
             (12, 0, 0, True, members_of([(0, 0), (1, 0), (2, 1), (3, 1)])),
-            (13, 6, 2, True, members_of([(1, 1), (2, 0)])),
+            (13, 2, 2, True, members_of([(1, 1), (2, 0)])),
         ],
     }
 
@@ -1207,7 +1208,7 @@ def random_scenario(bench, rng, s0):
             written = {die: rng.randint(0 if index + 1 == len(chain) else 1, 3) for die in dies}
             if index + 1 < len(chain):
                 written[dies[0]] = max(written[dies[0]], 1)
-            top = -1
+            top = first - 1
             for wl in range(first, first + max(written.values(), default=0)):
                 for die in dies:
                     if wl - first >= written[die]:
