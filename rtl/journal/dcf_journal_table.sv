@@ -74,41 +74,41 @@ module dcf_journal_table
 
   localparam int BUFFER_SLOTS = LEVELS * SLOTS_PER_PAGE * NUM_PLANES;
 
-  buffer_state_e                                    state_r               [TABLE];
-  logic          [          SB_W-1:0]               sb_r                  [TABLE];
-  logic          [          WL_W-1:0]               wl_r                  [TABLE];
-  logic          [     SUMMARY_W-1:0]               summary_r             [TABLE];
-  logic          [ ENTRY_INDEX_W-1:0]               entry_r               [TABLE];
-  logic          [     SUMMARY_W-1:0]               summaries_r           [TABLE];
-  logic signed   [        OWED_W-1:0]               owed_r                [TABLE];
-  logic          [    INFLIGHT_W-1:0]               inflight_r            [TABLE];
-  logic                                             has_seq_r             [TABLE];
-  logic          [         SEQ_W-1:0]               oldest_r              [TABLE];
-  logic                                             padded_r              [TABLE];
-  logic                                             has_open_r            [TABLE];
+  buffer_state_e [         TABLE-1:0]                    state_r;
+  logic          [         TABLE-1:0][         SB_W-1:0] sb_r;
+  logic          [         TABLE-1:0][         WL_W-1:0] wl_r;
+  logic          [         TABLE-1:0][    SUMMARY_W-1:0] summary_r;
+  logic          [         TABLE-1:0][ENTRY_INDEX_W-1:0] entry_r;
+  logic          [         TABLE-1:0][    SUMMARY_W-1:0] summaries_r;
+  logic signed   [        OWED_W-1:0]                    owed_r                [TABLE];
+  logic          [         TABLE-1:0][   INFLIGHT_W-1:0] inflight_r;
+  logic          [         TABLE-1:0]                    has_seq_r;
+  logic          [         TABLE-1:0][        SEQ_W-1:0] oldest_r;
+  logic          [         TABLE-1:0]                    padded_r;
+  logic          [         TABLE-1:0]                    has_open_r;
 
-  logic          [       STREAMS-1:0]               current_known_r;
-  logic          [       STREAMS-1:0][BUFFER_W-1:0] current_r;
+  logic          [       STREAMS-1:0]                    current_known_r;
+  logic          [       STREAMS-1:0][     BUFFER_W-1:0] current_r;
 
-  logic                                             open_fire;
-  logic          [      BUFFER_W-1:0]               open_buffer;
-  logic                                             seal_fire;
-  logic          [      BUFFER_W-1:0]               seal_buffer;
-  logic                                             done_fire;
-  logic                                             done_match;
-  logic          [      BUFFER_W-1:0]               done_buffer;
-  logic                                             release_fire;
-  logic          [      BUFFER_W-1:0]               release_buffer;
-  logic                                             staged_valid_r;
-  dwl_staged_t                                      staged_r;
-  logic                                             open_durable_r;
-  stream_e                                          open_durable_stream_r;
-  logic                                             failed_valid_r;
-  dwl_t                                             failed_dwl_r;
-  logic          [   DRAM_PAGE_W-1:0]               failed_page_r;
-  logic          [RECORD_COUNT_W-1:0]               failed_records_r;
-  logic          [         TABLE-1:0]               active;
-  logic                                             place_lowers;
+  logic                                                  open_fire;
+  logic          [      BUFFER_W-1:0]                    open_buffer;
+  logic                                                  seal_fire;
+  logic          [      BUFFER_W-1:0]                    seal_buffer;
+  logic                                                  done_fire;
+  logic                                                  done_match;
+  logic          [      BUFFER_W-1:0]                    done_buffer;
+  logic                                                  release_fire;
+  logic          [      BUFFER_W-1:0]                    release_buffer;
+  logic                                                  staged_valid_r;
+  dwl_staged_t                                           staged_r;
+  logic                                                  open_durable_r;
+  stream_e                                               open_durable_stream_r;
+  logic                                                  failed_valid_r;
+  dwl_t                                                  failed_dwl_r;
+  logic          [   DRAM_PAGE_W-1:0]                    failed_page_r;
+  logic          [RECORD_COUNT_W-1:0]                    failed_records_r;
+  logic          [         TABLE-1:0]                    active;
+  logic                                                  place_lowers;
 
   function automatic logic [BUFFER_W-1:0] index(
       input logic [DIE_W-1:0] die, input logic [STREAM_W-1:0] stream, input logic half);
