@@ -206,6 +206,7 @@ module dcf_mount_scan
   logic            [         SEQ_W-1:0] index;
   logic                                 seen_r;
   logic            [         SEQ_W-1:0] top_index_r;
+  logic            [         SEQ_W-1:0] replay_count_r;
   logic            [  SORT_INDEX_W-1:0] sort_entries;
 
   // retire marks
@@ -946,12 +947,25 @@ module dcf_mount_scan
     end
   end
 
+  // The replay count is registered to keep its compare off the replay's DRAM read request. The
+  // top index settles in the first pass, long before the scan is done.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_count_r <= '0;
+    end else if (!seen_r) begin
+      replay_count_r <= '0;
+    end else if (top_index_r < SEQ_W'(sort_entries)) begin
+      replay_count_r <= top_index_r + 1'b1;
+    end else begin
+      replay_count_r <= SEQ_W'(sort_entries);
+    end
+  end
+
   assign o_done = state_r == SCAN_DONE;
   assign o_fail = state_r == SCAN_FAIL;
   assign o_summary_lost = lost_r;
   assign o_seq_resume = seen_r ? i_s0 + top_index_r + 1'b1 : i_s0;
-  assign o_replay_count = !seen_r ? '0 :
-      (top_index_r < SEQ_W'(sort_entries)) ? top_index_r + 1'b1 : SEQ_W'(sort_entries);
+  assign o_replay_count = replay_count_r;
   assign o_repeated = repeated_r;
   assign o_protect_valid = state_r == SCAN_SB_END && !control_pass_r;
   assign o_protect_sb = sb_r;
