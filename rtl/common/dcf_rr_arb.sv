@@ -10,27 +10,44 @@ module dcf_rr_arb #(
     output logic [INDEX_WIDTH-1:0] o_index
 );
 
+  localparam int LEVELS = (N > 1) ? $clog2(N) : 1;
+
   logic [N-1:0] mask_r;
   logic [N-1:0] mask_nxt;
   logic [N-1:0] masked_req;
   logic [N-1:0] pick_from;
+  logic [N-1:0] below;
+  logic [N-1:0] at_or_above;
+
+  // The lowest request and the bits above the grant come from log-depth prefix ORs, not from
+  // the carry chains of x & -x and x - 1. At 256 requesters the flow maps each of those to a
+  // 256-bit adder, and the index to a chain of 256 multiplexers.
+  function automatic logic [N-1:0] prefix_or(input logic [N-1:0] bits);
+    logic [N-1:0] spread;
+    spread = bits;
+    for (int level = 0; level < LEVELS; level++) begin
+      spread = spread | (spread << (1 << level));
+    end
+    return spread;
+  endfunction
 
   // lowest request at or above the pointer, else the lowest overall
   assign masked_req = i_req & mask_r;
   assign pick_from = (masked_req != '0) ? masked_req : i_req;
-  assign o_grant = pick_from & (~pick_from + 1'b1);
+  assign below = prefix_or(pick_from) << 1;
+  assign o_grant = pick_from & ~below;
 
+  // the grant is one-hot, so its index is the OR of the indexes that are set
   always_comb begin
     o_index = '0;
     for (int requester = 0; requester < N; requester++) begin
-      if (o_grant[requester]) begin
-        o_index = INDEX_WIDTH'(unsigned'(requester));
-      end
+      o_index = o_index | (o_grant[requester] ? INDEX_WIDTH'(unsigned'(requester)) : '0);
     end
   end
 
   // pointer moves past the winner once the grant is taken
-  assign mask_nxt = ~(o_grant | (o_grant - 1'b1));
+  assign at_or_above = prefix_or(o_grant);
+  assign mask_nxt = at_or_above & ~o_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
