@@ -60,6 +60,20 @@ SB_STATES = ["FREE", "OPEN", "CLOSED", "COLLECTING", "GATED", "CHECKPOINT", "ROO
 
 BITMAP_QUIET = 2_000
 
+EXCHANGE_INPUTS = (
+    "i_cmd_valid",
+    "i_cmd",
+    "i_handle_valid",
+    "i_handle",
+    "i_result_ready",
+    "i_cpl_ready",
+    "i_buffer_ready",
+    "i_die_ready",
+    "i_die_idle",
+    "i_status_valid",
+    "i_status",
+)
+
 # hang watchdog
 FULL_DIES_PER_CHANNEL = 64 // CHANNELS
 FULL_DWL_SLOTS = 48
@@ -142,6 +156,10 @@ class Environment:
         self.failure = None
         self.driven = {}
         self.handles = {}
+        self.readers = {}
+        self.clock_edge = RisingEdge(dut.i_clk)
+        self.limit_settings = None
+        self.limit = 0
         self.since_reset = {"reads": 0, "programs": 0, "erases": 0, "slots": 0}
         self.status_cycles = []
         self.format_cycle = 0
@@ -237,7 +255,13 @@ class Environment:
             self.driven[name] = value
 
     def value(self, name):
-        return int(self.handle(name).value)
+        # Verilator holds two states only, so the bit string converts straight to an integer. Going
+        # through the handle's value builds a Logic or LogicArray for every read, which took about a
+        # fifth of the testbench's Python time.
+        read = self.readers.get(name)
+        if read is None:
+            read = self.readers[name] = self.handle(name)._handle.get_signal_val_binstr
+        return int(read(), 2)
 
     def payload(self, valid_name, payload_name):
         valid = self.value(valid_name)
@@ -245,7 +269,7 @@ class Environment:
 
     async def _run(self):
         while True:
-            await RisingEdge(self.dut.i_clk)
+            await self.clock_edge
             self.cycle += 1
             self.host.cycle = self.cycle
             try:
@@ -293,21 +317,22 @@ class Environment:
                 self.host.sample_handle(self.value("o_handle_ready"))
             self._watch(progress)
 
-        valid, word = self.host.drive_command()
-        self.drive("i_cmd_valid", valid)
-        self.drive("i_cmd", word)
-        valid, word = self.host.drive_handle()
-        self.drive("i_handle_valid", valid)
-        self.drive("i_handle", word)
-        self.drive("i_result_ready", self.host.drive_result_ready())
-        self.drive("i_cpl_ready", self.host.drive_cpl_ready())
-        self.drive("i_buffer_ready", self.host.drive_buffer_ready())
-        ready, idle = self.channels.drive_die_inputs()
-        self.drive("i_die_ready", ready)
-        self.drive("i_die_idle", idle)
-        valid, word = self.channels.status_word(self.driven["i_rst_n"] == 0)
-        self.drive("i_status_valid", valid)
-        self.drive("i_status", word)
+        # in this order, because each model draws from its random stream
+        host = self.host
+        values = (
+            *host.drive_command(),
+            *host.drive_handle(),
+            host.drive_result_ready(),
+            host.drive_cpl_ready(),
+            host.drive_buffer_ready(),
+            *self.channels.drive_die_inputs(),
+            *self.channels.status_word(self.driven["i_rst_n"] == 0),
+        )
+        driven = self.driven
+        for name, value in zip(EXCHANGE_INPUTS, values):
+            if driven.get(name) != value:
+                self.handle(name).value = value
+                driven[name] = value
 
     def _first_cycle_ports(self):
         names = ["i_cmd_valid", "i_handle_valid", "i_status_valid", "apb_psel", "apb_penable", "apb_pwrite"]
@@ -323,7 +348,11 @@ class Environment:
             self.quiet_cycles = 0
             return
         self.quiet_cycles += 1
-        limit = progress_limit(self.channels.timing, self.channels.queue_limit)
+        settings = (self.channels.timing, self.channels.queue_limit)
+        if settings != self.limit_settings:
+            self.limit_settings = settings
+            self.limit = progress_limit(*settings)
+        limit = self.limit
         if self.quiet_cycles >= limit:
             raise AssertionError(
                 f"hang: no completion, die status or DRAM response for {limit} cycles with "
@@ -387,8 +416,9 @@ class Environment:
                 raise AssertionError(source.errors[0])
 
     async def cycles(self, count):
+        edge = self.clock_edge
         for _ in range(count):
-            await RisingEdge(self.dut.i_clk)
+            await edge
         self.check()
 
     async def wait_until(self, condition, timeout, what, step=1):
@@ -408,7 +438,7 @@ class Environment:
     async def reset(self, cycles=8, before_release=None, power_loss=False):
         self.drive("i_rst_n", 0)
         self.drive("i_status_valid", 0)
-        await RisingEdge(self.dut.i_clk)
+        await self.clock_edge
         if power_loss:
             self.channels.power_cut()
         else:
@@ -423,10 +453,10 @@ class Environment:
         self.since_reset = {"reads": 0, "programs": 0, "erases": 0, "slots": 0}
         self.host.tally = {key: 0 for key in self.host.tally}
         for _ in range(cycles - 2):
-            await RisingEdge(self.dut.i_clk)
+            await self.clock_edge
         if before_release is not None:
             before_release()
-        await RisingEdge(self.dut.i_clk)
+        await self.clock_edge
         self.drive("i_rst_n", 1)
         self.check()
 
