@@ -422,7 +422,7 @@ async def error_events_and_interrupts(dut):
     assert await read(env, "ERR_UNCORRECTABLE") == tally.statuses(DIE_UNCORRECTABLE) == 1
     await expect_interrupt(env, "UNCORRECTABLE")
 
-    # events with no source in this build
+    # the other events through the set register
     for name in ("MOUNT_FAIL", "CHECKPOINT_DONE", "CHECKPOINT_FAIL", "ECC_CORRECTED", "ECC_DOUBLE", "QUARANTINE", "SUMMARY_LOST", "FATAL"):
         await write(env, "INT_SET", INT_BITS[name])
         await expect_interrupt(env, name)
