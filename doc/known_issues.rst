@@ -410,11 +410,12 @@ Targets not yet measured or not met
        machine. Alone, the map cache (+155.4 ps), valid tracker (+309.8 ps), GC engine
        (+831.6 ps, after its die offer was registered), die port (+273.2 ps), DRAM port
        (+690.2 ps) and health manager (+829.8 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``,
-       Synthesis and timing, Results), and so does the checkpoint unit (+555.2 ps). The mount
-       sequencer alone missed by 609.9 ps on its layout inputs (``i_config`` to
-       ``o_dram_ar_valid``, 40 levels), and the inputs are now registered; that change has not
-       been through synthesis again. The runs of the front end, allocator and journal were
-       stopped at 40 minutes in technology mapping. The full-size ``dcf_top`` was not run again.
+       Synthesis and timing, Results), and so do the checkpoint unit (+555.2 ps) and the mount
+       sequencer (+592.9 ps). The runs of the front end, allocator and journal have not
+       finished. The allocator's was stopped in technology mapping after 64 minutes and
+       the journal's after 74 minutes, on its buffer table, and the front end was
+       not run after its arbiters changed (Synthesis and timing, Technology mapping of the
+       large units). The full-size ``dcf_top`` was not run again.
    * - Mount reads
      - not met in test. The power-cut cases check every page that mount reads against the model
        of the reads it may make. In the cases that pass (for example ``double_cut`` and

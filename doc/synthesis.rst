@@ -180,58 +180,161 @@ input and output delays of the SDC, which is stricter than what the unit sees in
      - 6,920
      - 555.2
      - ``i_bad_block_page[0]`` to ``o_dram_ar[41]``, 12 levels
+   * - ``dcf_mount``
+     - 94,203
+     - 14,833
+     - 0
+     - 12,611
+     - 592.9
+     - ``i_die_ready_bits[31]`` to ``o_die_valid``, 15 levels
 
-Every unit measured meets 3.0 ns. Its worst path runs from an input port to an output port, in
-the 1,200 ps that the input and output delays leave. The DRAM port had 3,442 cells and 759.5 ps
-of slack before it reported the id and burst address of every error response. The entries that
-keep the id, rank and burst address of each burst in flight (64 reads and 32 writes) make up most
-of its flops now.
+Every unit above meets 3.0 ns. Its worst path runs from an input port to an output port, in
+the 1,200 ps that the input and output delays leave. The units with round-robin arbiters were
+run before the arbiter took prefix ORs (see `Round-robin arbiter`_), and the mount sequencer
+has none. The DRAM port had 3,442 cells and 759.5 ps of slack before it reported the id and
+burst address of every error response. The entries that keep the id, rank and burst address of
+each burst in flight (64 reads and 32 writes) make up most of its flops now.
 
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
 minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes. The
 checkpoint unit was run after its stream positions took the member masks of their opens, and
-its run took 12 minutes.
+its run took 12 minutes. The mount sequencer's run took 36 minutes of wall time and 6.5 minutes
+of processor time, 4.9 minutes of it in ABC.
 
-The other units have no figures. Their runs were limited to 40 minutes each, on a build machine
-at a load average of about 35, where one Yosys process had a quarter to a half of a core.
+The build machine was shared with simulation runs at a load average of 20 to 35, and a
+synthesis run got 10 to 30% of one core. Run times are therefore given both as wall time and as
+processor time (the flow's Yosys process with its ABC children). Wall time was four to six
+times the processor time.
 
-.. list-table:: Unit runs without figures
+Technology mapping of the large units
+-------------------------------------
+
+The runs of the front end, the write allocator and the journal had been stopped after 40
+minutes of wall time, in technology mapping, and the mount sequencer was to be run again. Each
+of the four units was looked at for a form of RTL that the tools expand badly. The table gives
+what was found and what was changed.
+
+.. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 18 44 38
 
    * - unit
-     - state when stopped
-   * - ``dcf_mount``
-     - Elaboration failed after 11 s, because the flow read only ``rtl/top.f``, which does not
-       list the mount sequencer's files. The flow now reads them, and the unit has not been run
-       again.
-   * - ``dcf_journal``
-     - Technology mapping (ABC) began after 21 minutes. It had mapped the top level, the header
-       (``dcf_journal_header``) and the oldest-sequence search, and was on the buffer table
-       (``dcf_journal_table``), which keeps the state, counters and oldest sequence of every die,
-       stream and half in flops (384 buffers at full size).
+     - construct
+     - change
    * - ``dcf_write_alloc``
-     - Technology mapping began within 19 minutes. ABC had mapped the holding table
-       (``dcf_holding``, about 10 minutes of the run) and the six flop arrays of the stream
-       tables, and was on the first stream (``dcf_stream``).
+     - The per-die word line fields of each stream (``dcf_stream``, 64 dies) and the entry
+       fields of the holding table (``dcf_holding``, 96 entries) were unpacked arrays, written
+       per entry in loops and read at variable indexes. Yosys inferred each as a memory with
+       one write port per entry and field: 1,477 write and 608 read ports in each stream, 870
+       write and 1,350 read ports in the holding table. A Yosys run on the unit was stopped
+       after 6 minutes in its memory passes.
+     - The fields are packed arrays, which are not inferred as memories. The streams keep two
+       two-entry memories (5 write ports) and the holding table none. Yosys then finished all
+       of its coarse passes in 5.2 minutes and reached a gate-level netlist of 195,627 cells
+       before ABC in 10.6 minutes of wall time. The holding table is 53,801 of them and each
+       stream about 31,100.
    * - ``dcf_cmd_frontend``
-     - Technology mapping began only after 34 minutes, 13.9 minutes of processor time, with
-       Yosys at 2.6 GB against 0.7 GB for the write allocator. ABC began with the conflict check
-       (``dcf_cmd_conflict``) and had not finished it after 8 minutes. An earlier run had been
-       stopped after 13 minutes, before technology mapping. With the read tracker's fields packed
-       (see `Front end read tracker`_), a later run reached ABC after 12 minutes, finished the
-       conflict check and was stopped at 20 minutes while mapping the rest of the unit.
+     - Six round-robin arbiters over 256 requesters (four in the read tracker, the completion
+       and the issue arbiters). ``dcf_rr_arb`` isolated the lowest request as ``x & (~x + 1)``
+       and formed the next mask from ``grant - 1``. The flow maps both to 256-bit adders
+       through its Kogge-Stone map, and the index came from a chain of 256 multiplexers.
+     - The lowest request and the mask come from log-depth prefix ORs, and the index is the
+       OR of the indexes of the one-hot grant. Behaviour is unchanged, and the arbiters of the
+       other units change in the same way (see `Round-robin arbiter`_). An arbiter alone
+       went from 11,736 to 6,631 cells before ABC and took a quarter less processor time.
+       The six arbiters are a small part of the unit, so this alone will not bring the front
+       end's mapping within limits. The conflict check is large by design (see `Front end
+       conflict check`_), and the unit was not run again.
+   * - ``dcf_journal``
+     - The buffer table (``dcf_journal_table``) keeps twelve fields of each of 512 indexes
+       (384 in use) in flops and reads them at 67 variable indexes, 512 bits in all, or
+       261,632 two-input multiplexers before the unused indexes are pruned. The fields had not
+       been inferred as memories. In the flow ABC's input for the table is 410,286 gates,
+       against 112,421 for the oldest-sequence search and 27,360 for the rest of the unit.
+     - Not restructured. The reads serve the open, seal, program status, release, lookup,
+       place, view and per-stream paths, which can all act in one cycle, and every buffer's
+       counters can change in the same cycle, so moving the fields into RAM needs a new design
+       of the table. The fields are now packed arrays, which changes the netlist by less than 1%.
+   * - ``dcf_mount``
+     - None. Its first run took 29 minutes of wall time and 7.1 minutes of processor time, of
+       which ABC took 5.3 minutes (320 s). ABC's largest input was the top level, with the
+       smaller blocks flattened into it, at 39,775 gates.
+     - The replay count is registered (see `Mount replay count`_), which fixed the only
+       negative slack.
 
-The read tracker held up the front end before mapping, and the conflict check is large by
-design (see `Front end conflict check`_). The holding table of the write allocator keeps its 96
-entries in flops and searches them in parallel.
+.. list-table:: Unit runs after the changes
+   :header-rows: 1
+   :widths: 20 20 60
 
-The full-size ``dcf_top`` has no figures either. Its run (``make synth``, units kept as modules)
+   * - unit
+     - make target
+     - state
+   * - ``dcf_mount``
+     - ``make synth SYN_TOP=dcf_mount``
+     - Finished, with the figures under Results. 36 minutes of wall time, 6.5 minutes of
+       processor time.
+   * - ``dcf_write_alloc``
+     - ``make synth SYN_TOP=dcf_write_alloc``
+     - Run with the packed fields and the earlier arbiter. ABC began after 33 minutes of wall
+       time and 4.8 minutes of processor time. It took 17 minutes on the holding table (54,054
+       gates in its input), mapped the RAM wrappers of the slot tables and the first stream
+       (44,751 gates) in 9 minutes, and was on the second stream when the run was stopped
+       after 64 minutes of wall time and 15 minutes of processor time.
+   * - ``dcf_journal``
+     - ``make synth SYN_TOP=dcf_journal``
+     - Run with the packed table and the earlier arbiter. ABC began after 50 minutes of wall
+       time and 9.6 minutes of processor time. It mapped the top level (27,360 gates) in 4
+       minutes and the oldest-sequence search (``dcf_journal_oldest``, 112,421 gates) in 14
+       minutes, and had been on the buffer table (410,286 gates) for 6 minutes when the run
+       was stopped after 74 minutes of wall time and 16 minutes of processor time.
+   * - ``dcf_cmd_frontend``
+     - none
+     - Not run after the arbiter change. The last run, with the packed tracker fields, reached
+       ABC after 12 minutes, mapped the conflict check and was stopped at 20 minutes.
+
+The full-size ``dcf_top`` has no figures. Its run (``make synth``, units kept as modules)
 passed the memory check, and the RAM wrappers placed 138 macros in the elaborated design (20 of
 2048x39, 36 of 256x34, 4 of 256x32, 27 of 256x64, 8 of 512x8, 39 of the 128x64 register file and
 4 of the 64x64 one). It was stopped after 84 minutes on a busy build machine. The steps before
 technology mapping took about an hour, and ABC had mapped two modules (``dcf_apb_regs`` and
 ``dcf_bitmap_buffer``) and had run on the third (``dcf_cmd_conflict``) for 13 minutes.
+
+Round-robin arbiter
+-------------------
+
+``dcf_rr_arb`` grants the lowest request at or above its pointer. A 256-requester arbiter was
+synthesized alone with the flow's Kogge-Stone map and mapped with the flow's ABC script and
+Liberty, in both forms. The processor times cover Yosys and ABC together.
+
+.. list-table:: ``dcf_rr_arb`` with 256 requesters
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - carry chains
+     - prefix ORs
+   * - cells before ABC
+     - 11,736
+     - 6,631
+   * - cells after ABC
+     - 3,336
+     - 3,485
+   * - area (um2)
+     - 397.0
+     - 411.7
+   * - processor time
+     - 44.4 s
+     - 33.8 s
+
+Mount replay count
+------------------
+
+The first run of ``dcf_mount`` missed 3.0 ns by 31.0 ps on 10 endpoints. The worst path ran
+for 47 levels from the scan's top sequence index (``u_scan/top_index_r``) through a 32-bit
+ripple compare, which formed the replay count, and through the replay's burst length and
+address to ``o_dram_ar``. The replay count is now registered in the scan. The top index is set
+in the first pass of the scan, and the scan is done at least two cycles later, so the replay
+sees the same count as before.
 
 GC engine die read offer
 ------------------------

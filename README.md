@@ -114,7 +114,7 @@ image.
 | block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
 | write amplification, reference model alone, plan geometry | none for the model | 14.05 over the last 2N blocks (11.03 without a checkpoint unit), free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
 | write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 17.02 against 15.42 for the model with the checkpoint unit (missed by 10%; 11.05 for the model without one), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
-| timing at 333 MHz, slow corner, before placement | no negative slack | full-size `dcf_top` not measured; alone, map cache +155.4 ps, valid tracker +309.8 ps, GC engine +831.6 ps, die port +273.2 ps, DRAM port +690.2 ps, health manager +829.8 ps, checkpoint unit +555.2 ps, mount sequencer -609.9 ps before its layout bases were registered; front end, allocator and journal runs stopped at 40 minutes | `make synth SYN_TOP=<module>` |
+| timing at 333 MHz, slow corner, before placement | no negative slack | full-size `dcf_top` not measured; alone, map cache +155.4 ps, valid tracker +309.8 ps, GC engine +831.6 ps, die port +273.2 ps, DRAM port +690.2 ps, health manager +829.8 ps, checkpoint unit +555.2 ps, mount sequencer +592.9 ps; front end, allocator and journal not finished (Synthesis and timing, Technology mapping of the large units) | `make synth SYN_TOP=<module>` |
 
 The read rate is measured in two runs because the NAND alone cannot reach 3.4 M random reads per
 second at its nominal 50 us array time with 256 commands in flight. The capacity run shortens the
