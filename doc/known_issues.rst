@@ -203,19 +203,20 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
+   * - ``dv/top/test_top_cut.py`` ``uncorrectable_slot_in_tail``
+     - the tail check of the design specification drops every record of a die's tail word line
+       when any page of it reads uncorrectable, because a torn program can look the same. After
+       one data slot of a confirmed and flushed tail word line is made uncorrectable, LBA 0xc0 of
+       that word line reads unwritten after mount, where every write acknowledged before a
+       completed flush must read back. The specification has no rule yet that tells a torn tail
+       word line from a confirmed one whose page has since become uncorrectable
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
-     - after the first cut and the mount from root 2 (S0 0x588), LBA 0x5df reads unwritten where
-       the model expects its data (tag 0x5e0), poison or an uncorrectable read. Its only write was
-       in the fill and, by the fill order, took a sequence number above S0, so mount must set the
-       entry from a replayed record, which it did not. Two uncorrectable slots and at least three
-       program failures were injected before the cut, and the mount-read check found 29 problems
-       of the tail check. The suspected cause is the tail check of the design specification,
-       which drops every record of a die's tail word line when any page of it reads
-       uncorrectable, so an uncorrectable slot in a confirmed and flushed tail word line loses
-       the records of the other slots. This has not been reduced to a short case. A second
-       cause of the same symptom, a checkpoint committed after an earlier drain had left a map
-       line in a failed write-back slot, is fixed (``test_top_cut.py``
-       ``checkpoint_after_failed_drain``)
+     - after the first cut and the mount from root 2 (S0 0x588), LBA 0x5df, written in the fill
+       and flushed, reads unwritten where the model expects its data (tag 0x5e0), poison or an
+       uncorrectable read. Two uncorrectable slots were injected before the cut, and
+       ``uncorrectable_slot_in_tail`` above gives the same result as a short case. A second cause
+       of the same symptom, a checkpoint committed after an earlier drain had left a map line in
+       a failed write-back slot, is fixed (``test_top_cut.py`` ``checkpoint_after_failed_drain``)
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

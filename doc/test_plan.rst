@@ -548,6 +548,10 @@ does a wait of a case for its cut point after 200,000 cycles.
        of the hot stream's superblock made uncorrectable. Mount skips it, counts it in
        ERR_SUMMARY_LOST and raises ``SUMMARY_LOST``. The LBAs of that die word line may read
        unwritten, and every other flushed LBA reads back (DR-15)
+   * - ``uncorrectable_slot_in_tail``
+     - 200 writes and a flush, a cut, then one data slot of the tail word line of the first
+       member die of the hot stream's superblock made uncorrectable. After mount every other
+       LBA of that word line must read back its flushed data
    * - ``trim_in_failed_word_line``
      - 96 writes and a flush, a trim of LBA 40, then the next stream program fails on its lowest
        plane and must hold the trim record in its summary. A flush behind it completes, then a

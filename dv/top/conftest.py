@@ -69,15 +69,15 @@ KNOWN_FAILURES = {
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
+    ("test_top_cut", "uncorrectable_slot_in_tail"):
+        "the design specification's tail check drops every record of a die's tail word line when any page of it "
+        "reads uncorrectable, so after one data slot of a confirmed and flushed tail word line is made "
+        "uncorrectable, LBA 0xc0 of the same word line reads unwritten after mount instead of its flushed data",
     ("test_top_soak", "soak_cuts", 1):
-        "after the first cut, the mount from root 2 (S0 0x588) and the read-back, LBA 0x5df reads unwritten where "
-        "the model expects tag 0x5e0, poison or an uncorrectable read. Its only write was in the fill, which by the "
-        "fill order took a sequence number above S0, so mount must set it from a replayed record. Before the cut "
-        "two uncorrectable slots and at least three program failures were injected, and the mount-read check "
-        "found 29 problems of the tail check. Suspected cause: the design specification's tail check drops every "
-        "record of a die's tail word line when any of its pages reads uncorrectable, so an uncorrectable slot in a "
-        "confirmed and flushed tail word line loses the records of its other slots. Not yet reduced to a short "
-        "case; the write-back case that gives the same symptom is fixed",
+        "after the first cut and mount, LBA 0x5df, written in the fill and flushed, reads unwritten where the "
+        "model expects tag 0x5e0, poison or an uncorrectable read. The short case is uncorrectable_slot_in_tail "
+        "of test_top_cut: the tail check drops the records of a flushed tail word line that holds one "
+        "uncorrectable slot, and two uncorrectable slots were injected before this cut",
 }
 
 

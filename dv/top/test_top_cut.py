@@ -514,6 +514,31 @@ async def mount_bad_summary(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def uncorrectable_slot_in_tail(dut):
+    env = await formatted(dut)
+    hot = newest_root(read_roots(env.nand, env.geometry)).streams[0]
+    await write_blocks(env, range(0, 200))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    # one data slot of the first member die's tail word line reads uncorrectable, the others hold flushed data
+    die = stream_dwls(env.geometry, hot.mask)[0][1]
+    positions = member_positions(hot.mask >> 4 * die & 0xF)
+    tail = max(wl for wl in range(env.geometry.wls) if env.nand.slot(position_ppa(die, hot.sb, wl, positions[-1])) is not None)
+    held = []
+    for position in positions:
+        content = env.nand.slot(position_ppa(die, hot.sb, tail, position))
+        if content is not None and content[0] is not None and content[0].tag is not None:
+            held.append(position)
+    assert len(held) > 1, f"die {die} word line {tail} of superblock {hot.sb} holds {len(held)} data slots"
+    env.nand.inject_uncorrectable(position_ppa(die, hot.sb, tail, held[0]))
+    env.log.info(f"data slot {held[0]} of die {die} word line {tail} in superblock {hot.sb} made uncorrectable, {len(held) - 1} other data slots")
+    await mount_and_check(env)
+    await env.finish()
+
+
 # holes found after the design
 
 
