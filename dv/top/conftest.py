@@ -22,6 +22,11 @@ TAIL_READS = (
     "mount then programs its pad onto pages that are not erased, a case the specification has no rule for"
 )
 
+SOAK_CUTS_UNREDUCED = (
+    "failed in the last full run, where only soak_failures passed among the soak seeds marked as expected "
+    "failures; not reduced to a short case, and not run to its end since"
+)
+
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
 # through the environment's progress watchdog. A key of (file, case) covers every seed of the case, and
@@ -73,6 +78,10 @@ KNOWN_FAILURES = {
         "the design specification's tail check drops every record of a die's tail word line when any page of it "
         "reads uncorrectable, so after one data slot of a confirmed and flushed tail word line is made "
         "uncorrectable, LBA 0xc0 of the same word line reads unwritten after mount instead of its flushed data",
+    ("test_top_soak", "soak_cuts", 2):
+        SOAK_CUTS_UNREDUCED,
+    ("test_top_soak", "soak_cuts", 3):
+        SOAK_CUTS_UNREDUCED,
     ("test_top_soak", "soak_cuts", 1):
         "after the first cut and mount, LBA 0x5df, written in the fill and flushed, reads unwritten where the "
         "model expects tag 0x5e0, poison or an uncorrectable read. The short case is uncorrectable_slot_in_tail "
