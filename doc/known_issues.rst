@@ -216,9 +216,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        of the same symptom, a checkpoint committed after an earlier drain had left a map line in
        a failed write-back slot, is fixed (``test_top_cut.py`` ``checkpoint_after_failed_drain``)
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 2 and 3
-     - failed in the last full ``make test`` run, which did not print their messages. They
-       are not reduced to a short case and were not run to their end afterwards, because a seed
-       with cuts takes over an hour on the loaded build machine
+     - failed in the last full ``make test`` run. That run counted three unexpected passes among
+       the expected failures, which the three ``soak_failures`` seeds account for, and printed no
+       message of the failing cases. The two seeds are not reduced to a short case and were not
+       run to their end afterwards, because a seed with cuts takes over an hour on the loaded
+       build machine
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
