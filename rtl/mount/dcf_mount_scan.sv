@@ -126,8 +126,7 @@ module dcf_mount_scan
   // what a summary read is for
   typedef enum logic [1:0] {
     PASS_FIRST,
-    PASS_RELEASE,
-    PASS_TAIL
+    PASS_RELEASE
   } pass_e;
 
   scan_state_e                          state_r;
