@@ -179,18 +179,14 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - a program failure in a checkpoint image does not retire the failed block, because nothing
        takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
        the next image lacks it
-   * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 1 to 3), ``cut_during_checkpoint_segments``,
-       ``cut_during_checkpoint_barrier``, ``cut_during_checkpoint_root``,
-       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut``,
-       ``lost_record_orphan``, ``trim_in_failed_word_line`` and ``retired_die_in_checkpoint``
-     - each mounts and then fails the mount-read check. The block's tail check stops reading a
-       word line at its first page that is not OK and drops its records, where the design
-       specification (Tail check) reads every member plane and all three pages, so the model
-       finds pages unread. The records are dropped either way. The read-back and invariant
-       checks after these mounts are therefore not reached. ``random_cuts`` seed 1 also meets a
-       torn word line whose summary page reads erased while other pages do not, which the scan
-       takes as empty, and mount then programs its pad onto pages that are not erased. The
-       specification has no rule for that case yet
+   * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 2 and 3), ``cut_during_checkpoint_segments``,
+       ``cut_during_checkpoint_barrier``, ``cut_after_summary_before_checkpoint``,
+       ``program_fail_flush_cut``, ``lost_record_orphan``, ``trim_in_failed_word_line`` and
+       ``retired_die_in_checkpoint``
+     - not yet run to their end since the tail check reads what the design specification (Tail
+       check) asks. Before that each failed its mount-read check, because the tail check stopped
+       reading a word line at its first page that was not OK. The first two mounts of
+       ``random_cuts`` seed 2 passed the check, and the run was stopped before its third
    * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
      - the case expects one resume position per stream from every mount, while mount now adds one
        only for a stream that moves to a fresh superblock (design specification, Resume), so the
@@ -412,9 +408,9 @@ Targets not yet measured or not met
        been through synthesis again. The runs of the front end, allocator and journal were
        stopped at 40 minutes in technology mapping. The full-size ``dcf_top`` was not run again.
    * - Mount reads
-     - not met in test. The power-cut cases check every page that mount reads against the model
-       of the reads it may make. In the cases that pass (for example ``double_cut`` and
-       ``cut_during_mount``) mount read nothing beyond the roots, the image, the summaries and
-       the tail-check word lines. Most other cases fail that check because the model
-       expects tail-check reads that the block does not make (see the failing tests), so the
-       count of tail-check pages is not yet given, and mount deviates as listed above.
+     - not met, by the tail-check pages (see the deviations). The power-cut cases check every
+       page that mount reads against the model of the reads it may make. At the reduced geometry
+       (4 dies, 2 planes, 6 word lines) the three mounts of ``random_cuts`` seed 1 read 214, 345
+       and 535 pages: 21 root probes, 4 image pages, 69, 176 and 318 summary reads and 120, 144
+       and 192 tail-check pages, with nothing else. The mount of ``cut_during_checkpoint_root``
+       read 342 pages, 144 of them for the tail check.

@@ -15,11 +15,10 @@ NOT_RUN_WIRED = (
     "not yet run to its end since the checkpoint unit and the mount sequencer were wired into dcf_top"
 )
 
-TAIL_READS = (
-    "mounts, and fails the mount-read check: the block's tail check stops reading a word line at its first page "
-    "that is not OK, where the design specification (Tail check) reads every member plane and all three pages, so "
-    "the model finds pages unread; random_cuts seed 1 also meets a torn word line whose summary reads erased, and "
-    "mount then programs its pad onto pages that are not erased, a case the specification has no rule for"
+TAIL_NOT_RUN = (
+    "not yet run to its end since mount's tail check reads what the design specification (Tail check) asks; "
+    "before that it failed its mount-read check because the tail check stopped reading a word line at its first "
+    "page that was not OK"
 )
 
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
@@ -39,28 +38,29 @@ KNOWN_FAILURES = {
     ("test_top_checkpoint", "image_program_failure"):
         "a program failure in a checkpoint image does not retire the failed block, because nothing takes the checkpoint "
         "unit's failed statuses to the health manager, so the bad-block part of the next image lacks it",
-    ("test_top_cut", "random_cuts"):
-        TAIL_READS,
+    ("test_top_cut", "random_cuts", 2):
+        "its first two mounts passed the mount-read check once the tail check read what the design specification "
+        "(Tail check) asks, and the run was stopped before its third mount to free the machine; not yet run to its end",
+    ("test_top_cut", "random_cuts", 3):
+        TAIL_NOT_RUN,
     ("test_top_cut", "cut_during_checkpoint_segments"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "cut_during_checkpoint_barrier"):
-        TAIL_READS,
-    ("test_top_cut", "cut_during_checkpoint_root"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "cut_after_summary_before_checkpoint"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "program_fail_flush_cut"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "lost_record_orphan"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "full_size_cut"):
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "trim_in_failed_word_line"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "retired_die_in_checkpoint"):
-        TAIL_READS,
+        TAIL_NOT_RUN,
     ("test_top_cut", "ninth_resume_position"):
         "expects one resume position per stream from every mount, while mount now adds one only for a stream that "
         "moves to a fresh superblock (design specification, Resume), so mount 1 holds none; the case has to follow "

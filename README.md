@@ -44,9 +44,10 @@ after reset mounts from the newest root. Power-cut cases pass for a cut right af
 change, two cuts with a mount between them, a cut during mount, a cut during the root superblock
 switch, an unmapped trim span, a DRAM write-back error during a checkpoint, an uncorrectable
 summary in the middle of a die's log, an unreadable copy of a successor's OPEN records and a
-stream with no room for its mount pad, which mount moves to a fresh superblock. The
-random cut runs and several directed cut cases still fail the check of the pages that mount
-reads, and a full-size mount cannot be simulated.
+stream with no room for its mount pad, which mount moves to a fresh superblock. Random cuts
+(seed 1, three cuts) and a cut during the root program pass the check of the pages that mount
+reads. Several directed cut cases have not been run since the tail check was corrected, and a
+full-size mount cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
@@ -114,6 +115,7 @@ image.
 | block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
 | write amplification, reference model alone, plan geometry | none for the model | 14.05 over the last 2N blocks (11.03 without a checkpoint unit), free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
 | write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 17.02 against 15.42 for the model with the checkpoint unit (missed by 10%; 11.05 for the model without one), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
+| pages read by a mount after a cut, reduced geometry (4 dies, 2 planes, 6 word lines) | nothing beyond the last checkpoint and the open superblocks' summary pages | 214, 345 and 535 pages in three mounts: 21 root probes, 4 image pages, 69 to 318 summary reads and 120, 144 and 192 tail-check pages (missed by the tail-check pages) | `make test` (`dv/top/test_top_cut.py`, `random_cuts` seed 1) |
 | timing at 333 MHz, slow corner, before placement | no negative slack | full-size `dcf_top` not measured; alone, map cache +155.4 ps, valid tracker +309.8 ps, GC engine +831.6 ps, die port +273.2 ps, DRAM port +690.2 ps, health manager +829.8 ps, checkpoint unit +555.2 ps, mount sequencer -609.9 ps before its layout bases were registered; front end, allocator and journal runs stopped at 40 minutes | `make synth SYN_TOP=<module>` |
 
 The read rate is measured in two runs because the NAND alone cannot reach 3.4 M random reads per
@@ -122,4 +124,8 @@ array time until the NAND model alone, driven by an ideal FTL on the same trace,
 per second, and the block must then sustain 3.4 M. The nominal run keeps the nominal timings and
 compares the block with the NAND model alone. Both runs read 2,048 mapped LBAs on one fixed-seed
 trace and count a window of 1,024 reads (design specification, Read rate). The read rate with writes
-and GC underneath and mount reads are not measured yet.
+and GC underneath is not measured yet.
+
+Mount reads each die's tail word line and the word line of each mount pad in full, because a torn
+program can leave a summary readable over lost data or erased over written pages (design
+specification, Tail check). These tail-check pages are what the mount-read target misses.
