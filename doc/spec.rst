@@ -2776,10 +2776,10 @@ still holds back. The full reads land in the four scratch pages below the workin
 
 When the second pass of a stream's last chain ends and the stream has room for a mount pad (see
 `Resume`_), mount also reads word line L + 1 of the resume superblock in full on every member die,
-retired dies included. The pad is programmed only if every page of it reads erased. Otherwise the
-stream continues in a fresh superblock, as a stream without room does, because a program torn by
-the cut can leave the summary page erased while other pages of the word line hold data, and such
-pages cannot be programmed again. These pad reads count as tail-check reads.
+retired dies included. The pad is programmed only if every page of that word line reads erased.
+Otherwise the stream continues in a fresh superblock, as a stream without room does, because a
+program torn by the cut can leave the summary page erased while other pages of the word line hold
+data, and such pages cannot be programmed again. These pad reads count as tail-check reads.
 
 Replay
 ------
