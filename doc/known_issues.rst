@@ -179,10 +179,9 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - a program failure in a checkpoint image does not retire the failed block, because nothing
        takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
        the next image lacks it
-   * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 2 and 3), ``cut_during_checkpoint_segments``,
-       ``cut_during_checkpoint_barrier``, ``cut_after_summary_before_checkpoint``,
-       ``program_fail_flush_cut``, ``lost_record_orphan``, ``trim_in_failed_word_line`` and
-       ``retired_die_in_checkpoint``
+   * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 2 and 3), ``cut_during_checkpoint_barrier``,
+       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut``, ``lost_record_orphan``,
+       ``trim_in_failed_word_line`` and ``retired_die_in_checkpoint``
      - not yet run to their end since the tail check reads what the design specification (Tail
        check) asks. Before that each failed its mount-read check, because the tail check stopped
        reading a word line at its first page that was not OK. The first two mounts of
@@ -413,4 +412,5 @@ Targets not yet measured or not met
        (4 dies, 2 planes, 6 word lines) the three mounts of ``random_cuts`` seed 1 read 214, 345
        and 535 pages: 21 root probes, 4 image pages, 69, 176 and 318 summary reads and 120, 144
        and 192 tail-check pages, with nothing else. The mount of ``cut_during_checkpoint_root``
-       read 342 pages, 144 of them for the tail check.
+       read 342 pages, 144 of them for the tail check, and that of
+       ``cut_during_checkpoint_segments`` 286 pages, 108 of them for the tail check.

@@ -43,8 +43,6 @@ KNOWN_FAILURES = {
         "(Tail check) asks, and the run was stopped before its third mount to free the machine; not yet run to its end",
     ("test_top_cut", "random_cuts", 3):
         TAIL_NOT_RUN,
-    ("test_top_cut", "cut_during_checkpoint_segments"):
-        TAIL_NOT_RUN,
     ("test_top_cut", "cut_during_checkpoint_barrier"):
         TAIL_NOT_RUN,
     ("test_top_cut", "cut_after_summary_before_checkpoint"):
