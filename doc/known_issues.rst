@@ -180,8 +180,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
        the next image lacks it
    * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 2 and 3), ``cut_during_checkpoint_barrier``,
-       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut``, ``lost_record_orphan``,
-       ``trim_in_failed_word_line`` and ``retired_die_in_checkpoint``
+       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut`` and
+       ``trim_in_failed_word_line``
      - not yet run to their end since the tail check reads what the design specification (Tail
        check) asks. Before that each failed its mount-read check, because the tail check stopped
        reading a word line at its first page that was not OK. The first two mounts of
@@ -413,4 +413,6 @@ Targets not yet measured or not met
        and 535 pages: 21 root probes, 4 image pages, 69, 176 and 318 summary reads and 120, 144
        and 192 tail-check pages, with nothing else. The mount of ``cut_during_checkpoint_root``
        read 342 pages, 144 of them for the tail check, and that of
-       ``cut_during_checkpoint_segments`` 286 pages, 108 of them for the tail check.
+       ``cut_during_checkpoint_segments`` 286 pages, 108 of them for the tail check. Those of
+       ``lost_record_orphan`` and ``retired_die_in_checkpoint`` read 191 and 214 pages, 90 and 78
+       of them for the tail check.

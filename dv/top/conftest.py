@@ -49,15 +49,11 @@ KNOWN_FAILURES = {
         TAIL_NOT_RUN,
     ("test_top_cut", "program_fail_flush_cut"):
         TAIL_NOT_RUN,
-    ("test_top_cut", "lost_record_orphan"):
-        TAIL_NOT_RUN,
     ("test_top_cut", "full_size_cut"):
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "trim_in_failed_word_line"):
-        TAIL_NOT_RUN,
-    ("test_top_cut", "retired_die_in_checkpoint"):
         TAIL_NOT_RUN,
     ("test_top_cut", "ninth_resume_position"):
         "expects one resume position per stream from every mount, while mount now adds one only for a stream that "

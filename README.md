@@ -45,8 +45,9 @@ change, two cuts with a mount between them, a cut during mount, a cut during the
 switch, an unmapped trim span, a DRAM write-back error during a checkpoint, an uncorrectable
 summary in the middle of a die's log, an unreadable copy of a successor's OPEN records and a
 stream with no room for its mount pad, which mount moves to a fresh superblock. Random cuts
-(seed 1, three cuts) and cuts during the image and the root program of a checkpoint pass the check
-of the pages that mount reads. Several directed cut cases have not been run since the tail check was corrected, and a
+(seed 1, three cuts), cuts during the image and the root program of a checkpoint, a lost record
+that leaves an orphan and a die retired before a checkpoint pass the check of the pages that mount
+reads. Several directed cut cases have not been run since the tail check was corrected, and a
 full-size mount cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
