@@ -169,10 +169,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        block's write amplification is 17.02 against 11.05 for the model without a checkpoint
        unit and 15.42 with one (see the targets below). The case compares with the model
        with a checkpoint unit
-   * - ``dv/top/test_top_checkpoint.py`` ``checkpoint_opens_trigger``
-     - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
-       trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first
-       checkpoint after format starts at once
    * - ``dv/top/test_top_checkpoint.py`` ``image_program_failure``
      - a program failure in a checkpoint image does not retire the failed block, because nothing
        takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of

@@ -2509,6 +2509,8 @@ Checkpoint triggers
 A checkpoint starts when CHECKPOINT_OPENS stream superblocks have opened since the last one
 started, on request from a register, when GC finds no eligible victim, and when the span from the
 last committed S0 to the next sequence number reaches SEQ_SPAN_MARK. One checkpoint runs at a time.
+The count of opens restarts with every checkpoint, the fresh one of format included, so the
+first superblocks that format opens do not count.
 
 
 Checkpoint

@@ -2,7 +2,7 @@ import pytest
 import cocotb
 
 from tb.env import SB_INFO_BUSY, SB_INFO_POLLS, SB_INFO_STATE_LOW, SB_STATES, Environment
-from tb.formats import DIE_PROGRAM, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
+from tb.formats import DIE_ERASE, DIE_PROGRAM, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
 from tb.model import Geometry, checkpoint_pages
 from tb.regs import int_bit, status_bit, stream_fields
 from tb.roots import (
@@ -212,7 +212,17 @@ async def checkpoint_opens_trigger(dut):
         [command.arrival for command in env.channels.die_commands if command.header["unit"] == UNIT_CKPT and command.arrival > formatted_at],
         default=None,
     )
-    opened = sorted({block for cycle, die, planes, block, unit, failed in env.channels.erases if unit == UNIT_ALLOC and formatted_at < cycle < (first or done)})
+    # a stream erases a superblock when it opens it, so the erase commands sent give the opens; an erase
+    # can complete long after it was sent
+    opened = sorted(
+        {
+            command.header["block"]
+            for command in env.channels.die_commands
+            if command.kind == DIE_ERASE and command.header["unit"] == UNIT_ALLOC and formatted_at < command.arrival < (first or done)
+        }
+    )
+    completed = sorted({block for cycle, die, planes, block, unit, failed in env.channels.erases if unit == UNIT_ALLOC and formatted_at < cycle < (first or done)})
+    env.log.info(f"stream superblocks erased after format and before the checkpoint's first command: sent {opened}, completed {completed}")
     problems = []
     if first is None:
         problems.append("no command of the checkpoint unit followed format")

@@ -200,6 +200,7 @@ module dcf_checkpoint
 
   // triggers
   logic             [              15:0]                    opens_r;
+  logic                                                     opens_restart;
   logic                                                     request_r;
   logic                                                     gc_request_r;
   logic                                                     trigger;
@@ -296,23 +297,30 @@ module dcf_checkpoint
       (i_checkpoint_opens != '0 && opens_r >= i_checkpoint_opens);
   assign start = state_r == ST_IDLE && i_enable && trigger && !i_format_valid && !i_mount_root_valid;
 
+  // The count starts again with every checkpoint, the fresh one of format included, because the
+  // streams open their first superblocks before format asks for it.
+  assign opens_restart = start || (state_r == ST_CAPTURE && mode_r == MODE_FORMAT);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       opens_r <= '0;
+    end else if (opens_restart) begin
+      opens_r <= 16'(i_stream_open);
+    end else if (i_stream_open && opens_r != '1) begin
+      opens_r <= opens_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       request_r <= 1'b0;
       gc_request_r <= 1'b0;
+    end else if (start) begin
+      request_r <= i_request;
+      gc_request_r <= i_gc_request;
     end else begin
-      if (start) begin
-        opens_r <= 16'(i_stream_open);
-        request_r <= i_request;
-        gc_request_r <= i_gc_request;
-      end else begin
-        if (i_stream_open && opens_r != '1) begin
-          opens_r <= opens_r + 1'b1;
-        end
-        request_r <= request_r || i_request;
-        gc_request_r <= gc_request_r || i_gc_request;
-      end
+      request_r <= request_r || i_request;
+      gc_request_r <= gc_request_r || i_gc_request;
     end
   end
 
