@@ -144,9 +144,6 @@ Not yet built
      - none drawn yet. The mount sequencer's share (M72 to M79) is in the table
    * - Layout
      - only synthesis and pre-placement timing are run (Synthesis and timing)
-   * - Retirement of a block that fails a checkpoint image or root program
-     - the checkpoint unit abandons the checkpoint or moves the root on, but nothing takes its
-       failed statuses to the health manager, so the block stays in the bad-block table as good
    * - Arbiter slots that nothing drives, and the map cache's DRAM error detail
      - map arbiter clients 2 (GC) and 4 (mount), die port client 4 (journal) and the write
        channels of DRAM clients GC and allocator are tied off in ``dcf_top`` rather than removed,
@@ -169,10 +166,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        block's write amplification is 17.02 against 11.05 for the model without a checkpoint
        unit and 15.42 with one (see the targets below). The case compares with the model
        with a checkpoint unit
-   * - ``dv/top/test_top_checkpoint.py`` ``image_program_failure``
-     - a program failure in a checkpoint image does not retire the failed block, because nothing
-       takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
-       the next image lacks it
    * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 1 to 3), ``cut_during_checkpoint_segments``,
        ``cut_during_checkpoint_barrier``, ``cut_during_checkpoint_root``,
        ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut``,
@@ -327,6 +320,11 @@ Weaknesses found and not yet fixed
        relocation since the last pad, one partly filled GC die word line is padded.
      - The padding slots add to write amplification, and the write amplification run has not
        been repeated with the pad.
+   * - The failure report queue of the health manager (FAIL_DEPTH) is sized for the programs and
+       erases of the allocator that can await status, and the checkpoint unit reports into it too.
+     - Image programs follow one another without waiting for status, so their number in flight
+       has no fixed bound. Only failed commands take an entry, and an assertion reports an
+       overflow, but no test fails more than one image program at a time.
    * - All program failures in flight share one hold of the durable sequence.
      - A barrier waits until every failure is settled and every record numbered before the last
        of them is durable, so a run of failures delays every flush and erase-gate barrier.

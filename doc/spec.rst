@@ -679,10 +679,16 @@ Checkpoint unit
      - to registers
      - busy level, and one pulse per checkpoint started by a trigger (``CHECKPOINT_DONE`` or
        ``CHECKPOINT_FAIL``)
+   * - ``o_media_fail_valid``, ``o_media_fail_erase``, ``o_media_fail``
+     - to health manager
+     - ``media_fail_t`` {die word line, failing planes} and an erase flag, a pulse with no
+       backpressure in the cycle a failed image or root status transfers
    * - die client
      - die port
-     - context unit 5 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
-       erases and 1 for root programs and root superblock erases. Statuses are always taken.
+     - context unit 5 with index {kind 1 bit, place 2 bits, word line 10 bits}. Kind 0 is for image
+       programs and erases, whose place is the image superblock's number in the order taken, and
+       kind 1 for root programs and root superblock erases, whose place is the root superblock.
+       Erases carry word line 0. The die is the status's own. Statuses are always taken.
    * - DRAM client
      - DRAM port
      - client 3, sub-ID 0, one transaction at a time: bad-block rows, the superblock table, the
@@ -2152,6 +2158,9 @@ the DRAM client.
    * - ``program_fail``, ``erase_fail``
      - from allocator
      - ``media_fail_t`` {die word line, failing planes}, a pulse with no backpressure
+   * - ``checkpoint_fail``
+     - from checkpoint unit
+     - ``media_fail_t`` and an erase flag, a pulse with no backpressure
    * - ``retire``
      - to journal
      - ``control_record_t`` of kind RETIRE, valid/ready
@@ -2231,8 +2240,10 @@ cleared then.
 Step 1 is done by the health manager as given in `Bad-block updates`_. The other steps belong to
 the allocator and the journal.
 
-A program failure of a checkpoint or root die word line retires the block and is handled in
-`Checkpoint`_ and `Roots`_.
+A program failure of a checkpoint or root die word line, and an erase failure of a checkpoint or
+root superblock, retires the block as in `Bad-block updates`_. The checkpoint itself is handled
+in `Checkpoint`_ and `Roots`_, so a failed image abandons the checkpoint and a failed root is
+written again at the next die word line.
 
 Holding table
 -------------
@@ -2274,14 +2285,15 @@ program failure.
 Bad-block updates
 -----------------
 
-The allocator reports each program and erase failure in one cycle with the failing planes, and
-the manager queues the reports in a RAM of FAIL_DEPTH entries, one for every program and erase
-that can await its status. Reports are handled one at a time in arrival order. The manager
-reads the 16-byte table word that holds the die's planes, sets the bits of the failing planes
-below ``NUM_PLANES``, writes the word back and waits for its write response, so the next report
-always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
+The allocator and the checkpoint unit report each program and erase failure in one cycle with
+the failing planes, in the cycle its status transfers. The die port passes one status a cycle,
+so no two reports meet. The manager queues the reports in a RAM of FAIL_DEPTH entries, one for
+every program and erase of the allocator that can await its status. Reports are handled one at a
+time in arrival order. The manager reads the 16-byte table word that holds the die's planes, sets
+the bits of the failing planes below ``NUM_PLANES``, writes the word back and waits for its write
+response, so the next report always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
 first, with ``seq`` set to the newest sequence number given when the manager started on the report. Each
-report is also passed to the registers as the last media failure.
+report is also passed to the registers as the last media failure, with the unit that reported it.
 
 A table read with an error response leaves the word unwritten, because writing it would clear
 the bits it could not read. A write with an error response is not retried. Both raise

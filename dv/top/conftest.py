@@ -33,9 +33,6 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
-    ("test_top_checkpoint", "image_program_failure"):
-        "a program failure in a checkpoint image does not retire the failed block, because nothing takes the checkpoint "
-        "unit's failed statuses to the health manager, so the bad-block part of the next image lacks it",
     ("test_top_cut", "random_cuts"):
         TAIL_READS,
     ("test_top_cut", "cut_during_checkpoint_segments"):

@@ -56,7 +56,8 @@ package dcf_health_pkg;
   } count_event_t;
 
   typedef struct packed {
-    logic    erase;
+    logic        checkpoint;
+    logic        erase;
     media_fail_t fail;
   } retire_job_t;
 

@@ -74,6 +74,9 @@ module dcf_checkpoint
     output logic                                         o_checkpointing,
     output logic                                         o_done,
     output logic                                         o_fail,
+    output logic                                         o_media_fail_valid,
+    output logic                                         o_media_fail_erase,
+    output media_fail_t                                  o_media_fail,
     input  logic             [   MAX_DIES-1:0]           i_dies_ready,
     input  logic             [   MAX_DIES-1:0]           i_dies_open,
     output logic                                         o_die_valid,
@@ -281,6 +284,11 @@ module dcf_checkpoint
   logic             [      MAX_DIES-1:0]                    failed_dies;
   logic                                                     root_status_valid;
   logic                                                     root_status_ok;
+  logic                                                     place_root;
+  logic             [               1:0]                    place;
+  logic                                                     fail_root;
+  logic             [               1:0]                    fail_place;
+  logic             [          WL_W-1:0]                    fail_wl;
   logic                                                     dram_valid;
   logic             [               2:0]                    dram_op;
   logic             [          SB_W-1:0]                    dram_sb;
@@ -749,6 +757,11 @@ module dcf_checkpoint
   assign root_valid = state_r == ST_ROOT_PROGRAM && !cursor_r.full;
   assign clear_failures = state_r == ST_IDLE || (state_r == ST_RSB_MASK && !issued_r);
 
+  // image superblock in taken order, or the root superblock
+  assign place_root = state_r inside {ST_RSB_ERASE, ST_ROOT_PROGRAM};
+  assign place = (state_r == ST_RSB_ERASE) ? 2'(target_sb_r) :
+      (state_r == ST_ROOT_PROGRAM) ? 2'(cursor_r.root_sb) : taken_r[1:0] - 1'b1;
+
   always_comb begin
     erase_block  = sbs_r[taken_r[1:0]-1'b1];
     erase_planes = sb_members_r[taken_r[1:0]-1'b1];
@@ -922,6 +935,15 @@ module dcf_checkpoint
   assign o_committed = committed_r;
   assign o_checkpointing = state_r != ST_IDLE;
 
+  // failed image and root commands go to the health manager for retirement
+  always_comb begin
+    o_media_fail = '0;
+    o_media_fail.dwl.die = i_status.die;
+    o_media_fail.dwl.sb = fail_root ? SB_W'(fail_place[0]) : sbs_r[fail_place];
+    o_media_fail.dwl.wl = fail_wl;
+    o_media_fail.planes = i_status.failed_planes;
+  end
+
   dcf_checkpoint_die #(
       .NUM_DIES(NUM_DIES),
       .NUM_SBS (NUM_SBS),
@@ -948,6 +970,8 @@ module dcf_checkpoint
       .i_root_block       (SB_W'(cursor_r.root_sb)),
       .i_root_wl          (cursor_r.wl),
       .i_root_die         (cursor_r.die),
+      .i_place_root       (place_root),
+      .i_place            (place),
       .o_busy             (die_busy),
       .o_outstanding      (outstanding),
       .i_clear_failures   (clear_failures),
@@ -955,6 +979,11 @@ module dcf_checkpoint
       .o_failed_dies      (failed_dies),
       .o_root_status_valid(root_status_valid),
       .o_root_status_ok   (root_status_ok),
+      .o_fail_valid       (o_media_fail_valid),
+      .o_fail_erase       (o_media_fail_erase),
+      .o_fail_root        (fail_root),
+      .o_fail_place       (fail_place),
+      .o_fail_wl          (fail_wl),
       .i_dies_ready       (i_dies_ready),
       .i_dies_open        (i_dies_open),
       .o_die_valid        (o_die_valid),

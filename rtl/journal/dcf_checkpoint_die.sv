@@ -26,6 +26,8 @@ module dcf_checkpoint_die
     input  logic        [         SB_W-1:0] i_root_block,
     input  logic        [         WL_W-1:0] i_root_wl,
     input  logic        [        DIE_W-1:0] i_root_die,
+    input  logic                            i_place_root,
+    input  logic        [              1:0] i_place,
     output logic                            o_busy,
     output logic        [             15:0] o_outstanding,
     input  logic                            i_clear_failures,
@@ -33,6 +35,11 @@ module dcf_checkpoint_die
     output logic        [     MAX_DIES-1:0] o_failed_dies,
     output logic                            o_root_status_valid,
     output logic                            o_root_status_ok,
+    output logic                            o_fail_valid,
+    output logic                            o_fail_erase,
+    output logic                            o_fail_root,
+    output logic        [              1:0] o_fail_place,
+    output logic        [         WL_W-1:0] o_fail_wl,
     input  logic        [     MAX_DIES-1:0] i_dies_ready,
     input  logic        [     MAX_DIES-1:0] i_dies_open,
     output logic                            o_die_valid,
@@ -41,7 +48,7 @@ module dcf_checkpoint_die
     input  logic                            i_status_valid,
     output logic                            o_status_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the kind, die, result and last flag of a status matter here
+    // only the context, die, result and last flag of a status matter here
     input  die_status_t                     i_status
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -65,10 +72,12 @@ module dcf_checkpoint_die
   localparam logic [MAX_PLANES-1:0] ROOT_PLANES = MAX_PLANES'(1);
   localparam logic [LBA_W-1:0] NO_LBA = '1;
 
-  // context index {kind, die}
-  localparam int KIND_W = 2;
-  localparam logic [KIND_W-1:0] KIND_IMAGE = 2'd0;
-  localparam logic [KIND_W-1:0] KIND_ROOT = 2'd1;
+  // context index {kind, place, word line}, with the die taken from the status
+  localparam int KIND_W = 1;
+  localparam int PLACE_W = 2;
+  localparam int INDEX_W = DIE_CTX_W - DIE_UNIT_W;
+  localparam logic [KIND_W-1:0] KIND_IMAGE = 1'b0;
+  localparam logic [KIND_W-1:0] KIND_ROOT = 1'b1;
 
   typedef enum logic [2:0] {
     PART_MAP,
@@ -88,6 +97,8 @@ module dcf_checkpoint_die
 
   mode_e                           mode_r;
   logic        [         SB_W-1:0] block_r;
+  logic        [       KIND_W-1:0] kind_r;
+  logic        [      PLACE_W-1:0] place_r;
   logic        [MEMBER_MASK_W-1:0] planes_r;
   logic        [        DIE_W-1:0] die_r;
   logic        [         WL_W-1:0] wl_r;
@@ -115,6 +126,7 @@ module dcf_checkpoint_die
   // statuses
   logic        [             15:0] outstanding_r;
   logic                            status_last;
+  logic                            status_failed;
   logic        [       KIND_W-1:0] status_kind;
 
   die_header_t                     header;
@@ -252,6 +264,8 @@ module dcf_checkpoint_die
       level_r <= '0;
       slot_r <= '0;
       root_position_r <= '0;
+      kind_r <= i_place_root ? KIND_ROOT : KIND_IMAGE;
+      place_r <= i_place;
       if (i_erase_valid) begin
         block_r  <= i_erase_block;
         planes_r <= i_erase_planes;
@@ -301,7 +315,7 @@ module dcf_checkpoint_die
     header = '0;
     header.die = die_r;
     header.ctx.unit = DIE_UNIT_CKPT;
-    header.ctx.index = {KIND_IMAGE, 5'd0, die_r};
+    header.ctx.index = {kind_r, place_r, wl_r};
     header.planes = die_planes;
     header.block = block_r;
     if (mode_r == MODE_ERASE) begin
@@ -309,9 +323,6 @@ module dcf_checkpoint_die
     end else begin
       header.kind = DIE_PROGRAM;
       header.page = wl_page(wl_r, '0);
-    end
-    if (mode_r == MODE_ROOT) begin
-      header.ctx.index = {KIND_ROOT, 5'd0, die_r};
     end
 
     slot = '0;
@@ -355,7 +366,8 @@ module dcf_checkpoint_die
   // statuses and failures
   assign o_status_ready = i_rst_n;
   assign status_last = i_status_valid && i_status.last;
-  assign status_kind = i_status.ctx.index[DIE_CTX_W-DIE_UNIT_W-1-:KIND_W];
+  assign status_failed = status_last && i_status.result != DIE_OK;
+  assign status_kind = i_status.ctx.index[INDEX_W-1-:KIND_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -367,7 +379,7 @@ module dcf_checkpoint_die
       if (i_clear_failures) begin
         o_failed <= 1'b0;
         o_failed_dies <= '0;
-      end else if (status_last && i_status.result != DIE_OK) begin
+      end else if (status_failed) begin
         o_failed <= 1'b1;
         o_failed_dies[i_status.die] <= 1'b1;
       end
@@ -375,10 +387,23 @@ module dcf_checkpoint_die
   end
 
   assign o_outstanding = outstanding_r;
+  // Root superblock erases carry the root kind as well, and all their statuses are in before the
+  // first root program of that superblock is sent.
   assign o_root_status_valid = status_last && status_kind == KIND_ROOT && i_rst_n;
   assign o_root_status_ok = i_status.result == DIE_OK;
 
+  // failed commands, for retirement
+  assign o_fail_valid = status_failed && i_rst_n;
+  assign o_fail_erase = i_status.result == DIE_ERASE_FAIL;
+  assign o_fail_root = status_kind == KIND_ROOT;
+  assign o_fail_place = i_status.ctx.index[WL_W+:PLACE_W];
+  assign o_fail_wl = i_status.ctx.index[WL_W-1:0];
+
 `ifndef SYNTHESIS
+  if (KIND_W + PLACE_W + WL_W != INDEX_W) begin : g_index_check
+    $error("checkpoint context index does not fill the unit's index field");
+  end
+
   default clocking @(posedge i_clk);
   endclocking
 
@@ -396,7 +421,8 @@ module dcf_checkpoint_die
   assert property ((i_erase_valid || i_program_valid || i_root_valid) |-> mode_r == MODE_IDLE)
   else $error("checkpoint die request while busy");
 
-  assert property (disable iff (1'b0) !i_rst_n |-> !o_die_valid && !o_root_status_valid)
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_die_valid && !o_root_status_valid &&
+                   !o_fail_valid)
   else $error("checkpoint die client active during reset");
 `endif
 

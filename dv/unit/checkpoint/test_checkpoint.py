@@ -176,6 +176,7 @@ class Bench:
         self.barriers = []
         self.events = []
         self.s0_loads = []
+        self.media_failures = []
         self.open_command = {}
         self.statuses = []
         self.status_current = None
@@ -236,6 +237,8 @@ class Bench:
     def finish_command(self, command):
         die, block = command["die"], command["block"]
         result = OK
+        # a failure names the lowest plane of the command
+        lowest = command["planes"] & -command["planes"]
         if command["kind"] == DIE_ERASE:
             self.erases.append((die, block, command["planes"]))
             for key in [key for key in self.nand if key[0] == die and key[2] == block and
@@ -263,6 +266,8 @@ class Bench:
             if (die, block, wl) in self.fail_programs:
                 result = PROGRAM_FAIL
         status = (UNIT_CKPT << 117) | (command["index"] << 104) | (die << 98) | (result << 95) | (1 << 92)
+        if result != OK:
+            status |= lowest << 88
         self.statuses.append((self.cycle + self.rng.randint(2, 12), status))
 
     async def monitor(self):
@@ -349,6 +354,10 @@ class Bench:
                 self.pending_barrier = self.cycle + 15
             if dut.s0_load.value:
                 self.s0_loads.append(int(dut.s0.value))
+            if dut.media_fail_valid.value:
+                value = int(dut.media_fail.value)
+                self.media_failures.append((int(dut.media_fail_erase.value), field(value, 29, 24), field(value, 23, 14),
+                                            field(value, 13, 4), field(value, 3, 0)))
             for name in ("done", "fail", "root_done", "root_fail"):
                 if getattr(dut, name).value:
                     self.event(name)
@@ -748,6 +757,8 @@ async def root_retry_and_superblock_switch(dut):
     await bench.pulse("request")
     assert await bench.wait_event(("done", "fail")) == "done"
     await bench.idle()
+    assert bench.media_failures == [(0, last - 1, 0, g["NUM_WLS"] - 1, 1)], f"root failure reports {bench.media_failures}"
+
     first = taken_superblocks(bench)
     entries = bench.root_slot(0, g["NUM_WLS"] - 1, last)
     bench.check_root(entries, 11, 500, first, False, [(2, 0, 0), (3, 0, 0), (4, 0, 0)], 1 << (last - 1))
@@ -843,6 +854,8 @@ async def image_program_failure_is_abandoned(dut):
     await bench.pulse("request")
     assert await bench.wait_event(("done", "fail")) == "fail"
     await bench.idle()
+    planes = next(p[3] for p in bench.programs if p[:3] == (0, 7, 0))
+    assert bench.media_failures == [(0, 0, 7, 0, planes & -planes)], f"image failure reports {bench.media_failures}"
     assert bench.updates[0] == (SB_UPDATE_STATE, 7, SB_GATED)
     assert all(update[2] == SB_GATED for update in bench.updates)
     assert not [p for p in bench.programs if p[1] < 2]

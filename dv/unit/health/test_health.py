@@ -14,6 +14,7 @@ from health_model import (
     STALE,
     UNCORRECTABLE,
     UNIT_ALLOC,
+    UNIT_CKPT,
     UNIT_GC,
     UNREADABLE,
     bad_bit_address,
@@ -99,10 +100,11 @@ def queue_failures(bench, count, start_cycle=5, spacing=(0, 30)):
     cycle = bench.cycle_index + start_cycle
     for _ in range(count):
         erase = bench.chance(0.4)
-        fail = {"stream": bench.rng.randrange(3), "die": bench.rng.randrange(bench.dies),
+        checkpoint = bench.chance(0.25)
+        fail = {"stream": 0 if checkpoint else bench.rng.randrange(3), "die": bench.rng.randrange(bench.dies),
                 "sb": bench.rng.randrange(2, 40), "wl": 0 if erase else bench.rng.randrange(20),
                 "planes": bench.rng.randrange(1, 16)}
-        jobs.append((cycle, erase, fail))
+        jobs.append((cycle, erase, fail, checkpoint))
         cycle += bench.rng.randrange(*spacing) + 1
     bench.fails.extend(jobs)
     return jobs
@@ -111,21 +113,23 @@ def queue_failures(bench, count, start_cycle=5, spacing=(0, 30)):
 def expected_retirement(bench, jobs, skip_write=()):
     words = dict(bench.bad_words())
     records = []
-    for index, (_, _, fail) in enumerate(jobs):
+    for index, (_, _, fail, _) in enumerate(jobs):
         records += retire(words, BBT_BASE, fail, bench.planes, write=index not in skip_write)
     return words, records
 
 
-def media_error_of(fail, erase, planes):
+def media_error_of(fail, erase, checkpoint):
     plane = next(plane for plane in range(4) if fail["planes"] >> plane & 1)
     page = 0 if erase else 3 * fail["wl"]
-    return (UNIT_ALLOC, ERASE_FAIL if erase else PROGRAM_FAIL, ppa(fail["die"], plane, fail["sb"], page, 0))
+    unit = UNIT_CKPT if checkpoint else UNIT_ALLOC
+    return (unit, ERASE_FAIL if erase else PROGRAM_FAIL, ppa(fail["die"], plane, fail["sb"], page, 0))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def retirement(dut):
-    """Program and erase failures set the failing planes' bad bits by read-modify-write and journal one
-    RETIRE each; failures back to back on one word keep every bit, and DRAM errors skip only the write."""
+    """Program and erase failures of the allocator and the checkpoint unit set the failing planes' bad
+    bits by read-modify-write and journal one RETIRE each; failures back to back on one word keep every
+    bit, and DRAM errors skip only the write."""
     bench = await start(dut, 5, ready=0.6)
     for _ in range(20):
         address, bit = bad_bit_address(BBT_BASE, bench.rng.randrange(2, 40), bench.rng.randrange(bench.dies),
@@ -135,8 +139,9 @@ async def retirement(dut):
 
     # two failures on one word in consecutive cycles
     cycle = bench.fails[-1][0] + 1
-    same = [(cycle, False, {"stream": 0, "die": 0, "sb": 41, "wl": 3, "planes": 1}),
-            (cycle + 1, True, {"stream": 1, "die": 1, "sb": 41, "wl": 0, "planes": 2})]
+    same = [(cycle, False, {"stream": 0, "die": 0, "sb": 41, "wl": 3, "planes": 1}, False),
+            (cycle + 1, True, {"stream": 1, "die": 1, "sb": 41, "wl": 0, "planes": 2}, False),
+            (cycle + 2, False, {"stream": 0, "die": 0, "sb": 41, "wl": 5, "planes": 4}, True)]
     bench.fails.extend(same)
     jobs += same
 
@@ -144,8 +149,8 @@ async def retirement(dut):
     cycle = bench.fails[-1][0] + 3
     read_fail = {"stream": 0, "die": 0, "sb": 50, "wl": 1, "planes": 1}
     write_fail = {"stream": 0, "die": 0, "sb": 51, "wl": 2, "planes": 1}
-    bench.fails.extend([(cycle, False, read_fail), (cycle + 40, False, write_fail)])
-    jobs += [(cycle, False, read_fail), (cycle + 40, False, write_fail)]
+    bench.fails.extend([(cycle, False, read_fail, False), (cycle + 40, False, write_fail, True)])
+    jobs += [(cycle, False, read_fail, False), (cycle + 40, False, write_fail, True)]
     bench.read_errors[bad_bit_address(BBT_BASE, 50, 0, 0)[0]] = 1
     bench.write_errors[bad_bit_address(BBT_BASE, 51, 0, 0)[0]] = 1
 
@@ -157,7 +162,7 @@ async def retirement(dut):
     assert bench.retires == records
     assert bench.dram_errors == 2
     assert [(error["unit"], error["result"], error["ppa"]) for error in bench.media_errors] == [
-        media_error_of(fail, erase, bench.planes) for _, erase, fail in jobs]
+        media_error_of(fail, erase, checkpoint) for _, erase, fail, checkpoint in jobs]
 
 
 # read counts and refresh requests
@@ -528,7 +533,7 @@ async def reset_in_traffic(dut):
     bench.retires = []
     bench.media_errors = []
     fail = {"stream": 0, "die": 0, "sb": 60, "wl": 2, "planes": 1}
-    bench.fails.append((bench.cycle_index + 1, False, fail))
+    bench.fails.append((bench.cycle_index + 1, False, fail, False))
     words = dict(bench.bad_words())
     expected_records = retire(words, BBT_BASE, fail, bench.planes)
     await bench.settle()
