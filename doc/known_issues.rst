@@ -119,9 +119,6 @@ Not yet built
 
    * - feature
      - reason
-   * - Mount: a checkpoint instead of a ninth resume position
-     - not built; such a mount fails with ``FATAL_ROOT_WRITE``. A stream needs a ninth only after
-       eight mounts without a checkpoint between them that each gave it a fresh superblock
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - The fatal interrupt of a stream whose set of OPEN records failed with no die word line
@@ -179,10 +176,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        takes as empty, and mount then programs its pad onto pages that are not erased. The
        specification has no rule for that case yet
    * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
-     - the case expects one resume position per stream from every mount, while mount now adds one
-       only for a stream that moves to a fresh superblock (design specification, Resume), so the
-       first mount root holds none. The case has to follow the rule, and a checkpoint in place of
-       a ninth position is not built
+     - not yet run to its end. The case follows the resume rule of the design specification
+       (Resume), and mount takes a checkpoint in place of a ninth resume position, which the unit
+       tests of mount and of the checkpoint unit cover. On a loaded machine one round with its
+       mount took about 20 minutes, and the only run was stopped after mount 1 had passed its
+       checks, so the checkpoint of mount 9 has not been reached at the top level
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0

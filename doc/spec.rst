@@ -665,12 +665,17 @@ Checkpoint unit
    * - ``i_mount_root_valid``, ``o_mount_root_ready``
      - from mount
      - program the root that mount has written to the root staging page
+   * - ``i_mount_checkpoint_valid``, ``i_mount_positions``
+     - from mount
+     - take a checkpoint in place of the mount root, with these stream positions, taken with
+       ``o_mount_root_ready``
    * - ``i_format_valid``, ``o_format_ready``
      - from format
      - erase both root superblocks, take the fresh checkpoint and commit root 1
    * - ``o_root_done``, ``o_root_fail``
      - to mount and format
-     - one pulse ends a mount root or a format request, ``o_root_fail`` when no root committed
+     - one pulse ends a mount root, a checkpoint for mount or a format request, ``o_root_fail``
+       when no root committed
    * - ``o_cursor``, ``o_committed``
      - to registers
      - levels. ``ROOT_SEQ`` and ``ROOT_SB`` come from the cursor, ``CHECKPOINT_SEQ`` from the
@@ -695,8 +700,9 @@ Checkpoint unit
        root staging page
 
 The unit is idle between requests and runs one of three sequences at a time: a checkpoint, a
-mount root or a format. A format or mount root request that arrives with a pending trigger goes
-first.
+mount root or a format. A format, mount root or mount checkpoint request that arrives with a
+pending trigger goes first. A checkpoint for mount runs while ``i_enable`` is still low, takes its
+stream positions from mount, and pulses neither ``o_done`` nor ``o_fail``.
 
 Valid tracker
 -------------
@@ -951,10 +957,16 @@ ready output is low during reset.
      - out, in
      - 1, 1
      - checkpoint unit, the mount root's body is in ``SCRATCH_ROOT_STAGING``
+   * - ``o_mount_checkpoint_valid``, ``o_mount_positions``
+     - out
+     - 1, ``root_position_t`` x 3
+     - checkpoint unit, a checkpoint in place of the mount root (see `Resume`_), with where each
+       stream continues, taken with ``i_mount_root_ready``
    * - ``i_root_done``, ``i_root_fail``
      - in
      - 1, 1
-     - checkpoint unit, one pulse when the mount root has programmed or has failed
+     - checkpoint unit, one pulse when the mount root or the checkpoint in its place has
+       committed or has failed
 
 Mount writes the map in DRAM itself during replay, so its map arbiter client (4) stays idle. The
 map cache holds no line during mount, because no map operation is accepted before ``MOUNTED``.
@@ -2891,9 +2903,11 @@ the chains of the positions already in the root reach its superblock again, and 
 keeps the scan of that superblock going past the word lines written before the cut. A stream
 holds at most eight resume positions, so a ninth is needed only after eight mounts without a
 checkpoint between them that each found the stream's superblock nearly full. A mount that would
-need a ninth takes a checkpoint instead, which starts with none. Each mount therefore costs at
-most one word line per stream, and a stream opens a fresh superblock only when its current one is
-nearly full.
+need a ninth takes a checkpoint instead, which starts with none. Its stream positions are where
+the streams continue, at die 0 with the member mask: the fresh superblock at word line 0, or the
+mount pad's superblock at word line L + 2. Every record is then older than its S0, and it commits
+or fails in place of the mount root. Each mount therefore costs at most one word line per stream,
+and a stream opens a fresh superblock only when its current one is nearly full.
 
 Mount builds the root's body in ``SCRATCH_ROOT_STAGING``. It copies every entry of the mounted
 root except entry 94 and writes the header with ``root_seq`` 0. The new position of a stream
@@ -2918,7 +2932,7 @@ superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fi
      - a mount pad failed to program, or a stream without room for one found no free superblock
        with a good block, or the erase of its fresh superblock failed
    * - ``FATAL_ROOT_WRITE``
-     - the mount root failed, a stream has no free resume position, or a DRAM access of the
+     - the mount root, or the checkpoint taken in its place, failed, or a DRAM access of the
        resume step returned an error
    * - ``FATAL_SEQ_REPEATED`` (8)
      - two readable map records carry one sequence number

@@ -565,9 +565,12 @@ does a wait of a case for its cut point after 200,000 cycles.
        root names as its newest resume position. 64 writes, a flush, a second cut and a mount
        that reads them back (R2-4)
    * - ``ninth_resume_position``
-     - CHECKPOINT_OPENS 0. Nine rounds of 16 writes, a flush, a cut and a mount. Mounts 1 to 8
-       keep S0 and hold one more resume position per stream each; the ninth must take a
-       checkpoint, with a newer S0 and no resume positions (R2-4)
+     - CHECKPOINT_OPENS 0. Each round writes until the hot stream's superblock holds word line
+       W-3, then flushes, cuts and mounts. Each mount root keeps S0 and the resume positions it
+       mounted from, and adds one at word line 0 of a fresh superblock for exactly the streams
+       whose superblock had no room for a mount pad (L + 2 > W - 2, L taken from the programs on
+       the media), the idle streams included. The hot stream needs its ninth position at mount 9,
+       which must take a checkpoint, with a newer S0 and no resume positions (R2-4)
    * - ``gc_empties_new_superblock``
      - superblocks 18 to 31 bad in every block, so format leaves 16 in the pool. CHECKPOINT_OPENS
        0, RESERVE 2, GC_START 6, GC_STOP 8. Up to 2,304 four-block writes over 768 LBAs with a

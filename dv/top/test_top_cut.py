@@ -740,34 +740,78 @@ async def mount_pad_no_room(dut):
     await env.finish()
 
 
+def highest_written(env, sb):
+    """Highest word line programmed on any die of a superblock since its last erase, -1 if none."""
+    erased = max((cycle for cycle, die, planes, block, unit, failed in env.channels.erases if block == sb), default=-1)
+    return max((program.wl for program in env.channels.programs if program.block == sb and program.cycle > erased), default=-1)
+
+
 @cocotb.test()
 async def ninth_resume_position(dut):
+    """Each round fills the hot stream's superblock to word line W-3, so that the mount after the cut has
+    no room for its pad there. By the design specification (Resume), a mount adds a resume position
+    for a stream that continues in a fresh superblock and for no other, and the mount that would need
+    a ninth takes a checkpoint instead, whose root holds none. The idle streams take the same rule."""
     thresholds = {"CHECKPOINT_OPENS": 0}
     env = await formatted(dut, thresholds, needs_checkpoint=False)
+    wls = env.geometry.wls
+    root = newest_root(read_roots(env.nand, env.geometry))
+    current = [position.sb for position in root.streams]
     lba = 0
+    started = []
+
+    def hot_word_lines(command, cycle):
+        if command.kind == DIE_PROGRAM and command.header["unit"] == UNIT_ALLOC and command.header["block"] == current[0]:
+            started.append(command.header["page"] // 3)
+
+    env.channels.listeners["command"].append(hot_word_lines)
     for round_number in range(1, RESUME_POSITIONS + 2):
-        await write_blocks(env, range(lba, lba + 16))
-        lba += 16
+        # programs are watched as they are sent, because the stream runs ahead of the programs that complete
+        hot = current[0]
+        started.clear()
+        while max(started, default=-1) < wls - 3:
+            assert lba < 2 * env.geometry.capacity, f"no program reached word line {wls - 3} of superblock {hot} in {lba} writes"
+            await submit(env, OP_WRITE, lba % env.geometry.lbas, 1)
+            lba += 1
+        await write_blocks(env, [(lba + offset) % env.geometry.lbas for offset in range(8)])
+        lba += 8
         await env.drain()
         await env.flush()
+        assert highest_written(env, hot) == wls - 3, f"the hot stream wrote up to word line {highest_written(env, hot)} of superblock {hot}, not {wls - 3}"
+
         before = newest_root(read_roots(env.nand, env.geometry))
+        moves = [highest_written(env, sb) + 2 > wls - 2 for sb in current]
+        ninth = any(moved and len(positions) == RESUME_POSITIONS for moved, positions in zip(moves, before.resumes))
         await env.power_cut()
         await mount_and_check(env, thresholds)
         after = newest_root(read_roots(env.nand, env.geometry))
         counts = [len(positions) for positions in after.resumes]
-        env.log.info(f"mount {round_number}: {after.describe()}, resume positions per stream {counts}")
+        env.log.info(f"mount {round_number}: {after.describe()}, streams moving to a fresh superblock {moves}, resume positions per stream {counts}")
+
         problems = []
-        if round_number <= RESUME_POSITIONS:
-            if after.s0 != before.s0:
-                problems.append(f"mount {round_number} root has S0 {after.s0:#x}, not the {before.s0:#x} of the root it mounted from")
-            if counts != [round_number] * len(counts):
-                problems.append(f"mount {round_number} root holds {counts} resume positions per stream")
-        else:
+        if ninth:
             if not seq_newer(after.s0, before.s0):
-                problems.append(f"the mount that needed a ninth resume position left S0 at {after.s0:#x}, so it took no checkpoint")
+                problems.append(f"mount {round_number} needed a ninth resume position and left S0 at {after.s0:#x}, so it took no checkpoint")
             if any(counts):
-                problems.append(f"the checkpoint taken by the ninth mount holds {counts} resume positions per stream")
+                problems.append(f"the checkpoint taken by mount {round_number} holds {counts} resume positions per stream")
+            report(env, problems, f"mount {round_number}")
+            break
+        if after.s0 != before.s0:
+            problems.append(f"mount {round_number} root has S0 {after.s0:#x}, not the {before.s0:#x} of the root it mounted from")
+        for stream, (moved, kept, positions) in enumerate(zip(moves, before.resumes, after.resumes)):
+            if positions[: len(kept)] != kept:
+                problems.append(f"mount {round_number} root changed the resume positions {kept} of stream {stream} to {positions}")
+            added = positions[len(kept):]
+            if len(added) != int(moved):
+                problems.append(f"mount {round_number} root added {len(added)} resume positions for stream {stream}, whose superblock {current[stream]} {'has' if not moved else 'lacks'} room for a mount pad")
+            elif moved:
+                if added[0].sb == current[stream] or (added[0].wl, added[0].die) != (0, 0):
+                    problems.append(f"mount {round_number} root gives stream {stream} the resume position {added[0]}, not word line 0 of a fresh superblock")
+                current[stream] = added[0].sb
         report(env, problems, f"mount {round_number}")
+    else:
+        raise AssertionError(f"no stream needed a ninth resume position in {RESUME_POSITIONS + 1} mounts")
+    env.channels.listeners["command"].remove(hot_word_lines)
     await env.finish()
 
 

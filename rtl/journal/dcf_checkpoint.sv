@@ -64,6 +64,8 @@ module dcf_checkpoint
     input  logic                                         i_committed_load,
     input  checkpoint_info_t                             i_committed,
     input  logic                                         i_mount_root_valid,
+    input  logic                                         i_mount_checkpoint_valid,
+    input  root_position_t   [    STREAMS-1:0]           i_mount_positions,
     output logic                                         o_mount_root_ready,
     input  logic                                         i_format_valid,
     output logic                                         o_format_ready,
@@ -197,6 +199,7 @@ module dcf_checkpoint
   state_e                                                   state_r;
   mode_e                                                    mode_r;
   logic                                                     fresh_r;
+  logic                                                     for_mount_r;
   logic                                                     failed_r;
   logic                                                     issued_r;
   logic                                                     format_second_r;
@@ -303,11 +306,12 @@ module dcf_checkpoint
   // triggers
   assign trigger = request_r || gc_request_r || !i_span_ok ||
       (i_checkpoint_opens != '0 && opens_r >= i_checkpoint_opens);
-  assign start = state_r == ST_IDLE && i_enable && trigger && !i_format_valid && !i_mount_root_valid;
+  assign start = state_r == ST_IDLE && i_enable && trigger && !i_format_valid &&
+      !i_mount_root_valid && !i_mount_checkpoint_valid;
 
   // The count starts again with every checkpoint, the fresh one of format included, because the
   // streams open their first superblocks before format asks for it.
-  assign opens_restart = start || (state_r == ST_CAPTURE && mode_r == MODE_FORMAT);
+  assign opens_restart = start || (state_r == ST_CAPTURE && (mode_r == MODE_FORMAT || for_mount_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -423,6 +427,7 @@ module dcf_checkpoint
       state_r <= ST_IDLE;
       mode_r <= MODE_CHECKPOINT;
       fresh_r <= 1'b0;
+      for_mount_r <= 1'b0;
       failed_r <= 1'b0;
       issued_r <= 1'b0;
       format_second_r <= 1'b0;
@@ -446,6 +451,7 @@ module dcf_checkpoint
           failed_r <= 1'b0;
           taken_r <= '0;
           writeback_failed_r <= 1'b0;
+          for_mount_r <= 1'b0;
           if (i_format_valid) begin
             mode_r <= MODE_FORMAT;
             fresh_r <= 1'b1;
@@ -456,6 +462,11 @@ module dcf_checkpoint
             mode_r  <= MODE_MOUNT;
             fresh_r <= 1'b0;
             state_r <= ST_ROOT_SEQ;
+          end else if (i_mount_checkpoint_valid) begin
+            mode_r <= MODE_CHECKPOINT;
+            fresh_r <= 1'b0;
+            for_mount_r <= 1'b1;
+            state_r <= ST_CAPTURE;
           end else if (start) begin
             mode_r  <= MODE_CHECKPOINT;
             fresh_r <= 1'b0;
@@ -506,7 +517,7 @@ module dcf_checkpoint
         // S0 and the stream positions
         ST_CAPTURE: begin
           s0_r <= fresh_r ? FRESH_S0 : i_seq_next;
-          positions_r <= position_now;
+          positions_r <= for_mount_r ? i_mount_positions : position_now;
           state_r <= ST_CLEAN;
         end
 
@@ -927,10 +938,14 @@ module dcf_checkpoint
   assign o_s0 = (mode_r == MODE_MOUNT) ? committed_r.s0 : s0_r;
   assign o_format_ready = state_r == ST_IDLE && i_rst_n;
   assign o_mount_root_ready = state_r == ST_IDLE && !i_format_valid && i_rst_n;
-  assign o_root_done = state_r == ST_FINISH && mode_r != MODE_CHECKPOINT && !failed_r && i_rst_n;
-  assign o_root_fail = state_r == ST_FINISH && mode_r != MODE_CHECKPOINT && failed_r && i_rst_n;
-  assign o_done = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && !failed_r && i_rst_n;
-  assign o_fail = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && failed_r && i_rst_n;
+  assign o_root_done = state_r == ST_FINISH && (mode_r != MODE_CHECKPOINT || for_mount_r) &&
+      !failed_r && i_rst_n;
+  assign o_root_fail = state_r == ST_FINISH && (mode_r != MODE_CHECKPOINT || for_mount_r) &&
+      failed_r && i_rst_n;
+  assign o_done = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && !for_mount_r && !failed_r &&
+      i_rst_n;
+  assign o_fail = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && !for_mount_r && failed_r &&
+      i_rst_n;
   assign o_cursor = cursor_r;
   assign o_committed = committed_r;
   assign o_checkpointing = state_r != ST_IDLE;

@@ -59,6 +59,8 @@ module dcf_mount
     output logic                            o_resume_load,
     output stream_position_t [ STREAMS-1:0] o_resume,
     output logic                            o_mount_root_valid,
+    output logic                            o_mount_checkpoint_valid,
+    output root_position_t   [ STREAMS-1:0] o_mount_positions,
     input  logic                            i_mount_root_ready,
     input  logic                            i_root_done,
     input  logic                            i_root_fail,
@@ -166,6 +168,7 @@ module dcf_mount
   dram_cmd_t                                             resume_aw;
   logic                                                  resume_w_valid;
   dram_wbeat_t                                           resume_w;
+  logic                                                  mount_checkpoint_valid;
   logic                                                  mount_root_valid;
   logic                                                  done_r;
   logic             [    STREAMS-1:0]                    in_place;
@@ -213,7 +216,7 @@ module dcf_mount
   logic                                                  root_busy_r;
   logic                                                  seq_load_r;
   logic                                                  resume_load_r;
-  logic             [         WL_W:0]                    continue_wl        [STREAMS];
+  logic             [         WL_W:0]                    continue_wl            [STREAMS];
   logic                                                  load_start_r;
   logic                                                  cursor_load_r;
   logic                                                  committed_load_r;
@@ -519,48 +522,51 @@ module dcf_mount
       .NUM_DIES  (NUM_DIES),
       .NUM_PLANES(NUM_PLANES)
   ) u_resume (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_start           (state_r == MOUNT_REBUILD && rebuild_done),
-      .i_resume          (o_resume),
-      .i_members         (resume_members),
-      .i_dropped         (resume_dropped),
-      .i_skipped         (resume_skipped),
-      .i_fresh           (~in_place),
-      .i_bad_block_page  (config_r.bad_block_base),
-      .i_pad_page        (summary_page_r),
-      .i_root_page       (root_page_r),
-      .i_staging_page    (staging_page_r),
-      .o_done            (resume_done),
-      .o_fail            (resume_fail),
-      .o_fail_cause      (resume_cause),
-      .o_mount_root_valid(mount_root_valid),
-      .i_mount_root_ready(i_mount_root_ready),
-      .i_root_done       (i_root_done),
-      .i_root_fail       (i_root_fail),
-      .o_die_valid       (resume_die_valid),
-      .i_die_ready       (i_die_ready),
-      .o_die             (resume_die),
-      .i_die_ready_bits  (i_die_ready_bits),
-      .i_die_open        (i_die_open),
-      .i_status_valid    (i_status_valid && state_r == MOUNT_RESUME),
-      .i_status          (i_status),
-      .o_dram_ar_valid   (resume_ar_valid),
-      .i_dram_ar_ready   (i_dram_ar_ready),
-      .o_dram_ar         (resume_ar),
-      .i_dram_r_valid    (i_dram_r_valid && state_r == MOUNT_RESUME),
-      .i_dram_r          (i_dram_r),
-      .o_dram_aw_valid   (resume_aw_valid),
-      .i_dram_aw_ready   (i_dram_aw_ready),
-      .o_dram_aw         (resume_aw),
-      .o_dram_w_valid    (resume_w_valid),
-      .i_dram_w_ready    (i_dram_w_ready),
-      .o_dram_w          (resume_w),
-      .i_dram_b_valid    (i_dram_b_valid && state_r == MOUNT_RESUME),
-      .i_dram_b          (i_dram_b)
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_start                 (state_r == MOUNT_REBUILD && rebuild_done),
+      .i_resume                (o_resume),
+      .i_members               (resume_members),
+      .i_dropped               (resume_dropped),
+      .i_skipped               (resume_skipped),
+      .i_fresh                 (~in_place),
+      .i_bad_block_page        (config_r.bad_block_base),
+      .i_pad_page              (summary_page_r),
+      .i_root_page             (root_page_r),
+      .i_staging_page          (staging_page_r),
+      .o_done                  (resume_done),
+      .o_fail                  (resume_fail),
+      .o_fail_cause            (resume_cause),
+      .o_mount_root_valid      (mount_root_valid),
+      .o_mount_checkpoint_valid(mount_checkpoint_valid),
+      .o_positions             (o_mount_positions),
+      .i_mount_root_ready      (i_mount_root_ready),
+      .i_root_done             (i_root_done),
+      .i_root_fail             (i_root_fail),
+      .o_die_valid             (resume_die_valid),
+      .i_die_ready             (i_die_ready),
+      .o_die                   (resume_die),
+      .i_die_ready_bits        (i_die_ready_bits),
+      .i_die_open              (i_die_open),
+      .i_status_valid          (i_status_valid && state_r == MOUNT_RESUME),
+      .i_status                (i_status),
+      .o_dram_ar_valid         (resume_ar_valid),
+      .i_dram_ar_ready         (i_dram_ar_ready),
+      .o_dram_ar               (resume_ar),
+      .i_dram_r_valid          (i_dram_r_valid && state_r == MOUNT_RESUME),
+      .i_dram_r                (i_dram_r),
+      .o_dram_aw_valid         (resume_aw_valid),
+      .i_dram_aw_ready         (i_dram_aw_ready),
+      .o_dram_aw               (resume_aw),
+      .o_dram_w_valid          (resume_w_valid),
+      .i_dram_w_ready          (i_dram_w_ready),
+      .o_dram_w                (resume_w),
+      .i_dram_b_valid          (i_dram_b_valid && state_r == MOUNT_RESUME),
+      .i_dram_b                (i_dram_b)
   );
 
   assign o_mount_root_valid = mount_root_valid && i_rst_n;
+  assign o_mount_checkpoint_valid = mount_checkpoint_valid && i_rst_n;
 
   // die and DRAM clients of the running step
   always_comb begin

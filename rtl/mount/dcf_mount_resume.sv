@@ -21,6 +21,8 @@ module dcf_mount_resume
     output logic                                                  o_fail,
     output fatal_cause_e                                          o_fail_cause,
     output logic                                                  o_mount_root_valid,
+    output logic                                                  o_mount_checkpoint_valid,
+    output root_position_t   [    STREAMS-1:0]                    o_positions,
     input  logic                                                  i_mount_root_ready,
     input  logic                                                  i_root_done,
     input  logic                                                  i_root_fail,
@@ -101,6 +103,7 @@ module dcf_mount_resume
 
   resume_state_e                       state_r;
   fatal_cause_e                        cause_r;
+  logic                                checkpoint_r;
 
   // mount pads
   logic            [     STREAM_W-1:0] stream_r;
@@ -308,6 +311,7 @@ module dcf_mount_resume
       pending_r <= '0;
       error_r <= 1'b0;
       bad_high_r <= 1'b0;
+      checkpoint_r <= 1'b0;
     end else begin
       pending_r <= pending_r + PENDING_W'(aw_take) - PENDING_W'(i_dram_b_valid);
       if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
@@ -329,9 +333,10 @@ module dcf_mount_resume
       case (state_r)
         RESUME_IDLE, RESUME_DONE, RESUME_FAIL: begin
           if (i_start) begin
-            state_r  <= RESUME_STREAM;
+            state_r <= RESUME_STREAM;
             stream_r <= '0;
-            error_r  <= 1'b0;
+            error_r <= 1'b0;
+            checkpoint_r <= 1'b0;
           end else if (state_r != RESUME_IDLE) begin
             state_r <= RESUME_IDLE;
           end
@@ -496,12 +501,13 @@ module dcf_mount_resume
           end
         end
 
-        // a stream with every resume position in use cannot record this mount
+        // a stream with every resume position in use takes a checkpoint instead of the mount root
         RESUME_CHECK: begin
-          if (placed_r != i_fresh || error_r) begin
+          if (error_r) begin
             state_r <= RESUME_FAIL;
             cause_r <= FATAL_ROOT_WRITE;
           end else if (pending_r == '0 && !i_dram_b_valid) begin
+            checkpoint_r <= placed_r != i_fresh;
             state_r <= RESUME_REQUEST;
           end
         end
@@ -540,7 +546,19 @@ module dcf_mount_resume
     end
   end
 
-  assign o_mount_root_valid = state_r == RESUME_REQUEST;
+  assign o_mount_root_valid = state_r == RESUME_REQUEST && !checkpoint_r;
+  assign o_mount_checkpoint_valid = state_r == RESUME_REQUEST && checkpoint_r;
+
+  // where each stream continues, for a checkpoint taken in place of the mount root
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      o_positions[stream] = '0;
+      o_positions[stream].sb = i_resume[stream].sb;
+      o_positions[stream].wl = i_resume[stream].wl;
+      o_positions[stream].valid = 1'b1;
+      o_positions[stream].members = i_fresh[stream] ? fresh_members_r[stream] : i_members[stream];
+    end
+  end
   assign o_done = state_r == RESUME_DONE;
   assign o_fail = state_r == RESUME_FAIL;
   assign o_fail_cause = cause_r;

@@ -129,7 +129,7 @@ class Bench:
             "request", "gc_request", "stream_open", "dwl_open_valid", "dwl_open", "dwl_done_valid", "dwl_done",
             "clean_done", "writeback_fail", "pool_grant_valid", "pool_grant_sb", "sb_event_valid", "sb_event_op",
             "sb_event_previous", "sb_event", "barrier_done", "cursor_load", "cursor_in", "committed_load",
-            "committed_in", "mount_root_valid", "format_valid", "status_valid", "status", "read_error",
+            "committed_in", "mount_root_valid", "mount_checkpoint_valid", "mount_positions", "format_valid", "status_valid", "status", "read_error",
             "write_error", "seq_next", "enable", "pool_req_ready", "stream_sb", "table_read_ready",
             "table_report_valid", "table_report",
         )
@@ -814,6 +814,39 @@ async def mount_root_fills_sequence_and_exclusion(dut):
         assert (cursor["wl"], cursor["die"]) == following
 
 
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def checkpoint_for_mount(dut):
+    """A checkpoint in place of a mount root runs while the unit is disabled, takes the stream
+    positions that mount gives, gates the mounted checkpoint and ends with a root done pulse."""
+    bench = await formatted(dut)
+    g = bench.g
+    bench.reset_log()
+    bench.fill_image_sources(fresh=False)
+    dut.enable.value = 0
+    dut.seq_next.value = 300
+    positions = [(6, 0, 0), (7, g["NUM_WLS"] - 1, 0), (8, 1, 0)]
+    value = 0
+    for stream, (sb, wl, die) in enumerate(positions):
+        entry = (sb << 273) | (wl << 263) | (die << 257) | (1 << 256) | members_of(g, bench.bad.get(sb, set()))
+        value |= entry << (283 * stream)
+    dut.mount_positions.value = value
+    bench.pool = [10, 11, 12, 13]
+    target = root_target(g, bench.bad, unpack_cursor(int(dut.cursor_out.value)))
+    await bench.handshake("mount_checkpoint_valid", "mount_root_ready")
+    assert await bench.wait_event(("root_done", "root_fail")) == "root_done"
+    await bench.idle()
+
+    assert "done" not in bench.names() and "fail" not in bench.names(), bench.names()
+    taken = taken_superblocks(bench)
+    bench.check_image(taken, fresh=False)
+    entries = bench.root_slot(*target)
+    bench.check_root(entries, 2, 300, taken, False, positions, unpack_cursor(int(dut.cursor_out.value))["excluded"])
+    assert bench.s0_loads == [300]
+    assert bench.updates == [(SB_UPDATE_STATE, 5, SB_GATED)], f"state updates {bench.updates}"
+    committed = unpack_committed(int(dut.committed_out.value))
+    assert committed["s0"] == 300 and committed["sbs"] == taken
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def image_needing_a_fifth_superblock_is_abandoned(dut):
     bench = await formatted(dut)
@@ -934,4 +967,4 @@ def test_checkpoint(name):
     parameters = GEOMETRIES[name]
     shell = Path(__file__).with_name("tb_checkpoint.sv")
     run_unit("tb_checkpoint", "test_checkpoint", f"unit_checkpoint/{name}", ["port.f", "checkpoint.f"], [shell],
-             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=10)
+             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=11)

@@ -175,6 +175,8 @@ class Bench:
         self.erase_failures = set()
         self.open_programs = {}
         self.root_requests = []
+        self.checkpoint_requests = []
+        self.answer_at = None
         self.root_answer = "done"
         self.seq_loads = []
         self.replays = []
@@ -218,7 +220,7 @@ class Bench:
             dut.mount_root_ready.value = int(random.random() < 0.3)
             dut.root_done.value = 0
             dut.root_fail.value = 0
-            if self.root_requests and self.root_requests[-1][0] == self.cycle - 30:
+            if self.answer_at == self.cycle:
                 getattr(dut, "root_" + self.root_answer).value = 1
             dut.replay_ready.value = int(random.random() < 0.6)
             dut.ar_hold.value = int(self.stalls.random() < 0.3)
@@ -244,6 +246,7 @@ class Bench:
                 int(dut.replay_valid.value) and int(dut.replay_ready.value),
                 int(dut.rebuild_valid.value) and int(dut.rebuild_ready.value),
                 int(dut.mount_root_valid.value) and int(dut.mount_root_ready.value),
+                int(dut.mount_checkpoint_valid.value) and int(dut.mount_root_ready.value),
             )
             if any(handshakes):
                 self.last_progress = self.cycle
@@ -273,8 +276,15 @@ class Bench:
                 page = self.ram.mem.read(STAGING_PAGE * PAGE, PAGE)
                 self.root_requests.append((self.cycle, page))
                 self.events.append("mount_root")
+                self.answer_at = self.cycle + 30
+            if int(dut.mount_checkpoint_valid.value) and int(dut.mount_root_ready.value):
+                self.checkpoint_requests.append((self.cycle, int(dut.mount_positions.value)))
+                self.events.append("mount_checkpoint")
+                self.answer_at = self.cycle + 30
             if int(dut.mounted.value):
-                assert self.root_requests and self.root_answer == "done", "mounted before the root programmed"
+                assert (self.root_requests or self.checkpoint_requests) and self.root_answer == "done", (
+                    "mounted before the root programmed"
+                )
             for name in ("done", "fail", "cursor_load", "committed_load", "seq_load", "resume_load"):
                 if int(getattr(dut, name).value):
                     self.events.append(name)
@@ -1503,10 +1513,22 @@ async def ninth_resume_position(dut):
         journal.write(0, 6, SIX_MEMBERS, wl, 0, [map_record(next(seq), 2 + wl, 0, FIRST_PPA + 1 + wl)])
     await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
     await ClockCycles(dut.clk, 20, rising=False)
-    assert "fail" in bench.events and bench.fail_cause == FATAL_ROOT_WRITE, (bench.events,
-                                                                             getattr(bench, "fail_cause", None))
+    assert "done" in bench.events, (bench.events, getattr(bench, "fail_cause", None))
     assert not bench.root_requests, "mount root requested without a free resume position"
     assert (0, 0b11, 3) in bench.erases, "the hot stream did not get fresh superblock 3"
+
+    # a checkpoint is asked for instead, with each stream where it continues: the hot stream at word
+    # line 0 of its fresh superblock, the others after their mount pad on word line 0
+    assert len(bench.checkpoint_requests) == 1, bench.checkpoint_requests
+    fresh = sum(planes << 4 * die for die, planes, block in bench.erases if block == 3)
+    expected = [(3, 0, 0, 1, fresh), (12, 1, 0, 1, COLD_MEMBERS), (13, 1, 0, 1, GC_MEMBERS)]
+    positions = bench.checkpoint_requests[0][1]
+    width = 10 + 10 + 6 + 1 + 256
+    for stream, want in enumerate(expected):
+        value = positions >> (width * stream)
+        got = (field(value, 282, 273), field(value, 272, 263), field(value, 262, 257), field(value, 256, 256),
+               value & ((1 << 256) - 1))
+        assert got == want, (stream, got, want)
 
 
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
