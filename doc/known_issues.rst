@@ -179,8 +179,9 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - not yet run to its end. The case follows the resume rule of the design specification
        (Resume), and mount takes a checkpoint in place of a ninth resume position, which the unit
        tests of mount and of the checkpoint unit cover. On a loaded machine one round with its
-       mount took about 20 minutes, and the only run was stopped after mounts 1 to 3 had passed
-       their checks, so the checkpoint of mount 9 has not been reached at the top level
+       mount took about 20 minutes. In the only run mounts 1 to 3 passed their checks, and round 4
+       stopped at the case's own write bound, which counted the writes of every round and has
+       since been made per round. The checkpoint of mount 9 has not been reached at the top level
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0

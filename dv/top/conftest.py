@@ -58,7 +58,8 @@ KNOWN_FAILURES = {
     ("test_top_cut", "ninth_resume_position"):
         "not yet run to its end: the case follows the resume rule of the design specification (Resume) and the "
         "checkpoint in place of a ninth resume position is built, but on a loaded machine one round with its mount "
-        "took about 20 minutes, and the only run was stopped after mounts 1 to 3 had passed their checks",
+        "took about 20 minutes, and in the only run mounts 1 to 3 passed their checks before round 4 stopped at the "
+        "case's own write bound, which counted the writes of every round and has since been made per round",
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",

@@ -769,8 +769,9 @@ async def ninth_resume_position(dut):
         # programs are watched as they are sent, because the stream runs ahead of the programs that complete
         hot = current[0]
         started.clear()
+        first = lba
         while max(started, default=-1) < wls - 3:
-            assert lba < 2 * env.geometry.capacity, f"no program reached word line {wls - 3} of superblock {hot} in {lba} writes"
+            assert lba - first < 2 * env.geometry.capacity, f"no program reached word line {wls - 3} of superblock {hot} in {lba - first} writes"
             await submit(env, OP_WRITE, lba % env.geometry.lbas, 1)
             lba += 1
         await write_blocks(env, [(lba + offset) % env.geometry.lbas for offset in range(8)])
