@@ -122,9 +122,6 @@ Not yet built
 
    * - feature
      - reason
-   * - Mount: a checkpoint instead of a ninth resume position
-     - not built; such a mount fails with ``FATAL_ROOT_WRITE``. A stream needs a ninth only after
-       eight mounts without a checkpoint between them that each gave it a fresh superblock
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - The fatal interrupt of a stream whose set of OPEN records failed with no die word line
@@ -147,9 +144,6 @@ Not yet built
      - none drawn yet. The mount sequencer's share (M72 to M79) is in the table
    * - Layout
      - only synthesis and pre-placement timing are run (Synthesis and timing)
-   * - Retirement of a block that fails a checkpoint image or root program
-     - the checkpoint unit abandons the checkpoint or moves the root on, but nothing takes its
-       failed statuses to the health manager, so the block stays in the bad-block table as good
 
 Failing and held tests
 ======================
@@ -168,26 +162,20 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        block's write amplification is 17.02 against 11.05 for the model without a checkpoint
        unit and 15.42 with one (see the targets below). The case compares with the model
        with a checkpoint unit
-   * - ``dv/top/test_top_checkpoint.py`` ``checkpoint_opens_trigger``
-     - the checkpoint unit restarts its count of stream opens only at a checkpoint started by a
-       trigger, so the opens of format count towards ``CHECKPOINT_OPENS`` and the first
-       checkpoint after format starts at once
-   * - ``dv/top/test_top_checkpoint.py`` ``image_program_failure``
-     - a program failure in a checkpoint image does not retire the failed block, because nothing
-       takes the checkpoint unit's failed statuses to the health manager, so the bad-block part of
-       the next image lacks it
    * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 2 and 3), ``cut_during_checkpoint_barrier``,
        ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut`` and
        ``trim_in_failed_word_line``
      - not yet run to their end since the tail check reads what the design specification (Tail
        check) asks. Before that each failed its mount-read check, because the tail check stopped
        reading a word line at its first page that was not OK. The first two mounts of
-       ``random_cuts`` seed 2 passed the check, and the run was stopped before its third
+       ``random_cuts`` seed 2 passed the check, and the run was stopped before its third mount
    * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
-     - the case expects one resume position per stream from every mount, while mount now adds one
-       only for a stream that moves to a fresh superblock (design specification, Resume), so the
-       first mount root holds none. The case has to follow the rule, and a checkpoint in place of
-       a ninth position is not built
+     - not yet run to its end. The case follows the resume rule of the design specification
+       (Resume), and mount takes a checkpoint in place of a ninth resume position, which the unit
+       tests of mount and of the checkpoint unit cover. On a loaded machine one round with its
+       mount took about 20 minutes. In the only run mounts 1 to 3 passed their checks, and round 4
+       stopped at the case's own write bound, which counted the writes of every round and has
+       since been made per round. The checkpoint of mount 9 has not been reached at the top level
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0
@@ -329,6 +317,11 @@ Weaknesses found and not yet fixed
        relocation since the last pad, one partly filled GC die word line is padded.
      - The padding slots add to write amplification, and the write amplification run has not
        been repeated with the pad.
+   * - The failure report queue of the health manager (FAIL_DEPTH) is sized for the programs and
+       erases of the allocator that can await status, and the checkpoint unit reports into it too.
+     - Image programs follow one another without waiting for status, so their number in flight
+       has no fixed bound. Only failed commands take an entry, and an assertion reports an
+       overflow, but no test fails more than one image program at a time.
    * - All program failures in flight share one hold of the durable sequence.
      - A barrier waits until every failure is settled and every record numbered before the last
        of them is durable, so a run of failures delays every flush and erase-gate barrier.

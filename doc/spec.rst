@@ -665,12 +665,17 @@ Checkpoint unit
    * - ``i_mount_root_valid``, ``o_mount_root_ready``
      - from mount
      - program the root that mount has written to the root staging page
+   * - ``i_mount_checkpoint_valid``, ``i_mount_positions``
+     - from mount
+     - take a checkpoint in place of the mount root, with these stream positions, taken with
+       ``o_mount_root_ready``
    * - ``i_format_valid``, ``o_format_ready``
      - from format
      - erase both root superblocks, take the fresh checkpoint and commit root 1
    * - ``o_root_done``, ``o_root_fail``
      - to mount and format
-     - one pulse ends a mount root or a format request, ``o_root_fail`` when no root committed
+     - one pulse ends a mount root, a checkpoint for mount or a format request, ``o_root_fail``
+       when no root committed
    * - ``o_cursor``, ``o_committed``
      - to registers
      - levels. ``ROOT_SEQ`` and ``ROOT_SB`` come from the cursor, ``CHECKPOINT_SEQ`` from the
@@ -679,18 +684,25 @@ Checkpoint unit
      - to registers
      - busy level, and one pulse per checkpoint started by a trigger (``CHECKPOINT_DONE`` or
        ``CHECKPOINT_FAIL``)
+   * - ``o_media_fail_valid``, ``o_media_fail_erase``, ``o_media_fail``
+     - to health manager
+     - ``media_fail_t`` {die word line, failing planes} and an erase flag, a pulse with no
+       backpressure in the cycle a failed image or root status transfers
    * - die client
      - die port
-     - context unit 4 with index {kind 2 bits, 5 zero bits, die}, kind 0 for image programs and
-       erases and 1 for root programs and root superblock erases. Statuses are always taken.
+     - context unit 4 with index {kind 1 bit, place 2 bits, word line 10 bits}. Kind 0 is for image
+       programs and erases, whose place is the image superblock's number in the order taken, and
+       kind 1 for root programs and root superblock erases, whose place is the root superblock.
+       Erases carry word line 0. The die is the status's own. Statuses are always taken.
    * - DRAM client
      - DRAM port
      - client 3, sub-ID 0, one transaction at a time: bad-block rows, the superblock table, the
        root staging page
 
 The unit is idle between requests and runs one of three sequences at a time: a checkpoint, a
-mount root or a format. A format or mount root request that arrives with a pending trigger goes
-first.
+mount root or a format. A format, mount root or mount checkpoint request that arrives with a
+pending trigger goes first. A checkpoint for mount runs while ``i_enable`` is still low, takes its
+stream positions from mount, and pulses neither ``o_done`` nor ``o_fail``.
 
 Valid tracker
 -------------
@@ -945,10 +957,16 @@ ready output is low during reset.
      - out, in
      - 1, 1
      - checkpoint unit, the mount root's body is in ``SCRATCH_ROOT_STAGING``
+   * - ``o_mount_checkpoint_valid``, ``o_mount_positions``
+     - out
+     - 1, ``root_position_t`` x 3
+     - checkpoint unit, a checkpoint in place of the mount root (see `Resume`_), with where each
+       stream continues, taken with ``i_mount_root_ready``
    * - ``i_root_done``, ``i_root_fail``
      - in
      - 1, 1
-     - checkpoint unit, one pulse when the mount root has programmed or has failed
+     - checkpoint unit, one pulse when the mount root or the checkpoint in its place has
+       committed or has failed
 
 Mount writes the map in DRAM itself during replay and has no map arbiter client. The
 map cache holds no line during mount, because no map operation is accepted before ``MOUNTED``.
@@ -2160,6 +2178,9 @@ the DRAM client.
    * - ``program_fail``, ``erase_fail``
      - from allocator
      - ``media_fail_t`` {die word line, failing planes}, a pulse with no backpressure
+   * - ``checkpoint_fail``
+     - from checkpoint unit
+     - ``media_fail_t`` and an erase flag, a pulse with no backpressure
    * - ``retire``
      - to journal
      - ``control_record_t`` of kind RETIRE, valid/ready
@@ -2239,8 +2260,10 @@ cleared then.
 Step 1 is done by the health manager as given in `Bad-block updates`_. The other steps belong to
 the allocator and the journal.
 
-A program failure of a checkpoint or root die word line retires the block and is handled in
-`Checkpoint`_ and `Roots`_.
+A program failure of a checkpoint or root die word line, and an erase failure of a checkpoint or
+root superblock, retires the block as in `Bad-block updates`_. The checkpoint itself is handled
+in `Checkpoint`_ and `Roots`_, so a failed image abandons the checkpoint and a failed root is
+written again at the next die word line.
 
 Holding table
 -------------
@@ -2282,14 +2305,15 @@ program failure.
 Bad-block updates
 -----------------
 
-The allocator reports each program and erase failure in one cycle with the failing planes, and
-the manager queues the reports in a RAM of FAIL_DEPTH entries, one for every program and erase
-that can await its status. Reports are handled one at a time in arrival order. The manager
-reads the 16-byte table word that holds the die's planes, sets the bits of the failing planes
-below ``NUM_PLANES``, writes the word back and waits for its write response, so the next report
-always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
+The allocator and the checkpoint unit report each program and erase failure in one cycle with
+the failing planes, in the cycle its status transfers. The die port passes one status a cycle,
+so no two reports meet. The manager queues the reports in a RAM of FAIL_DEPTH entries, one for
+every program and erase of the allocator that can await its status. Reports are handled one at a
+time in arrival order. The manager reads the 16-byte table word that holds the die's planes, sets
+the bits of the failing planes below ``NUM_PLANES``, writes the word back and waits for its write
+response, so the next report always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
 first, with ``seq`` set to the newest sequence number given when the manager started on the report. Each
-report is also passed to the registers as the last media failure.
+report is also passed to the registers as the last media failure, with the unit that reported it.
 
 A table read with an error response leaves the word unwritten, because writing it would clear
 the bits it could not read. A write with an error response is not retried. Both raise
@@ -2517,6 +2541,8 @@ Checkpoint triggers
 A checkpoint starts when CHECKPOINT_OPENS stream superblocks have opened since the last one
 started, on request from a register, when GC finds no eligible victim, and when the span from the
 last committed S0 to the next sequence number reaches SEQ_SPAN_MARK. One checkpoint runs at a time.
+The count of opens restarts with every checkpoint, the fresh one of format included, so the
+first superblocks that format opens do not count.
 
 
 Checkpoint
@@ -2898,9 +2924,12 @@ the chains of the positions already in the root reach its superblock again, and 
 keeps the scan of that superblock going past the word lines written before the cut. A stream
 holds at most eight resume positions, so a ninth is needed only after eight mounts without a
 checkpoint between them that each found the stream's superblock nearly full or its pad word line
-written. A mount that would need a ninth takes a checkpoint instead, which starts with none. Each
-mount therefore costs at most one word line per stream, and a stream opens a fresh superblock only
-when its current one is nearly full or a cut tore the word line above its highest written one.
+written. A mount that would need a ninth takes a checkpoint instead, which starts with none. Its
+stream positions are where the streams continue, at die 0 with the member mask: the fresh
+superblock at word line 0, or the mount pad's superblock at word line L + 2. Every record is then
+older than its S0, and it commits or fails in place of the mount root. Each mount therefore costs
+at most one word line per stream, and a stream opens a fresh superblock only when its current one
+is nearly full or a cut tore the word line above its highest written one.
 
 Mount builds the root's body in ``SCRATCH_ROOT_STAGING``. It copies every entry of the mounted
 root except entry 94 and writes the header with ``root_seq`` 0. The new position of a stream
@@ -2925,7 +2954,7 @@ superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fi
      - a mount pad failed to program, or a stream without room for one found no free superblock
        with a good block, or the erase of its fresh superblock failed
    * - ``FATAL_ROOT_WRITE``
-     - the mount root failed, a stream has no free resume position, or a DRAM access of the
+     - the mount root, or the checkpoint taken in its place, failed, or a DRAM access of the
        resume step returned an error
    * - ``FATAL_SEQ_REPEATED`` (8)
      - two readable map records carry one sequence number

@@ -38,12 +38,6 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
-    ("test_top_checkpoint", "checkpoint_opens_trigger"):
-        "the checkpoint unit restarts its count of stream opens only at a checkpoint started by a trigger, so the "
-        "opens of format count towards CHECKPOINT_OPENS and the first checkpoint after format starts at once",
-    ("test_top_checkpoint", "image_program_failure"):
-        "a program failure in a checkpoint image does not retire the failed block, because nothing takes the checkpoint "
-        "unit's failed statuses to the health manager, so the bad-block part of the next image lacks it",
     ("test_top_cut", "random_cuts", 2):
         "its first two mounts passed the mount-read check once the tail check read what the design specification "
         "(Tail check) asks, and the run was stopped before its third mount to free the machine; not yet run to its end",
@@ -62,9 +56,10 @@ KNOWN_FAILURES = {
     ("test_top_cut", "trim_in_failed_word_line"):
         TAIL_NOT_RUN,
     ("test_top_cut", "ninth_resume_position"):
-        "expects one resume position per stream from every mount, while mount now adds one only for a stream that "
-        "moves to a fresh superblock (design specification, Resume), so mount 1 holds none; the case has to follow "
-        "the rule, and the checkpoint in place of a ninth position is not built",
+        "not yet run to its end: the case follows the resume rule of the design specification (Resume) and the "
+        "checkpoint in place of a ninth resume position is built, but on a loaded machine one round with its mount "
+        "took about 20 minutes, and in the only run mounts 1 to 3 passed their checks before round 4 stopped at the "
+        "case's own write bound, which counted the writes of every round and has since been made per round",
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",

@@ -64,6 +64,8 @@ module dcf_checkpoint
     input  logic                                         i_committed_load,
     input  checkpoint_info_t                             i_committed,
     input  logic                                         i_mount_root_valid,
+    input  logic                                         i_mount_checkpoint_valid,
+    input  root_position_t   [    STREAMS-1:0]           i_mount_positions,
     output logic                                         o_mount_root_ready,
     input  logic                                         i_format_valid,
     output logic                                         o_format_ready,
@@ -74,6 +76,9 @@ module dcf_checkpoint
     output logic                                         o_checkpointing,
     output logic                                         o_done,
     output logic                                         o_fail,
+    output logic                                         o_media_fail_valid,
+    output logic                                         o_media_fail_erase,
+    output media_fail_t                                  o_media_fail,
     input  logic             [   MAX_DIES-1:0]           i_dies_ready,
     input  logic             [   MAX_DIES-1:0]           i_dies_open,
     output logic                                         o_die_valid,
@@ -194,12 +199,14 @@ module dcf_checkpoint
   state_e                                                   state_r;
   mode_e                                                    mode_r;
   logic                                                     fresh_r;
+  logic                                                     for_mount_r;
   logic                                                     failed_r;
   logic                                                     issued_r;
   logic                                                     format_second_r;
 
   // triggers
   logic             [              15:0]                    opens_r;
+  logic                                                     opens_restart;
   logic                                                     request_r;
   logic                                                     gc_request_r;
   logic                                                     trigger;
@@ -280,6 +287,11 @@ module dcf_checkpoint
   logic             [      MAX_DIES-1:0]                    failed_dies;
   logic                                                     root_status_valid;
   logic                                                     root_status_ok;
+  logic                                                     place_root;
+  logic             [               1:0]                    place;
+  logic                                                     fail_root;
+  logic             [               1:0]                    fail_place;
+  logic             [          WL_W-1:0]                    fail_wl;
   logic                                                     dram_valid;
   logic             [               2:0]                    dram_op;
   logic             [          SB_W-1:0]                    dram_sb;
@@ -294,25 +306,33 @@ module dcf_checkpoint
   // triggers
   assign trigger = request_r || gc_request_r || !i_span_ok ||
       (i_checkpoint_opens != '0 && opens_r >= i_checkpoint_opens);
-  assign start = state_r == ST_IDLE && i_enable && trigger && !i_format_valid && !i_mount_root_valid;
+  assign start = state_r == ST_IDLE && i_enable && trigger && !i_format_valid &&
+      !i_mount_root_valid && !i_mount_checkpoint_valid;
+
+  // The count starts again with every checkpoint, the fresh one of format included, because the
+  // streams open their first superblocks before format asks for it.
+  assign opens_restart = start || (state_r == ST_CAPTURE && (mode_r == MODE_FORMAT || for_mount_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       opens_r <= '0;
+    end else if (opens_restart) begin
+      opens_r <= 16'(i_stream_open);
+    end else if (i_stream_open && opens_r != '1) begin
+      opens_r <= opens_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       request_r <= 1'b0;
       gc_request_r <= 1'b0;
+    end else if (start) begin
+      request_r <= i_request;
+      gc_request_r <= i_gc_request;
     end else begin
-      if (start) begin
-        opens_r <= 16'(i_stream_open);
-        request_r <= i_request;
-        gc_request_r <= i_gc_request;
-      end else begin
-        if (i_stream_open && opens_r != '1) begin
-          opens_r <= opens_r + 1'b1;
-        end
-        request_r <= request_r || i_request;
-        gc_request_r <= gc_request_r || i_gc_request;
-      end
+      request_r <= request_r || i_request;
+      gc_request_r <= gc_request_r || i_gc_request;
     end
   end
 
@@ -407,6 +427,7 @@ module dcf_checkpoint
       state_r <= ST_IDLE;
       mode_r <= MODE_CHECKPOINT;
       fresh_r <= 1'b0;
+      for_mount_r <= 1'b0;
       failed_r <= 1'b0;
       issued_r <= 1'b0;
       format_second_r <= 1'b0;
@@ -430,6 +451,7 @@ module dcf_checkpoint
           failed_r <= 1'b0;
           taken_r <= '0;
           writeback_failed_r <= 1'b0;
+          for_mount_r <= 1'b0;
           if (i_format_valid) begin
             mode_r <= MODE_FORMAT;
             fresh_r <= 1'b1;
@@ -440,6 +462,11 @@ module dcf_checkpoint
             mode_r  <= MODE_MOUNT;
             fresh_r <= 1'b0;
             state_r <= ST_ROOT_SEQ;
+          end else if (i_mount_checkpoint_valid) begin
+            mode_r <= MODE_CHECKPOINT;
+            fresh_r <= 1'b0;
+            for_mount_r <= 1'b1;
+            state_r <= ST_CAPTURE;
           end else if (start) begin
             mode_r  <= MODE_CHECKPOINT;
             fresh_r <= 1'b0;
@@ -490,7 +517,7 @@ module dcf_checkpoint
         // S0 and the stream positions
         ST_CAPTURE: begin
           s0_r <= fresh_r ? FRESH_S0 : i_seq_next;
-          positions_r <= position_now;
+          positions_r <= for_mount_r ? i_mount_positions : position_now;
           state_r <= ST_CLEAN;
         end
 
@@ -741,6 +768,11 @@ module dcf_checkpoint
   assign root_valid = state_r == ST_ROOT_PROGRAM && !cursor_r.full;
   assign clear_failures = state_r == ST_IDLE || (state_r == ST_RSB_MASK && !issued_r);
 
+  // image superblock in taken order, or the root superblock
+  assign place_root = state_r inside {ST_RSB_ERASE, ST_ROOT_PROGRAM};
+  assign place = (state_r == ST_RSB_ERASE) ? 2'(target_sb_r) :
+      (state_r == ST_ROOT_PROGRAM) ? 2'(cursor_r.root_sb) : taken_r[1:0] - 1'b1;
+
   always_comb begin
     erase_block  = sbs_r[taken_r[1:0]-1'b1];
     erase_planes = sb_members_r[taken_r[1:0]-1'b1];
@@ -906,13 +938,26 @@ module dcf_checkpoint
   assign o_s0 = (mode_r == MODE_MOUNT) ? committed_r.s0 : s0_r;
   assign o_format_ready = state_r == ST_IDLE && i_rst_n;
   assign o_mount_root_ready = state_r == ST_IDLE && !i_format_valid && i_rst_n;
-  assign o_root_done = state_r == ST_FINISH && mode_r != MODE_CHECKPOINT && !failed_r && i_rst_n;
-  assign o_root_fail = state_r == ST_FINISH && mode_r != MODE_CHECKPOINT && failed_r && i_rst_n;
-  assign o_done = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && !failed_r && i_rst_n;
-  assign o_fail = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && failed_r && i_rst_n;
+  assign o_root_done = state_r == ST_FINISH && (mode_r != MODE_CHECKPOINT || for_mount_r) &&
+      !failed_r && i_rst_n;
+  assign o_root_fail = state_r == ST_FINISH && (mode_r != MODE_CHECKPOINT || for_mount_r) &&
+      failed_r && i_rst_n;
+  assign o_done = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && !for_mount_r && !failed_r &&
+      i_rst_n;
+  assign o_fail = state_r == ST_FINISH && mode_r == MODE_CHECKPOINT && !for_mount_r && failed_r &&
+      i_rst_n;
   assign o_cursor = cursor_r;
   assign o_committed = committed_r;
   assign o_checkpointing = state_r != ST_IDLE;
+
+  // failed image and root commands go to the health manager for retirement
+  always_comb begin
+    o_media_fail = '0;
+    o_media_fail.dwl.die = i_status.die;
+    o_media_fail.dwl.sb = fail_root ? SB_W'(fail_place[0]) : sbs_r[fail_place];
+    o_media_fail.dwl.wl = fail_wl;
+    o_media_fail.planes = i_status.failed_planes;
+  end
 
   dcf_checkpoint_die #(
       .NUM_DIES(NUM_DIES),
@@ -940,6 +985,8 @@ module dcf_checkpoint
       .i_root_block       (SB_W'(cursor_r.root_sb)),
       .i_root_wl          (cursor_r.wl),
       .i_root_die         (cursor_r.die),
+      .i_place_root       (place_root),
+      .i_place            (place),
       .o_busy             (die_busy),
       .o_outstanding      (outstanding),
       .i_clear_failures   (clear_failures),
@@ -947,6 +994,11 @@ module dcf_checkpoint
       .o_failed_dies      (failed_dies),
       .o_root_status_valid(root_status_valid),
       .o_root_status_ok   (root_status_ok),
+      .o_fail_valid       (o_media_fail_valid),
+      .o_fail_erase       (o_media_fail_erase),
+      .o_fail_root        (fail_root),
+      .o_fail_place       (fail_place),
+      .o_fail_wl          (fail_wl),
       .i_dies_ready       (i_dies_ready),
       .i_dies_open        (i_dies_open),
       .o_die_valid        (o_die_valid),

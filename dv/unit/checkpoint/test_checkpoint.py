@@ -129,7 +129,7 @@ class Bench:
             "request", "gc_request", "stream_open", "dwl_open_valid", "dwl_open", "dwl_done_valid", "dwl_done",
             "clean_done", "writeback_fail", "pool_grant_valid", "pool_grant_sb", "sb_event_valid", "sb_event_op",
             "sb_event_previous", "sb_event", "barrier_done", "cursor_load", "cursor_in", "committed_load",
-            "committed_in", "mount_root_valid", "format_valid", "status_valid", "status", "read_error",
+            "committed_in", "mount_root_valid", "mount_checkpoint_valid", "mount_positions", "format_valid", "status_valid", "status", "read_error",
             "write_error", "seq_next", "enable", "pool_req_ready", "stream_sb", "table_read_ready",
             "table_report_valid", "table_report",
         )
@@ -176,6 +176,7 @@ class Bench:
         self.barriers = []
         self.events = []
         self.s0_loads = []
+        self.media_failures = []
         self.open_command = {}
         self.statuses = []
         self.status_current = None
@@ -236,6 +237,8 @@ class Bench:
     def finish_command(self, command):
         die, block = command["die"], command["block"]
         result = OK
+        # a failure names the lowest plane of the command
+        lowest = command["planes"] & -command["planes"]
         if command["kind"] == DIE_ERASE:
             self.erases.append((die, block, command["planes"]))
             for key in [key for key in self.nand if key[0] == die and key[2] == block and
@@ -263,6 +266,8 @@ class Bench:
             if (die, block, wl) in self.fail_programs:
                 result = PROGRAM_FAIL
         status = (UNIT_CKPT << 117) | (command["index"] << 104) | (die << 98) | (result << 95) | (1 << 92)
+        if result != OK:
+            status |= lowest << 88
         self.statuses.append((self.cycle + self.rng.randint(2, 12), status))
 
     async def monitor(self):
@@ -349,6 +354,10 @@ class Bench:
                 self.pending_barrier = self.cycle + 15
             if dut.s0_load.value:
                 self.s0_loads.append(int(dut.s0.value))
+            if dut.media_fail_valid.value:
+                value = int(dut.media_fail.value)
+                self.media_failures.append((int(dut.media_fail_erase.value), field(value, 29, 24), field(value, 23, 14),
+                                            field(value, 13, 4), field(value, 3, 0)))
             for name in ("done", "fail", "root_done", "root_fail"):
                 if getattr(dut, name).value:
                     self.event(name)
@@ -748,6 +757,8 @@ async def root_retry_and_superblock_switch(dut):
     await bench.pulse("request")
     assert await bench.wait_event(("done", "fail")) == "done"
     await bench.idle()
+    assert bench.media_failures == [(0, last - 1, 0, g["NUM_WLS"] - 1, 1)], f"root failure reports {bench.media_failures}"
+
     first = taken_superblocks(bench)
     entries = bench.root_slot(0, g["NUM_WLS"] - 1, last)
     bench.check_root(entries, 11, 500, first, False, [(2, 0, 0), (3, 0, 0), (4, 0, 0)], 1 << (last - 1))
@@ -803,6 +814,39 @@ async def mount_root_fills_sequence_and_exclusion(dut):
         assert (cursor["wl"], cursor["die"]) == following
 
 
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def checkpoint_for_mount(dut):
+    """A checkpoint in place of a mount root runs while the unit is disabled, takes the stream
+    positions that mount gives, gates the mounted checkpoint and ends with a root done pulse."""
+    bench = await formatted(dut)
+    g = bench.g
+    bench.reset_log()
+    bench.fill_image_sources(fresh=False)
+    dut.enable.value = 0
+    dut.seq_next.value = 300
+    positions = [(6, 0, 0), (7, g["NUM_WLS"] - 1, 0), (8, 1, 0)]
+    value = 0
+    for stream, (sb, wl, die) in enumerate(positions):
+        entry = (sb << 273) | (wl << 263) | (die << 257) | (1 << 256) | members_of(g, bench.bad.get(sb, set()))
+        value |= entry << (283 * stream)
+    dut.mount_positions.value = value
+    bench.pool = [10, 11, 12, 13]
+    target = root_target(g, bench.bad, unpack_cursor(int(dut.cursor_out.value)))
+    await bench.handshake("mount_checkpoint_valid", "mount_root_ready")
+    assert await bench.wait_event(("root_done", "root_fail")) == "root_done"
+    await bench.idle()
+
+    assert "done" not in bench.names() and "fail" not in bench.names(), bench.names()
+    taken = taken_superblocks(bench)
+    bench.check_image(taken, fresh=False)
+    entries = bench.root_slot(*target)
+    bench.check_root(entries, 2, 300, taken, False, positions, unpack_cursor(int(dut.cursor_out.value))["excluded"])
+    assert bench.s0_loads == [300]
+    assert bench.updates == [(SB_UPDATE_STATE, 5, SB_GATED)], f"state updates {bench.updates}"
+    committed = unpack_committed(int(dut.committed_out.value))
+    assert committed["s0"] == 300 and committed["sbs"] == taken
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def image_needing_a_fifth_superblock_is_abandoned(dut):
     bench = await formatted(dut)
@@ -843,6 +887,8 @@ async def image_program_failure_is_abandoned(dut):
     await bench.pulse("request")
     assert await bench.wait_event(("done", "fail")) == "fail"
     await bench.idle()
+    planes = next(p[3] for p in bench.programs if p[:3] == (0, 7, 0))
+    assert bench.media_failures == [(0, 0, 7, 0, planes & -planes)], f"image failure reports {bench.media_failures}"
     assert bench.updates[0] == (SB_UPDATE_STATE, 7, SB_GATED)
     assert all(update[2] == SB_GATED for update in bench.updates)
     assert not [p for p in bench.programs if p[1] < 2]
@@ -921,4 +967,4 @@ def test_checkpoint(name):
     parameters = GEOMETRIES[name]
     shell = Path(__file__).with_name("tb_checkpoint.sv")
     run_unit("tb_checkpoint", "test_checkpoint", f"unit_checkpoint/{name}", ["port.f", "checkpoint.f"], [shell],
-             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=10)
+             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=11)
