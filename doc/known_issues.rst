@@ -296,11 +296,12 @@ Weaknesses found and not yet fixed
      - Only a victim with no stale slot turns pacing off. One whose count leaves a few slots
        short of its data slots earns nothing either (v + v/8 covers them), so host writes wait
        until a later victim earns a grant or the pool reaches GC_STOP.
-   * - The GC engine walks victims that have no stale slot.
+   * - The GC engine walks victims that have no stale slot while the pool is at or below
+       GC_START.
      - Such a walk frees no room, and the GC stream pad and summaries of its copies cost a few
        slots each time, so GC started well above the number of superblocks holding stale data
-       keeps relocating until the host writes make some. The pacing test sets GC_START back
-       before its end checks for this reason.
+       keeps relocating until the host writes make some. Above GC_START, GC stops after one such
+       walk. The pacing test sets GC_START back before its end checks for this reason.
    * - The health manager deduplicates refresh requests over the last eight superblocks only,
        and takes a lost slot's member planes from the current bad-block table.
      - A repeat past eight is merged by the GC engine's queue. A die word line written before a

@@ -1882,7 +1882,10 @@ Start and stop
 --------------
 
 Let F be the number of ``FREE`` superblocks. GC becomes active when F <= GC_START and stays active
-until F >= GC_STOP with no victim in progress. While active it selects a victim whenever none is
+until F >= GC_STOP with no victim in progress. It also stops with no victim in progress while
+F > GC_START when the last victim walked had no stale slot (see `Pacing`_), because walks of such
+victims free no room and would otherwise go on for as long as F stays below GC_STOP. It then
+becomes active again only by the start rule. While active it selects a victim whenever none is
 in progress. A pending refresh is walked before any GC victim and also while GC is not active.
 Nothing is selected while the block is unmounted.
 

@@ -203,7 +203,10 @@ module dcf_gc_engine
       active_nxt = 1'b0;
     end else if (!active_r) begin
       active_nxt = i_pool_count <= i_gc_start;
-    end else if (i_pool_count >= i_gc_stop && state_r == VICTIM_IDLE) begin
+    end else if (state_r == VICTIM_IDLE && (i_pool_count >= i_gc_stop ||
+                                             (full_victim_r && i_pool_count > i_gc_start))) begin
+      // A walk of a victim with no stale slot frees no room, so GC above GC_START stops after
+      // one instead of walking full victims for as long as the pool stays below GC_STOP.
       active_nxt = 1'b0;
     end
   end

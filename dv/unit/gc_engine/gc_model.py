@@ -102,12 +102,13 @@ class Pacing:
     active: bool = False
     counter: int = 0
 
-    def step(self, enable, free, gc_start, gc_stop, walking):
+    def step(self, enable, free, gc_start, gc_stop, walking, full_walked=False):
+        """full_walked: the last victim, walked and done, had no stale slot."""
         if not enable:
             self.active = False
         elif not self.active:
             self.active = free <= gc_start
-        elif free >= gc_stop and not walking:
+        elif not walking and (free >= gc_stop or (full_walked and free > gc_start)):
             self.active = False
         if not self.active:
             self.counter = 0
