@@ -43,16 +43,38 @@ Deviations
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
    * - CI takes well over the thirty minutes aimed at.
-     - On an 8-core machine ``make test`` took 60 minutes and ``.ci/run`` took 84 minutes in all,
-       its mutant step included. Simulation dominates, and the top level most of all. A
-       reduced-geometry case of ``test_top_basic`` runs about 50,000 cycles in 61 s of processor
-       time, about half of it in the testbench's Python (the per-cycle signal exchange leads) and
-       half in the model, and there are 80 top-level cases. The write-amplification run alone takes
-       16 to 28 minutes and the full-size read-rate runs 5 to 15 minutes each, so the
-       write-amplification run with its build sets a floor of about 20 to 30 minutes. No two of the
+     - On an 8-core machine the last CI run spent 73 minutes (4,363 s) in ``make test``, about 580
+       worker-minutes over 8 workers, and an earlier ``.ci/run`` took 84 minutes in all, its mutant
+       step included. Simulation dominates, and the top level most of all, with 97 top-level cases
+       among 179 tests. The write-amplification run alone takes 16 to 28 minutes and the full-size
+       read-rate runs 5 to 15 minutes each, so the write-amplification run with its build sets a
+       floor of about 20 to 30 minutes. No two of the
        four top-level geometries can share a build: the map-error cases need 65,536 LBAs so that a
        cache set holds more lines than ways, more than the reduced geometry's 18,432 slots, and the
        write-amplification and full sizes are the test plan's.
+
+       The Verilator model, not the testbench's Python, takes most of a top-level case's processor
+       time. In ``test_top_basic`` ``write_read_trim_flush`` (64,282 cycles), two 30 to 40 s
+       windows of a sampling profile (perf on the software clock) put 70 to 75% of the samples in
+       the model, about 10% in the C library's memory copies and 13 to 18% in Python. About a third
+       of all samples fall in the model's input-combinational functions, which Verilator runs at
+       every evaluation, and the case makes 282,248 evaluations, 4.4 per cycle. Under cProfile,
+       port reads through Logic and LogicArray objects took about a fifth of the testbench's
+       Python. The testbench now reads ports as bit strings, keeps the clock trigger and the
+       watchdog limit, and writes the ports of a cycle in one loop, and the case still ends at the
+       same simulation time. In runs started together with the old testbench the processor time did
+       not change beyond the noise. The basic case took 101.5 s against 101.4 s (398 s and 396 s of
+       wall time at a load average of 19 to 26), and ``test_top_cut`` ``cut_after_open``, which
+       runs 310,992 cycles to the same end, took 442 s against 440 s (2,074 s and 2,060 s of wall
+       time at a load average of about 26). Two other clocks were tried and dropped, both ending at
+       the same simulation time. Letting the simulator interface apply each toggle at once left the
+       count of evaluations unchanged, and a Python clock applying each toggle at once raised it to
+       539,380. Compiling the model's fast code at -O2 rather than -O1 took 459 s of compiler time,
+       and the basic case then took 105.5 s against 100.8 s, so -O1 stays. Verilator's threads were
+       not tried, because CI already runs one simulation per core. The processor time of one case
+       varied by a factor of two between runs (50 s to 105 s for the basic case at load averages of
+       18 to 31, with synthesis and other simulations running), so only runs started together are
+       compared.
 
        A top-level build (reduced geometry, 28 MB of C++ in 45 files) takes 28 s in Verilator and
        286 s of compiler time at -O1, and 263 s with the start-up code at -O0 as now. At -O0
