@@ -2,9 +2,17 @@ from xdist.scheduler import LoadScheduling
 
 # Wall time in minutes, build included, of the longest tests on a loaded 8-core machine, the top
 # level's as the known issues give them and the units' from runs under pytest -n 2. The soak,
-# pacing, cut and reset cases are estimates from single runs on a loaded machine. Other top-level
-# cases take about three minutes and other tests about one.
+# pacing, cut and reset cases are estimates from single runs on a loaded machine, and the nine
+# rounds of ninth_resume_position from its first three. Other top-level cases take about three
+# minutes and other tests about one.
 COSTS = {
+    "dv/top/test_top_cut.py::test_top_cut[ninth_resume_position-1]": 60,
+    "dv/top/test_top_soak.py::test_top_soak[soak_cuts-1]": 30,
+    "dv/top/test_top_soak.py::test_top_soak[soak_cuts-2]": 30,
+    "dv/top/test_top_soak.py::test_top_soak[soak_cuts-3]": 30,
+    "dv/top/test_top_cut.py::test_top_cut[random_cuts-1]": 20,
+    "dv/top/test_top_cut.py::test_top_cut[random_cuts-2]": 20,
+    "dv/top/test_top_cut.py::test_top_cut[random_cuts-3]": 20,
     "dv/top/test_top_gc_wa.py::test_top_gc_wa": 28,
     "dv/top/test_top_full.py::test_top_full": 10,
     "dv/top/test_top_gc_rate.py::test_top_gc_rate": 10,
