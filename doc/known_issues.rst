@@ -87,8 +87,8 @@ Deviations
        tests took 800 s per geometry (write allocator), 580 s (front end), 467 s (mount), 346 s
        (victim selection at full size) and 327 s (map cache), and the 18 tests of the common RTL
        took 22 to 28 s each instead of 100 to 160 s. The lint, elaboration and formal steps take 85
-       s, 190 s and 85 s of processor time. Each of the 54 mutants runs a unit test file, 7 of them
-       the write allocator's. Tests and mutants now start longest first. These figures were taken
+       s, 190 s and 85 s of processor time. Each of the 53 mutants runs a unit test file, 7 of them
+       the write allocator's, and its simulation ends at the first failing test. Tests and mutants now start longest first. These figures were taken
        on the shared build machine at a load average of about 35, where a wall time is two to four
        times that of a quiet machine, and the whole CI run was not repeated.
 

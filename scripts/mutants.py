@@ -169,7 +169,9 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     # every copy shares the Verilator run-time objects of this tree, which no mutant changes
-    env = dict(os.environ, DCF_MUTANT=row["id"], DCF_RUNTIME_CACHE=str(ROOT / "build" / "verilator_runtime"))
+    # and the simulation ends at its first failing test, which is all a kill needs
+    env = dict(os.environ, DCF_MUTANT=row["id"], DCF_RUNTIME_CACHE=str(ROOT / "build" / "verilator_runtime"),
+               COCOTB_MAX_FAILURES="1")
 
     # the run gets its own process group, so a time-out also stops the simulator that pytest started
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-s", "-p", "no:cacheprovider", row["test"]]
