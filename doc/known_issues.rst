@@ -163,7 +163,8 @@ Not yet built
    * - Journal: barrier drain flip, DRAM error retry
      - barriers compare against the target sequence only
    * - Mutants of the checkpoint unit
-     - none drawn yet. The mount sequencer's share (M72 to M75 and M77 to M79) is in the table, and M76 left it when the tail check replaced its line
+     - none drawn yet. The mount sequencer's share (M72 to M75 and M77 to M79) is in the table.
+       M76 left it when the tail check replaced its line
    * - Layout
      - only synthesis and pre-placement timing are run (Synthesis and timing)
 
