@@ -61,8 +61,8 @@ First review
        waits, flush done only after the copy programmed), ``read_of_failed_slot_during_redrive``,
        ``gc_destination_last_word_line_fails``; ``dv/top/test_top_program_fail.py``
        ``overwrite_while_program_fails``; ``dv/top/test_top_cut.py`` ``program_fail_flush_cut``
-       (cut once the flush behind the failed program completes), an expected failure until mount is
-       wired into the block
+       (cut once the flush behind the failed program completes); failing cases are listed in the
+       known issues
    * - DR-4
      - The host moves X from P to Q, clearing P, while GC's compare-and-swap for P is in flight.
        It fails and GC clears P again, so the count drops by two. Repeated, a superblock reaches
@@ -87,7 +87,7 @@ First review
        before the last word line, and ``dv/unit/valid/test_valid_tracker.py``
        ``pool_grants_and_reserve`` checks the reserve-plus-one rule; top level:
        ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``; the cut: ``dv/top/test_top_cut.py``
-       ``cut_after_open``, an expected failure until mount is built
+       ``cut_after_open``
    * - DR-6
      - After a mount the streams open fresh superblocks whose open records have nowhere to go. A
        write flushed there is lost at a second cut before the next checkpoint.
@@ -96,7 +96,7 @@ First review
        position, the superblock where each stream continues, fresh or not, so the next mount
        scans it. (Resume)
      - ``dv/top/test_top_cut.py`` ``double_cut``, and ``mount_pad_no_room`` (a second cut after
-       the stream resumed in a fresh superblock), expected failures until mount is built
+       the stream resumed in a fresh superblock)
    * - DR-7
      - A deallocate of an unmapped range takes a sequence number per LBA without records, so
        neither the record-count trigger nor the throttle fires, and a later flushed record falls
@@ -105,7 +105,7 @@ First review
      - Only changes take sequence numbers, so they are dense, and the trigger and throttle use
        the span from the last committed S0. (Sequence numbers, Throttle)
      - ``dv/top/test_top_cut.py`` ``unmapped_trim_span`` (NEXT_SEQ unchanged by the trim, then
-       cut and mount), an expected failure until mount is built; ``test_throttle`` not yet written
+       cut and mount); ``test_throttle`` not yet written
    * - DR-8
      - Reset cuts a program between its header and its slot beats. A mount read is taken as the
        next slot beat, and queued programs later fetch buffers that were forfeited and reused.
@@ -138,8 +138,7 @@ First review
      - Checkpoint images go to superblocks from the free pool. Superblocks 0 and 1 hold an
        append-only log of roots, one die word line each, searched at mount. (Checkpoint, Roots)
      - ``dv/top/test_top_checkpoint.py`` ``root_wrap`` (49 roots at ``small``, both switches);
-       ``dv/top/test_top_cut.py`` ``cut_during_checkpoint_root`` and ``cut_during_root_switch``.
-       The first fails until the checkpoint unit is wired in, the cuts until mount is built
+       ``dv/top/test_top_cut.py`` ``cut_during_checkpoint_root`` and ``cut_during_root_switch``
    * - DR-12
      - Pacing counted only data slots while summary and padding slots also use space, so the
        pool lost about one superblock every 47 victims and the GC stream's opens then ate the
@@ -166,8 +165,8 @@ First review
      - count invariant broken after most cuts
      - Replay clears both the record's old PPA and the PPA the map holds. (Replay)
      - ``dv/top/test_top_cut.py`` ``random_cuts`` (three seeds, three cuts each) and
-       ``lost_record_orphan``, with the counts checked after every mount; expected failures until
-       mount is built
+       ``lost_record_orphan``, with the counts checked after every mount; failing seeds are listed in
+       the known issues
    * - DR-15
      - A second write-back error during the checkpoint drain leaves DRAM stale and the checkpoint
        commits anyway. Separately, an uncorrectable summary ends a die's scan and loses the
@@ -203,8 +202,8 @@ Second review
        die's tail word line in full and drops it if any page fails, and a MOUNT_PAD with
        PREV_DROPPED keeps a dropped word line dropped. (Program failure, Tail check)
      - ``dv/top/test_top_cut.py`` ``program_fail_flush_cut`` and ``trim_in_failed_word_line`` (a
-       trim record in a failed die word line must be journaled again), expected failures until
-       mount is built; not yet written: ``test_cut_torn_tail``
+       trim record in a failed die word line must be journaled again), both listed in the known
+       issues; not yet written: ``test_cut_torn_tail``
    * - R2-2
      - A program failure on the die word line holding a successor's open records caused them to
        be journaled again in the successor itself, where mount never looks for them.
@@ -216,8 +215,7 @@ Second review
      - unit level: ``dv/unit/alloc/test_alloc.py`` checks that nothing is programmed into the
        successor before its OPEN records are durable; top level: ``dv/top/test_top_cut.py``
        ``open_records_unreadable`` (the summary holding the OPEN records reads uncorrectable at
-       mount, so a second copy is needed), an expected failure until mount is built; the failure
-       case ``test_program_fail_open_records`` is not yet written
+       mount, so a second copy is needed); the failure case ``test_program_fail_open_records`` is not yet written
    * - R2-3
      - The root search probed one die word line at a time, stopped at a die that the root log
        skips, and mounted an obsolete checkpoint.
@@ -234,7 +232,7 @@ Second review
        superblock only when fewer than two word lines remain after it. (Resume)
      - ``dv/top/test_top_cut.py`` ``mount_pad_no_room`` (a fresh superblock when the pad does not
        fit) and ``ninth_resume_position`` (nine short cut and mount cycles, the ninth taking a
-       checkpoint), expected failures until mount is built
+       checkpoint), the second listed in the known issues
    * - R2-5
      - A program failure on the last word line of the GC destination needed re-drive slots from
        the GC stream, whose slot table entries for that die were still held by the failed slots,

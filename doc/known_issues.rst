@@ -384,6 +384,10 @@ Weaknesses found and not yet fixed
      - Such a failure stopped the stream at its successor when the soak was written. The OPEN
        records are now journaled again after a failure, and the soak has not been extended to
        them. It counts the programs it passed over.
+   * - The next word line field of ``STREAM_HOT`` may not follow the stream.
+     - In one run of ``buffered_set_drain`` it read 0 on every poll while the hot stream's first
+       superblock filled through all six word lines. No test checks the field, and the cause has
+       not been looked for.
 
 Targets not yet measured or not met
 ===================================
