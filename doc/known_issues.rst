@@ -180,25 +180,26 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - test
      - reason
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - runs to its end with the free pool never below the reserve, and fails its 5% check. With
-       the checkpoint unit wired in and the successor taken at the specification's point, the
-       block's write amplification is 17.02 against 11.05 for the model without a checkpoint
-       unit and 15.42 with one (see the targets below). The case compares with the model
-       with a checkpoint unit
-   * - ``dv/top/test_top_cut.py`` ``random_cuts`` (seeds 2 and 3), ``cut_during_checkpoint_barrier``,
-       ``cut_after_summary_before_checkpoint``, ``program_fail_flush_cut`` and
-       ``trim_in_failed_word_line``
-     - not yet run to their end since the tail check reads what the design specification (Tail
-       check) asks. Before that each failed its mount-read check, because the tail check stopped
-       reading a word line at its first page that was not OK. The first two mounts of
-       ``random_cuts`` seed 2 passed the check, and the run was stopped before its third mount
-   * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
-     - not yet run to its end. The case follows the resume rule of the design specification
-       (Resume), and mount takes a checkpoint in place of a ninth resume position, which the unit
-       tests of mount and of the checkpoint unit cover. On a loaded machine one round with its
-       mount took about 20 minutes. In the only run mounts 1 to 3 passed their checks, and round 4
-       stopped at the case's own write bound, which counted the writes of every round and has
-       since been made per round. The checkpoint of mount 9 has not been reached at the top level
+     - passes its 5% check: write amplification 15.96 against 15.42 for the model with the
+       checkpoint unit (11.05 without one), with 286 victims against 279 and 2,688 checkpoint
+       slots on both sides. Its end checks then did not finish. After the last write the block did
+       not settle for over an hour of simulation, so the end checks now run under a bound of
+       500,000 cycles. The cause is not found. GC walking victims with no stale slot at or below
+       ``GC_START`` (see the weaknesses) is suspected
+   * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``
+     - the free pool fell to 1 with ``RESERVE`` 2 for 6,273 cycles, because the checkpoint unit
+       takes its superblocks from any in the pool, the reserve included (see the deviations). The
+       case passed before the count of stream opens restarted at the checkpoint of format, which
+       moved the checkpoints
+   * - ``dv/top/test_top_cut.py`` ``random_cuts``, seed 3
+     - after mount 3, superblock 12 holds an older checkpoint image and stays in state
+       ``CHECKPOINT``, where it must be ``GATED`` or ``FREE``, empty and unprotected. Not yet
+       reduced to a short case
+   * - ``dv/top/test_top_cut.py`` ``ninth_resume_position`` and ``dv/top/test_top_soak.py``
+       ``soak_cuts`` seed 3
+     - mount does not finish. Each case times out after 400,000 cycles waiting for ``MOUNTED``,
+       with ``STATUS`` 0x104 (mounting, every die idle) and no fatal cause. Not yet reduced to a
+       short case
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0
@@ -221,12 +222,10 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        ``uncorrectable_slot_in_tail`` above gives the same result as a short case. A second cause
        of the same symptom, a checkpoint committed after an earlier drain had left a map line in
        a failed write-back slot, is fixed (``test_top_cut.py`` ``checkpoint_after_failed_drain``)
-   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seeds 2 and 3
-     - failed in the last full ``make test`` run. That run counted three unexpected passes among
-       the expected failures, which the three ``soak_failures`` seeds account for, and printed no
-       message of the failing cases. The two seeds are not reduced to a short case and were not
-       run to their end afterwards, because a seed with cuts takes over an hour on the loaded
-       build machine
+   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
+     - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
+       read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
+       short case
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
@@ -400,7 +399,12 @@ Targets not yet measured or not met
    * - target
      - state
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - missed after three attempts. Third attempt, with the checkpoint unit wired in and each
+     - met by the figure, with the case still failing. Fourth attempt, after the count of stream
+       opens restarted at the checkpoint of format: on the same trace the block gives 15.96 and
+       the model with a checkpoint unit 15.42 (3.5% apart), with 286 victims against 279, 2,688
+       checkpoint slots on both sides and 371 padding slots against 114, and the free pool never
+       below the reserve (lowest 2, reserve 2) (``make test``, ``dv/top/test_top_gc_wa.py``). The
+       case's end checks after the measurement did not finish (see the failing tests). Third attempt, with the checkpoint unit wired in and each
        successor taken at word line W-2: on the same trace the block gives 17.02, the model with
        a checkpoint unit 15.42 and the model without one 11.05. The block walked 304 victims
        against the model's 279 (mean valid fraction 0.891 against 0.889), and wrote 3360

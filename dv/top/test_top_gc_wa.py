@@ -2,8 +2,9 @@ import os
 
 import pytest
 import cocotb
+from cocotb.triggers import with_timeout
 
-from tb.env import Environment
+from tb.env import CLOCK_NS, Environment
 from tb.formats import OP_WRITE, UNIT_ALLOC, UNIT_GC
 from tb.model import Policy, WriteAmplificationRun, overwrite_trace, wa_geometry
 from tb.nand import Timing
@@ -35,6 +36,10 @@ WA_TIMING = Timing(read=25, program=100, erase=250, suspend=3_000, transfer=2)
 # time given to one top-level case, measured over its last half, and DCF_WA_OVERWRITES sets any other
 # length.
 OVERWRITES = int(os.environ.get("DCF_WA_OVERWRITES", GEOMETRY.lbas // 12))
+
+# The end checks run under a cycle bound of their own. GC at or below GC_START can go on walking
+# victims with no stale slot after the last write, so the block may never go idle (known issues).
+END_CHECK_CYCLES = 500_000
 
 
 SLOT_COUNTERS = {
@@ -251,7 +256,7 @@ async def wa_random_overwrite(dut):
         f"block WA {block_wa:.2f} is not within {TOLERANCE:.0%} of the model's {expected.window_wa:.2f} "
         f"(model with the checkpoint unit)"
     )
-    await env.finish()
+    await with_timeout(env.finish(), END_CHECK_CYCLES * CLOCK_NS, "ns")
     watch.check()
 
 
