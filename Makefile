@@ -106,7 +106,7 @@ model.%:
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 # The register header is generated from the register table of the interface specification, and a
 # unit test fails when the committed header differs from the generator's output.

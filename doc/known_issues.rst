@@ -44,10 +44,17 @@ Deviations
      - A wait can pass through a read or a trim, so a looser rule let a younger write's handle
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
-   * - CI takes well over the thirty minutes aimed at.
-     - On an 8-core machine the last CI run spent 73 minutes (4,363 s) in ``make test``, about 580
-       worker-minutes over 8 workers, and an earlier ``.ci/run`` took 84 minutes in all, its mutant
-       step included. Simulation dominates, and the top level most of all, with 97 top-level cases
+   * - CI takes well over the thirty minutes aimed at, and close to its limit of 120 minutes.
+     - In the last full run on an otherwise idle 8-core machine ``make test`` took 6,458 s (108
+       minutes) for every case but the write-amplification one, whose end checks ran on and were
+       stopped (they are now bounded, and the case took 39 minutes to its measurement). The
+       cases that pass to their end since the tail check was corrected, the nine mounts of
+       ``ninth_resume_position`` (58 minutes) and the three ``random_cuts`` seeds (21 to 24
+       minutes each) added about 35 minutes. Alone on the machine afterwards, ``make elab formal``
+       took 184 s and ``make mutants`` 368 s. ``.ci/run`` now runs elaboration, the proofs and the
+       mutants beside the tests, four jobs at a time, so that they fill the cores that the tests
+       leave idle. The whole ``.ci/run`` of this revision was not timed. An earlier CI run spent 73
+       minutes (4,363 s) in ``make test``, and an earlier ``.ci/run`` took 84 minutes in all. Simulation dominates, and the top level most of all, with 97 top-level cases
        among 179 tests. The write-amplification run alone takes 16 to 28 minutes and the full-size
        read-rate runs 5 to 15 minutes each, so the write-amplification run with its build sets a
        floor of about 20 to 30 minutes. No two of the

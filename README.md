@@ -103,8 +103,8 @@ the machine's core count.
 
 CI runs `.ci/run`, which installs rumur from Debian and the Python packages the tests use (cocotb
 2.1.0, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist) and runs
-`make lint test elab formal mutants`. Verilator, slang, Yosys and SymbiYosys come from the machine
-image.
+`make lint` and then `make test`, with `make elab formal mutants` beside it at four jobs. Verilator,
+slang, Yosys and SymbiYosys come from the machine image.
 
 ## Measured results
 
