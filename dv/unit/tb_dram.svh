@@ -33,6 +33,24 @@
     input  logic                  axi_rvalid, \
     output logic                  axi_rready
 
+// client arrays between a unit testbench and its DRAM port
+`define TB_DRAM_CLIENTS \
+  logic        [      DRAM_PORTS-1:0] ar_valid; \
+  logic        [      DRAM_PORTS-1:0] ar_ready; \
+  dram_cmd_t   [      DRAM_PORTS-1:0] ar; \
+  logic        [DRAM_WRITE_PORTS-1:0] aw_valid; \
+  logic        [DRAM_WRITE_PORTS-1:0] aw_ready; \
+  dram_cmd_t   [DRAM_WRITE_PORTS-1:0] aw; \
+  logic        [DRAM_WRITE_PORTS-1:0] w_valid; \
+  logic        [DRAM_WRITE_PORTS-1:0] w_ready; \
+  dram_wbeat_t [DRAM_WRITE_PORTS-1:0] w; \
+  logic        [      DRAM_PORTS-1:0] r_valid; \
+  logic        [      DRAM_PORTS-1:0] r_ready; \
+  dram_rbeat_t                        r; \
+  logic        [DRAM_WRITE_PORTS-1:0] b_valid; \
+  logic        [DRAM_WRITE_PORTS-1:0] b_ready; \
+  dram_bresp_t                        b;
+
 // DRAM port between the client arrays and the AXI ports, with the response codes it sees given
 // apart so that a testbench can inject errors, and its error reports left open
 `define TB_DRAM_PORT(RESET, BRESP, RRESP) \

@@ -45,21 +45,7 @@ module tb_format
   logic                                hold_r = 1'b1;
   logic                                unit_rst_n;
 
-  logic         [      DRAM_PORTS-1:0] ar_valid;
-  logic         [      DRAM_PORTS-1:0] ar_ready;
-  dram_cmd_t    [      DRAM_PORTS-1:0] ar;
-  logic         [DRAM_WRITE_PORTS-1:0] aw_valid;
-  logic         [DRAM_WRITE_PORTS-1:0] aw_ready;
-  dram_cmd_t    [DRAM_WRITE_PORTS-1:0] aw;
-  logic         [DRAM_WRITE_PORTS-1:0] w_valid;
-  logic         [DRAM_WRITE_PORTS-1:0] w_ready;
-  dram_wbeat_t  [DRAM_WRITE_PORTS-1:0] w;
-  logic         [      DRAM_PORTS-1:0] r_valid;
-  logic         [      DRAM_PORTS-1:0] r_ready;
-  dram_rbeat_t                         r;
-  logic         [DRAM_WRITE_PORTS-1:0] b_valid;
-  logic         [DRAM_WRITE_PORTS-1:0] b_ready;
-  dram_bresp_t                         b;
+  `TB_DRAM_CLIENTS
   fatal_cause_e                        cause;
   dram_error_t                         dram_error;
   logic                                format_aw_valid;

@@ -65,21 +65,7 @@ module tb_mount
   logic                                hold_r = 1'b1;
   logic                                unit_rst_n;
 
-  logic         [      DRAM_PORTS-1:0] ar_valid;
-  logic         [      DRAM_PORTS-1:0] ar_ready;
-  dram_cmd_t    [      DRAM_PORTS-1:0] ar;
-  logic         [DRAM_WRITE_PORTS-1:0] aw_valid;
-  logic         [DRAM_WRITE_PORTS-1:0] aw_ready;
-  dram_cmd_t    [DRAM_WRITE_PORTS-1:0] aw;
-  logic         [DRAM_WRITE_PORTS-1:0] w_valid;
-  logic         [DRAM_WRITE_PORTS-1:0] w_ready;
-  dram_wbeat_t  [DRAM_WRITE_PORTS-1:0] w;
-  logic         [      DRAM_PORTS-1:0] r_valid;
-  logic         [      DRAM_PORTS-1:0] r_ready;
-  dram_rbeat_t                         r;
-  logic         [DRAM_WRITE_PORTS-1:0] b_valid;
-  logic         [DRAM_WRITE_PORTS-1:0] b_ready;
-  dram_bresp_t                         b;
+  `TB_DRAM_CLIENTS
   logic                                mount_ar_valid;
   logic                                port_stalled_r;
   logic                                ar_block;
