@@ -328,11 +328,8 @@ class Environment:
             *self.channels.drive_die_inputs(),
             *self.channels.status_word(self.driven["i_rst_n"] == 0),
         )
-        driven = self.driven
         for name, value in zip(EXCHANGE_INPUTS, values):
-            if driven.get(name) != value:
-                self.handle(name).value = value
-                driven[name] = value
+            self.drive(name, value)
 
     def _first_cycle_ports(self):
         names = ["i_cmd_valid", "i_handle_valid", "i_status_valid", "apb_psel", "apb_penable", "apb_pwrite"]
