@@ -15,6 +15,7 @@ TOP_FILE_LIST = REPO / "rtl" / "top.f"
 SHELL = REPO / "dv" / "top" / "dcf_tb_top.sv"
 WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
 UNIT_SHELLS = REPO / "dv" / "unit"
+SHELL_PUBLIC = REPO / "dv" / "top" / "dcf_tb_top.vlt"
 
 # compile jobs per build, so that two geometries building side by side under pytest -n 2 take four
 # cores; make test raises it for the top level, whose first tests wait for the builds
@@ -36,6 +37,10 @@ RUNTIME_CACHE = Path(os.environ.get("DCF_RUNTIME_CACHE", REPO / "build" / "veril
 
 
 class Simulator(Verilator):
+    # cocotb builds with every signal public, which unit tests need for peeking inside. A top-level
+    # build makes only the shell's ports public.
+    public_all = True
+
     def _runtime_dir(self):
         version = subprocess.run([self.executable, "--version"], capture_output=True, text=True).stdout
         settings = repr((version, OPTIMIZATION, self.waves, [arg.value for arg in self._build_args]))
@@ -43,6 +48,8 @@ class Simulator(Verilator):
 
     def _build_command(self):
         verilate, make = super()._build_command()
+        if not self.public_all:
+            verilate = [arg for arg in verilate if arg != "--public-flat-rw"] + [str(SHELL_PUBLIC)]
         cached = self._runtime_dir()
         kept = []
         if all((cached / name).exists() for name in RUNTIME_OBJECTS):
@@ -119,6 +126,7 @@ def build_top(geometry):
     build_dir.mkdir(parents=True, exist_ok=True)
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = TOP_BUILD_JOBS
     runner = Simulator()
+    runner.public_all = False
 
     # pytest workers share one build per geometry, so the build is serialized and later ones find it
     # current; builds of different geometries lock different files and run side by side

@@ -86,18 +86,23 @@ module dcf_ram_1r1w #(
     end
 
 `ifndef SYNTHESIS
+    // no earlier edge to compare with at the first one
+    logic                  check_armed_r = 1'b0;
     logic [ADDR_WIDTH-1:0] check_addr_r;
     logic [     WIDTH-1:0] check_word_r;
 
-    // word at the write address before the edge
+    // The word at the write address before an edge in reset, compared at the next edge. An
+    // immediate assertion at the edge reads one word; a concurrent one would sample the whole
+    // array on every evaluation of a simulation.
     always_ff @(posedge i_clk) begin
-      check_addr_r <= i_waddr;
-      check_word_r <= mem[i_waddr];
+      check_armed_r <= !i_rst_n && int'(i_waddr) < DEPTH;
+      check_addr_r  <= i_waddr;
+      check_word_r  <= mem[i_waddr];
+      if (check_armed_r) begin
+        assert (mem[check_addr_r] == check_word_r)
+        else $error("RAM word changed in reset");
+      end
     end
-
-    assert property (@(posedge i_clk) !i_rst_n && int'(i_waddr) < DEPTH |=>
-                     mem[check_addr_r] == check_word_r)
-    else $error("RAM word changed in reset");
 `endif
 
   end else begin : g_macro
