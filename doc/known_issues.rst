@@ -25,6 +25,12 @@ Deviations
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
        cover is checked again.
+   * - A tail word line that completed before the cut loses its records when every slot of one
+       of its pages has become uncorrectable.
+     - A cut leaves each page of a torn program wholly uncorrectable or erased, so mount keeps a
+       tail word line whose uncorrectable slots share a page with a good slot. A wholly
+       uncorrectable page looks the same as a torn one, and the flushed LBAs of the other slots
+       then read unwritten after mount. No test makes such a page.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
        that belong to no slot have no other place, when mount opens a fresh superblock for a
        stream that cannot resume in its old one, or when a checkpoint takes its superblocks.

@@ -2791,10 +2791,20 @@ Tail check
 ----------
 
 For each die of each scanned superblock, the tail word line is the highest word line whose
-summary does not read erased. Mount reads it in full (every member plane, all three pages). If
-any page is uncorrectable or erased, the records of that word line are dropped, because its
-program may have been torn by the cut or may have failed. A program failure always leaves the
-failed die word line as the die's tail in that superblock, since the die is skipped afterwards.
+summary does not read erased. Mount reads it in full (every member plane, all three pages, all
+four slots of each page). A page is lost when no slot of it reads ``OK`` or any slot of it reads
+``ERASED``. If any page is lost, the records of that word line are dropped, because its program
+may have been torn by the cut or may have failed. A program failure always leaves the failed die
+word line as the die's tail in that superblock, since the die is skipped afterwards.
+
+A cut and a program failure both act on whole pages. Each page of a torn program reads good,
+``UNCORRECTABLE`` or ``ERASED`` in all four slots, and a failed program leaves every page of its
+failing planes ``UNCORRECTABLE`` (interface specification, NAND model). An ``UNCORRECTABLE`` slot
+in a page that also has an ``OK`` slot is therefore a media error on a completed program, and the
+word line keeps its records. Its LBA reads uncorrectable, as after any media error, and the other
+slots of the word line keep their data. A completed tail word line in which every slot of one page
+has become uncorrectable cannot be told from a torn one by its pages, and its records are dropped.
+
 When a RETIRE record or the bad-block table names a member block of a die in a scanned
 superblock, the records of that die's tail word line are dropped whatever its full read finds,
 because a failed program can leave its summary and pages readable and its records are journaled

@@ -845,9 +845,10 @@ Cover points
        read count saturates
    * - checkpoint and mount
      - checkpoint abandoned; root superblock switch; excluded root die; uncorrectable summary
-       skipped; tail dropped; PREV_DROPPED applied; resume in place; fresh superblock named by a
-       resume position; ninth resume position replaced by a checkpoint; sort-area hole; record
-       journaled again after a program failure; tail dropped for a retired block
+       skipped; tail dropped; tail kept over an uncorrectable slot beside good ones; PREV_DROPPED
+       applied; resume in place; fresh superblock named by a resume position; ninth resume
+       position replaced by a checkpoint; sort-area hole; record journaled again after a program
+       failure; tail dropped for a retired block
 
 Formal properties
 =================

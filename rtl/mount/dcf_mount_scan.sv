@@ -197,10 +197,12 @@ module dcf_mount_scan
   logic            [    AXI_ADDR_W-1:0] read_addr_r;
   logic                                 read_ok_r;
   logic                                 read_erased_r;
+  logic                                 read_some_ok_r;
+  logic                                 read_some_erased_r;
   logic                                 die_issue;
 
   // full read of a word line
-  logic                                 full_ok_r;
+  logic                                 full_whole_r;
   logic                                 full_erased_r;
 
   // summary being read
@@ -475,7 +477,9 @@ module dcf_mount_scan
       read_addr_r <= '0;
       read_ok_r <= 1'b0;
       read_erased_r <= 1'b0;
-      full_ok_r <= 1'b0;
+      read_some_ok_r <= 1'b0;
+      read_some_erased_r <= 1'b0;
+      full_whole_r <= 1'b0;
       full_erased_r <= 1'b0;
       summary_index_r <= '0;
       summaries_r <= '0;
@@ -633,6 +637,8 @@ module dcf_mount_scan
         SCAN_READ: begin
           read_ok_r <= 1'b1;
           read_erased_r <= 1'b1;
+          read_some_ok_r <= 1'b0;
+          read_some_erased_r <= 1'b0;
           if (die_issue) begin
             state_r <= SCAN_READ_WAIT;
           end
@@ -645,6 +651,12 @@ module dcf_mount_scan
             end
             if (i_status.result != DIE_ERASED) begin
               read_erased_r <= 1'b0;
+            end
+            if (i_status.result == DIE_OK) begin
+              read_some_ok_r <= 1'b1;
+            end
+            if (i_status.result == DIE_ERASED) begin
+              read_some_erased_r <= 1'b1;
             end
             if (i_status.last) begin
               state_r <= after_read_r;
@@ -855,7 +867,7 @@ module dcf_mount_scan
             state_r <= SCAN_FULL_START;
           end else if (tail_lost_r[die_r]) begin
             state_r <= SCAN_TAIL_NEXT;
-          end else if (!full_ok_r || die_bad) begin
+          end else if (!full_whole_r || die_bad) begin
             dropped_r[die_r] <= 1'b1;
             state_r <= SCAN_TAIL_NEXT;
           end else begin
@@ -866,7 +878,7 @@ module dcf_mount_scan
         SCAN_BELOW_CHECKED: begin
           if (!held_valid_r[die_r]) begin
             state_r <= SCAN_TAIL_NEXT;
-          end else if (held_wl_r[die_r] == below_wl_r[die_r] && !full_ok_r) begin
+          end else if (held_wl_r[die_r] == below_wl_r[die_r] && !full_whole_r) begin
             dropped_r[die_r] <= 1'b1;
             state_r <= SCAN_TAIL_NEXT;
           end else begin
@@ -895,14 +907,16 @@ module dcf_mount_scan
           level_r <= '0;
           read_slots_r <= '1;
           read_addr_r <= page_address(i_tail_page);
-          full_ok_r <= 1'b1;
+          full_whole_r <= 1'b1;
           full_erased_r <= 1'b1;
           after_read_r <= SCAN_FULL_PAGE;
           state_r <= SCAN_READ;
         end
 
+        // A cut leaves each page of a torn program wholly uncorrectable or erased, so a page with an
+        // uncorrectable slot beside good ones was programmed and its bad slot is a media error.
         SCAN_FULL_PAGE: begin
-          full_ok_r <= full_ok_r && read_ok_r;
+          full_whole_r  <= full_whole_r && read_some_ok_r && !read_some_erased_r;
           full_erased_r <= full_erased_r && read_erased_r;
           if (level_r != UPPER) begin
             level_r <= level_r + 1'b1;

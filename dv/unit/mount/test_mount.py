@@ -745,7 +745,7 @@ class Journal:
         self.dropped = []
 
     def write(self, stream, sb, members, wl, die, records, kept=True, mount_pad=False, dropped=False,
-              spoil=None, summary_unreadable=False):
+              spoil=None, summary_unreadable=False, media_error=None):
         nand = self.bench.nand
         positions = good_positions(members, die)
         chunks = [records[i:i + 255] for i in range(0, len(records), 255)] or [[]]
@@ -766,6 +766,9 @@ class Journal:
                 nand.spoil(die, plane, sb, 3 * wl + level, slot)
         if summary_unreadable:
             plane, level, slot = positions[0]
+            nand.spoil(die, plane, sb, 3 * wl + level, slot)
+        if media_error is not None:
+            plane, level, slot = media_error
             nand.spoil(die, plane, sb, 3 * wl + level, slot)
         maps = [record for record in records if not record >> 95 & 1]
         (self.kept if kept else self.dropped).extend(maps)
@@ -821,10 +824,11 @@ def scan_scenario(bench, s0):
     journal.write(1, 12, cold_members, 0, 0, records(2), kept=False, summary_unreadable=True)
     journal.write(1, 12, cold_members, 0, 1, records(2))
     journal.write(1, 12, cold_members, 0, 3, records(2))
-    journal.write(1, 12, cold_members, 1, 3, records(300))
+    # One slot of die 3's lower page reads uncorrectable beside three good ones. A cut spoils whole pages,
+    # so this is a media error and the tail keeps its records.
+    journal.write(1, 12, cold_members, 1, 3, records(300), media_error=(1, 0, 1))
     # die 1's tail is torn, so its mount pad carries PREV_DROPPED
     journal.write(1, 12, cold_members, 1, 1, records(2), kept=False, spoil=(0, 1))
-    # the newest word line of die 3 is its tail and reads good, so it is kept
     # The hot and cold streams last wrote word line 1 of 14 and 12 and continue at word line 3. GC wrote
     # nothing in 13 after its position at word line 2, so word line 1 counts as its highest written one,
     # and it continues at word line 3 too, each after a mount pad.
