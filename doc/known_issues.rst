@@ -221,13 +221,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
-   * - ``dv/top/test_top_cut.py`` ``uncorrectable_slot_in_tail``
-     - the tail check of the design specification drops every record of a die's tail word line
-       when any page of it reads uncorrectable, because a torn program can look the same. After
-       one data slot of a confirmed and flushed tail word line is made uncorrectable, LBA 0xc0 of
-       that word line reads unwritten after mount, where every write acknowledged before a
-       completed flush must read back. The specification has no rule yet that tells a torn tail
-       word line from a confirmed one whose page has since become uncorrectable
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
      - after the first cut and the mount from root 2 (S0 0x588), LBA 0x5df, written in the fill
        and flushed, reads unwritten where the model expects its data (tag 0x5e0), poison or an

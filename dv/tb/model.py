@@ -362,7 +362,11 @@ class ReferenceModel:
         """The first read after a cut fixes the outcome of an uncertain LBA."""
         version = self.current(lba)
         if version.kind == "uncertain":
-            version.outcomes = frozenset({(status, tag)})
+            outcomes = {(status, tag)}
+            # the health manager poisons an LBA after an uncorrectable read of it
+            if status == STATUS_UNCORRECTABLE:
+                outcomes.add((STATUS_POISONED, None))
+            version.outcomes = frozenset(outcomes)
 
     # checks
     def check_result(self, version, status, tag, where):

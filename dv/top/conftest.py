@@ -45,10 +45,6 @@ KNOWN_FAILURES = {
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
-    ("test_top_cut", "uncorrectable_slot_in_tail"):
-        "the design specification's tail check drops every record of a die's tail word line when any page of it "
-        "reads uncorrectable, so after one data slot of a confirmed and flushed tail word line is made "
-        "uncorrectable, LBA 0xc0 of the same word line reads unwritten after mount instead of its flushed data",
     ("test_top_soak", "soak_cuts", 1):
         "after the first cut and mount, LBA 0x5df, written in the fill and flushed, reads unwritten where the "
         "model expects tag 0x5e0, poison or an uncorrectable read. The short case is uncorrectable_slot_in_tail "

@@ -43,8 +43,9 @@ at the reserve. A restart
 after reset mounts from the newest root. Power-cut cases pass for a cut right after a superblock
 change, two cuts with a mount between them, a cut during mount, a cut during the root superblock
 switch, an unmapped trim span, a DRAM write-back error during a checkpoint and the checkpoint
-after it, an uncorrectable summary in the middle of a die's log, an unreadable copy of a successor's OPEN records and a
-stream with no room for its mount pad, which mount moves to a fresh superblock. Random cuts
+after it, an uncorrectable summary in the middle of a die's log, an uncorrectable data slot in a
+flushed tail word line, an unreadable copy of a successor's OPEN records and a stream with no room
+for its mount pad, which mount moves to a fresh superblock. Random cuts
 (seeds 1 and 2, three cuts each), cuts during the image, the barrier and the root program of a
 checkpoint, a cut between a summary program and its checkpoint, a cut after a program failure, a
 trim in a failed word line, a lost record that leaves an orphan and a die retired before a
