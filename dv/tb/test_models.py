@@ -386,6 +386,13 @@ def test_model_reads_flushes_and_cuts():
     (trimmed,) = model.accept_read(500, 1)
     model.check_result(trimmed, STATUS_UNWRITTEN, None, "never written")
 
+    # an LBA settled uncorrectable after the cut may read poisoned later, never its data
+    model.settle(11, STATUS_UNCORRECTABLE, None)
+    (settled,) = model.accept_read(11, 1)
+    model.check_result(settled, STATUS_POISONED, None, "poisoned after an uncorrectable read")
+    with pytest.raises(ModelError):
+        model.check_result(settled, STATUS_OK, 3, "data after an uncorrectable read")
+
     model.media_loss(10, 1, sticky=True)
     (lost,) = model.accept_read(10, 1)
     model.check_result(lost, STATUS_POISONED, None, "poisoned")
