@@ -222,12 +222,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
-     - after the first cut and the mount from root 2 (S0 0x588), LBA 0x5df, written in the fill
-       and flushed, reads unwritten where the model expects its data (tag 0x5e0), poison or an
-       uncorrectable read. Two uncorrectable slots were injected before the cut, and
-       ``uncorrectable_slot_in_tail`` above gives the same result as a short case. A second cause
-       of the same symptom, a checkpoint committed after an earlier drain had left a map line in
-       a failed write-back slot, is fixed (``test_top_cut.py`` ``checkpoint_after_failed_drain``)
+     - the first mount, after the cut at cycle 143,937, does not finish. It times out after 400,000
+       cycles waiting for ``MOUNTED`` with ``STATUS`` 0x104 and no fatal cause, after the mount's
+       erase of block 12 on die 1 for a fresh superblock, like the other mount hangs. Before the
+       tail check kept word lines whose uncorrectable slots share a page with a good slot, this
+       mount finished and lost the flushed LBA 0x5df. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a

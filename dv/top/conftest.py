@@ -46,10 +46,10 @@ KNOWN_FAILURES = {
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
     ("test_top_soak", "soak_cuts", 1):
-        "after the first cut and mount, LBA 0x5df, written in the fill and flushed, reads unwritten where the "
-        "model expects tag 0x5e0, poison or an uncorrectable read. The short case is uncorrectable_slot_in_tail "
-        "of test_top_cut: the tail check drops the records of a flushed tail word line that holds one "
-        "uncorrectable slot, and two uncorrectable slots were injected before this cut",
+        "the first mount, after the cut at cycle 143,937, does not finish: it times out after 400,000 cycles "
+        "waiting for MOUNTED with STATUS 0x104 and no fatal cause, after the mount's erase of block 12 on die 1 "
+        "(a fresh superblock), the signature of the other mount hangs; before the tail rule for slot media errors "
+        "this mount finished and lost the flushed LBA 0x5df; not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
