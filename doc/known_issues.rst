@@ -25,6 +25,12 @@ Deviations
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
        cover is checked again.
+   * - A tail word line that completed before the cut loses its records when every slot of one
+       of its pages has become uncorrectable.
+     - A cut leaves each page of a torn program wholly uncorrectable or erased, so mount keeps a
+       tail word line whose uncorrectable slots share a page with a good slot. A wholly
+       uncorrectable page looks the same as a torn one, and the flushed LBAs of the other slots
+       then read unwritten after mount. No test makes such a page.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
        that belong to no slot have no other place, when mount opens a fresh superblock for a
        stream that cannot resume in its old one, or when a checkpoint takes its superblocks.
@@ -215,20 +221,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
-   * - ``dv/top/test_top_cut.py`` ``uncorrectable_slot_in_tail``
-     - the tail check of the design specification drops every record of a die's tail word line
-       when any page of it reads uncorrectable, because a torn program can look the same. After
-       one data slot of a confirmed and flushed tail word line is made uncorrectable, LBA 0xc0 of
-       that word line reads unwritten after mount, where every write acknowledged before a
-       completed flush must read back. The specification has no rule yet that tells a torn tail
-       word line from a confirmed one whose page has since become uncorrectable
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
-     - after the first cut and the mount from root 2 (S0 0x588), LBA 0x5df, written in the fill
-       and flushed, reads unwritten where the model expects its data (tag 0x5e0), poison or an
-       uncorrectable read. Two uncorrectable slots were injected before the cut, and
-       ``uncorrectable_slot_in_tail`` above gives the same result as a short case. A second cause
-       of the same symptom, a checkpoint committed after an earlier drain had left a map line in
-       a failed write-back slot, is fixed (``test_top_cut.py`` ``checkpoint_after_failed_drain``)
+     - the first mount, after the cut at cycle 143,937, does not finish. It times out after 400,000
+       cycles waiting for ``MOUNTED`` with ``STATUS`` 0x104 and no fatal cause, after the mount's
+       erase of block 12 on die 1 for a fresh superblock, like the other mount hangs. Before the
+       tail check kept word lines whose uncorrectable slots share a page with a good slot, this
+       mount finished and lost the flushed LBA 0x5df. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
