@@ -155,6 +155,7 @@ class Environment:
         self.reset_edges = 0
         self.failure = None
         self.driven = {}
+        self.exchange_driven = None
         self.handles = {}
         self.readers = {}
         self.clock_edge = RisingEdge(dut.i_clk)
@@ -253,19 +254,17 @@ class Environment:
         if self.driven.get(name) != value:
             self.handle(name).value = value
             self.driven[name] = value
+            self.exchange_driven = None
 
     def value(self, name):
         # Verilator holds two states only, so the bit string converts straight to an integer. Going
         # through the handle's value builds a Logic or LogicArray for every read, which took about a
         # fifth of the testbench's Python time.
-        read = self.readers.get(name)
-        if read is None:
+        try:
+            return int(self.readers[name](), 2)
+        except KeyError:
             read = self.readers[name] = self.handle(name)._handle.get_signal_val_binstr
-        return int(read(), 2)
-
-    def payload(self, valid_name, payload_name):
-        valid = self.value(valid_name)
-        return valid, self.value(payload_name) if valid else 0
+            return int(read(), 2)
 
     async def _run(self):
         while True:
@@ -280,9 +279,13 @@ class Environment:
                 raise
 
     def _exchange(self):
+        value = self.value
+        host = self.host
+        channels = self.channels
+
         # i_rst_n as sampled at this edge, whichever coroutine drives it next
-        in_reset = self.value("i_rst_n") == 0
-        self.channels.advance(self.cycle)
+        in_reset = value("i_rst_n") == 0
+        channels.advance(self.cycle)
         if in_reset:
             self.reset_edges += 1
             self.quiet_cycles = 0
@@ -294,42 +297,50 @@ class Environment:
                 self.first_cycle = self._first_cycle_ports()
             self.reset_edges = 0
             self.powered_up = True
-            cpl_valid, cpl = self.payload("o_cpl_valid", "o_cpl")
-            progress = bool(cpl_valid and self.host.cpl_ready)
-            self.host.sample_completion(cpl_valid, cpl)
-            self.host.sample_result(*self.payload("o_result_valid", "o_result"))
-            self.host.sample_buffer(*self.payload("o_buffer_valid", "o_buffer"))
-            if self.channels.presenting is not None:
-                status_ready = self.value("o_status_ready")
+            cpl_valid = value("o_cpl_valid")
+            progress = bool(cpl_valid and host.cpl_ready)
+            host.sample_completion(cpl_valid, value("o_cpl") if cpl_valid else 0)
+            result_valid = value("o_result_valid")
+            host.sample_result(result_valid, value("o_result") if result_valid else 0)
+            buffer_valid = value("o_buffer_valid")
+            host.sample_buffer(buffer_valid, value("o_buffer") if buffer_valid else 0)
+            if channels.presenting is not None:
+                status_ready = value("o_status_ready")
                 progress = progress or bool(status_ready)
-                self.channels.sample_status(status_ready)
-            if self.value("o_die_valid"):
-                self.channels.sample_beat(
+                channels.sample_status(status_ready)
+            if value("o_die_valid"):
+                channels.sample_beat(
                     1,
-                    self.value("o_die_id"),
-                    self.value("o_die_first"),
-                    self.value("o_die_last"),
-                    self.value("o_die_beat"),
+                    value("o_die_id"),
+                    value("o_die_first"),
+                    value("o_die_last"),
+                    value("o_die_beat"),
                 )
-            if self.host.presenting is not None:
-                self.host.sample_command(self.value("o_cmd_ready"))
-            if self.host.handle_presenting is not None:
-                self.host.sample_handle(self.value("o_handle_ready"))
+            if host.presenting is not None:
+                host.sample_command(value("o_cmd_ready"))
+            if host.handle_presenting is not None:
+                host.sample_handle(value("o_handle_ready"))
             self._watch(progress)
 
         # in this order, because each model draws from its random stream
-        host = self.host
         values = (
             *host.drive_command(),
             *host.drive_handle(),
             host.drive_result_ready(),
             host.drive_cpl_ready(),
             host.drive_buffer_ready(),
-            *self.channels.drive_die_inputs(),
-            *self.channels.status_word(self.driven["i_rst_n"] == 0),
+            *channels.drive_die_inputs(),
+            *channels.status_word(self.driven["i_rst_n"] == 0),
         )
-        for name, value in zip(EXCHANGE_INPUTS, values):
-            self.drive(name, value)
+
+        # most cycles drive what the last one did
+        if values != self.exchange_driven:
+            driven = self.driven
+            for name, port_value in zip(EXCHANGE_INPUTS, values):
+                if driven.get(name) != port_value:
+                    self.handle(name).value = port_value
+                    driven[name] = port_value
+            self.exchange_driven = values
 
     def _first_cycle_ports(self):
         names = ["i_cmd_valid", "i_handle_valid", "i_status_valid", "apb_psel", "apb_penable", "apb_pwrite"]

@@ -261,6 +261,8 @@ class NvmeHost:
         return self.result_ready
 
     def sample_result(self, valid, word):
+        if not valid and self.result_monitor.pending is None:
+            return
         self.result_monitor.sample(valid, self.result_ready, word)
         if not (valid and self.result_ready):
             return
@@ -290,6 +292,8 @@ class NvmeHost:
         return self.cpl_ready
 
     def sample_completion(self, valid, word):
+        if not valid and self.cpl_monitor.pending is None:
+            return
         self.cpl_monitor.sample(valid, self.cpl_ready, word)
         if not (valid and self.cpl_ready):
             return
@@ -353,6 +357,8 @@ class NvmeHost:
         return self.buffer_ready
 
     def sample_buffer(self, valid, word):
+        if not valid and self.buffer_monitor.pending is None:
+            return
         self.buffer_monitor.sample(valid, self.buffer_ready, word)
         if not (valid and self.buffer_ready):
             return
