@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 
 from .buffers import BufferManager
@@ -233,8 +234,10 @@ class Environment:
             self.drive(name, 0)
         for name in ("i_cmd", "i_handle", "i_status", "i_die_ready", "i_die_idle", "i_pool_watch", "i_pool_reserve"):
             self.drive(name, 0)
-        # a first edge at time 0 would come before the reset write is applied
-        Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
+        # A first edge at time 0 would come before the reset write is applied. The clock is written at
+        # once, because a deposited clock takes effect only after the simulator has evaluated the
+        # unchanged inputs once more, which doubled the evaluations.
+        Clock(self.dut.i_clk, CLOCK_NS, unit="ns", set_action=Immediate).start(start_high=False)
         self.dram.start()
         cocotb.start_soon(self._run())
 
