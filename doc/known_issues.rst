@@ -63,27 +63,34 @@ Deviations
        write-amplification and full sizes are the test plan's.
 
        The Verilator model, not the testbench's Python, takes most of a top-level case's processor
-       time. In ``test_top_basic`` ``write_read_trim_flush`` (64,282 cycles), two 30 to 40 s
-       windows of a sampling profile (perf on the software clock) put 70 to 75% of the samples in
-       the model, about 10% in the C library's memory copies and 13 to 18% in Python. About a third
-       of all samples fall in the model's input-combinational functions, which Verilator runs at
-       every evaluation, and the case makes 282,248 evaluations, 4.4 per cycle. Under cProfile,
-       port reads through Logic and LogicArray objects took about a fifth of the testbench's
-       Python. The testbench now reads ports as bit strings, keeps the clock trigger and the
-       watchdog limit, and writes the ports of a cycle in one loop, and the case still ends at the
-       same simulation time. In runs started together with the old testbench the processor time did
-       not change beyond the noise. The basic case took 101.5 s against 101.4 s (398 s and 396 s of
-       wall time at a load average of 19 to 26), and ``test_top_cut`` ``cut_after_open``, which
-       runs 310,992 cycles to the same end, took 442 s against 440 s (2,074 s and 2,060 s of wall
-       time at a load average of about 26). Two other clocks were tried and dropped, both ending at
-       the same simulation time. Letting the simulator interface apply each toggle at once left the
-       count of evaluations unchanged, and a Python clock applying each toggle at once raised it to
-       539,380. Compiling the model's fast code at -O2 rather than -O1 took 459 s of compiler time,
-       and the basic case then took 105.5 s against 100.8 s, so -O1 stays. Verilator's threads were
-       not tried, because CI already runs one simulation per core. The processor time of one case
-       varied by a factor of two between runs (50 s to 105 s for the basic case at load averages of
-       18 to 31, with synthesis and other simulations running), so only runs started together are
-       compared.
+       time. In ``test_top_cut`` ``cut_after_open`` a sampling profile put about 62% of the samples
+       in the model and 35% in Python, and the largest function of the model is its
+       input-combinational region, which Verilator runs at every evaluation. In ``test_top_basic``
+       ``write_read_trim_flush`` (64,282 cycles) that region took 19% of the samples. Counted with
+       a probe on the model's evaluation function, the basic case made 269,690 evaluations, 4.2 per
+       cycle, because a deposited clock takes effect only after the simulator has evaluated the
+       unchanged inputs once more in every half period. The clock is now written at once, and the
+       case makes 141,124 evaluations, 2.2 per cycle: one at each falling edge, one at each rising
+       edge and a second one after a rising edge at which the testbench changes an input. A clock
+       with both phases needs at least two evaluations per cycle, so no further cut was tried.
+
+       The testbench's exchange also reads a payload only when its valid is high, passes over the
+       monitors of idle ports and writes its inputs only in cycles that change them. In pairs of
+       runs of the basic case started together, the exchange change took 44.4 s of processor time
+       against 46.4 s, which is within the noise, the clock written at once took 37.8 s against
+       42.5 s, and both together took 36.8 s against 44.7 s. The count entries of the health
+       manager and the bitmap buffer's word entries were rewritten so that their loops depend on
+       registered state only. Their unit tests passed and the basic case ended at the same time,
+       but the input-combinational region still took 19% of the samples, and the basic case took
+       50.1 s against 50.1 s with the health manager's change and 50.9 s against 49.6 s with both,
+       so the RTL was left as it was. Compiling the model's fast code at -O2 rather than -O1 took
+       459 s of compiler time, and the basic case then took 105.5 s against 100.8 s, so -O1 stays.
+       Verilator's threads were not tried, because CI already runs one simulation per core. The
+       processor time of one case varied by a factor of two between runs (35 s to 105 s for the
+       basic case at load averages of 17 to 31, with synthesis and other simulations running), so
+       only runs started together are compared, and every pair named here ended at the same
+       simulation time (192,847.5 ns). ``cut_after_open`` was not measured again, because at a
+       load average of about 20 it reached only 132 us of its 933 us in 13 minutes.
 
        A top-level build (reduced geometry, 28 MB of C++ in 45 files) takes 28 s in Verilator and
        286 s of compiler time at -O1, and 263 s with the start-up code at -O0 as now. At -O0
