@@ -61,8 +61,7 @@ First review
        waits, flush done only after the copy programmed), ``read_of_failed_slot_during_redrive``,
        ``gc_destination_last_word_line_fails``; ``dv/top/test_top_program_fail.py``
        ``overwrite_while_program_fails``; ``dv/top/test_top_cut.py`` ``program_fail_flush_cut``
-       (cut once the flush behind the failed program completes); failing cases are listed in the
-       known issues
+       (cut once the flush behind the failed program completes)
    * - DR-4
      - The host moves X from P to Q, clearing P, while GC's compare-and-swap for P is in flight.
        It fails and GC clears P again, so the count drops by two. Repeated, a superblock reaches
@@ -241,7 +240,7 @@ Second review
      - Failed slots move to a 96-entry holding table, which frees the stream's entries at once.
        If it is full the stream passes over that die, and re-drive destinations are padded and
        issued at once. (Holding table)
-     - not yet written: ``test_program_fail_gc_last_wl``
+     - ``dv/top/test_top_redrive.py`` ``gc_destination_last_word_line_fails``
    * - R2-6
      - The front end took handles only for active commands, and a controller sent a handle of a
        younger overlapping write ahead of the older write's handles, which blocked the handle

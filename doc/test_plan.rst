@@ -137,18 +137,18 @@ Host port and front end
 
    * - test
      - stimulus and check
-   * - ``test_write_read_flush``
+   * - ``write_read_trim_flush`` (``dv/top/test_top_basic.py``, ``dv/top/test_top_full.py``)
      - bring-up: write, read back, flush, on ``small`` and ``full``
-   * - ``test_status_errors``
+   * - ``immediate_errors`` (``dv/top/test_top_basic.py``)
      - not mounted, duplicate tag with the original still running, zero length, range past N,
        each with the status order of the specification
-   * - ``test_conflicts``
+   * - ``conflict_ordering`` (``dv/unit/frontend/test_frontend.py``)
      - overlapping write, trim and read combinations, younger non-conflicting commands pass a
        waiting one, results match the model order
-   * - ``test_handle_order``
+   * - ``handle_order_overlapping_writes``, ``handle_order_interleaved_writes`` (``dv/top/test_top_basic.py``)
      - two overlapping writes with handles in acceptance order complete; a testbench that
        violates the rule trips the port assertion (R2-6)
-   * - ``test_read_status``
+   * - ``test_read_status`` (not written)
      - reads whose blocks are unwritten, poisoned, uncorrectable and good in every mix; each result
        status as the entry demands, and the completion ``UNCORRECTABLE`` if any block was, else
        ``POISONED`` if any was, else ``OK``
@@ -163,13 +163,13 @@ Host port and front end
      - one block written, so its slot stays unconfirmed, then read with ``i_buffer_ready`` held
        low. The retain of its handle waits at the buffer port, and the read result must not
        transfer before it. The random tests with backpressure met this order first.
-   * - ``test_read_inflight``
+   * - ``test_read_inflight`` (not written)
      - read of a slot still awaiting its program is served from the handle with a retain ahead
        of the release
-   * - ``test_flush_scope``
+   * - ``test_flush_scope`` (not written)
      - commands in flight at the flush are not covered, those completed before it are, checked
        with a cut right after the flush completes
-   * - ``test_backpressure``
+   * - ``random_traffic_backpressure`` (``dv/top/test_top_random.py``)
      - each output held not ready for long random stretches, no loss or reorder across the
        buffer stream
 
@@ -213,29 +213,29 @@ Map cache
        orphan is cleared later by GC
    * - ``test_throttle``
      - a run that reaches the span limit holds changes but not lookups (DR-7)
-   * - ``test_map_refetch_spare``
+   * - ``test_map_refetch_spare`` (not written)
      - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
        takes the spare MSHR with no stall and no hang
-   * - ``test_map_replay_priority``
+   * - ``test_map_replay_priority`` (not written)
      - clients issue back to back while a fill completes; the waiting list replays within its
        length plus one slot
-   * - ``test_map_list_full``
+   * - ``test_map_list_full`` (not written)
      - joins until the waiting-list buffer has one free entry, then one more join; it is
        rejected, and the client is accepted after the replay
-   * - ``test_map_ways_reserved``
+   * - ``test_all_ways_reserved`` (``dv/unit/map/test_map_cache.py``)
      - all 8 ways of a set pending fill, then a miss to a ninth line; it is rejected until a
        fill and its replay end, and hits to other sets go on
-   * - ``test_map_fill_order``
+   * - ``test_map_fill_order`` (not written)
      - fills returned out of MSHR order; each waiting list replays in its own order and results
        carry their request IDs
-   * - ``test_map_fill_error_beat``
+   * - ``fill_error_poisons_beat`` (``dv/top/test_top_map_errors.py``)
      - error response on one fill beat; the four entries of that beat read poisoned and are
        written back poisoned, and the other entries are intact
-   * - ``test_map_write_back_failed``
+   * - ``test_map_writeback_error`` (``dv/unit/map/test_map_cache.py``)
      - two error responses to one write-back, then a miss on that line; the interrupt is
        raised, no AR is sent for the line, its entries come from the failed slot and the line
        is dirty again
-   * - ``test_map_trim_line``
+   * - ``test_map_trim_line`` (not written)
      - trim of a whole line with one entry unmapped; one sequence number per mapped entry and
        none for the unmapped one
 
@@ -328,10 +328,10 @@ Streams, GC and the erase gate
        current copy (host or GC stream) reaches the die. At least one overwrite must complete
        before that program's status, and the buffer manager checks that no handle is released
        before its program succeeds
-   * - ``test_gc_uncorrectable``
+   * - ``gc_uncorrectable_slot``, ``gc_uncorrectable_summary`` (``dv/top/test_top_health.py``)
      - uncorrectable victim slot read, LBA found in the summary and poisoned; a second case with
        the summary unreadable quarantines the victim
-   * - ``test_victim_choice``
+   * - ``score_tie``, ``splice_many``, ``random_streams`` (``dv/unit/gc/test_victim_select.py``)
      - constructed lists across generations and buckets, including ties and a splice; the
        victim matches the model's choice every time
    * - ``reserve_trim_flush`` (``dv/top/test_top_gc_gate.py``)
@@ -351,17 +351,17 @@ Streams, GC and the erase gate
        must hold the bit of every slot that the NAND contents and the model show live. The
        superblock must then reach ``FREE`` with count 0 (or be erased and opened again),
        QUARANTINED must read 0 with ``QUARANTINE`` clear, and the end checks pass
-   * - ``test_refresh_during_gc``
+   * - ``test_refresh_during_gc`` (not written)
      - refresh requested while the same superblock is collected, then the superblock reused and
        filled; the stale request is dropped (DR-2)
-   * - ``test_refresh_after_close``
+   * - ``test_refresh_after_close`` (not written)
      - refresh right after close with updates in flight starts only after they return (DR-2)
-   * - ``test_refresh_idle_open``
+   * - ``refresh_idle_open`` (``dv/top/test_top_health.py``)
      - read disturb and high corrected-bit counts on an idle open superblock close it at once
        (DR-9)
-   * - ``test_read_disturb_uniform``
+   * - ``read_disturb_uniform`` (``dv/top/test_top_health.py``)
      - uniform random reads below READ_DISTURB trigger no refresh (DR-10)
-   * - ``test_read_disturb_hot_block``
+   * - ``read_disturb_hot_block`` (``dv/top/test_top_health.py``)
      - one hot block triggers exactly one refresh (DR-10)
 
 Media errors
@@ -373,31 +373,31 @@ Media errors
 
    * - test
      - stimulus and check
-   * - ``test_program_fail_gc_erase_cut``
+   * - ``test_program_fail_gc_erase_cut`` (not written)
      - program failure on a GC destination word line, the victim's erase, cut, mount (DR-3)
-   * - ``test_read_failed_slot``
+   * - ``read_of_failed_slot_during_redrive`` (``dv/top/test_top_redrive.py``)
      - host read of a failed slot during its re-drive is served from the handle (DR-3)
-   * - ``test_program_fail_gc_last_wl``
+   * - ``gc_destination_last_word_line_fails`` (``dv/top/test_top_redrive.py``)
      - program failure on the last word line of a GC destination, with and without a full
        holding table; no hang, every LBA readable (R2-5)
-   * - ``test_program_fail_open_records``
+   * - ``test_program_fail_open_records`` (not written)
      - program failure of the die word line holding OPEN records; they are journaled again in
        the same superblock, cut, mount follows the successor (R2-2)
-   * - ``test_program_fail_cut``
+   * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)
-   * - ``test_redrive_cas_fails``
+   * - ``test_redrive_cas_fails`` (not written)
      - write A, fail its word line, overwrite A before the re-drive compare-and-swap; the
        compare-and-swap fails, its copy is programmed and releases the handle once, the holding
        entry leaves, and a flush waits until the overwrite record is durable
-   * - ``test_retired_tail_dropped``
+   * - ``test_retired_tail_dropped`` (not written)
      - program failure on one plane of a die word line whose summary plane programs, then a cut
        and mount; the tail word line's records are dropped because the block is retired, and no
        two records with one sequence number are replayed
-   * - ``test_overwrite_pending_program``
+   * - ``overwrite_while_program_awaits_status`` (``dv/top/test_top_basic.py``), ``overwrite_while_program_fails`` (``dv/top/test_top_program_fail.py``)
      - overwrite while the previous copy awaits program status, with that program then passing
        or failing; the dead failed slot releases its handle at once
-   * - ``test_erase_fail_open``
+   * - ``erase_failure_at_open`` (``dv/top/test_top_health.py``)
      - erase failure at open; the superblock opens without the block and the OPEN mask says so
 
 Checkpoints and roots
@@ -670,14 +670,14 @@ Reset
 
    * - test
      - stimulus and check
-   * - ``test_reset_idle``
+   * - ``reset_idle`` (``dv/top/test_top_reset.py``)
      - reset alone; every valid and ready output low during reset, unmounted after it
-   * - ``test_reset_mid_program``
+   * - ``reset_with_program_beats_half_sent`` (``dv/top/test_top_reset.py``)
      - reset between a program's header and its slot beats and with programs queued, then mount;
        the buffer manager sees no use after free (DR-8)
-   * - ``test_reset_traffic``
+   * - ``reset_in_traffic`` (``dv/top/test_top_reset.py``)
      - reset in the middle of mixed traffic, then mount
-   * - ``test_reset_first_cycle``
+   * - ``first_cycle_access`` (``dv/top/test_top_reset.py``)
      - reset while a release, a read result and a completion wait at their ports, which must
        drop in the first cycle of reset. A host command, a write handle and an APB write are
        presented in the first cycle after reset ends, and an APB read after a second reset. The
@@ -696,10 +696,10 @@ Random tests
 
    * - test
      - content
-   * - ``test_random_traffic``
+   * - ``random_traffic``, ``random_traffic_backpressure`` (``dv/top/test_top_random.py``)
      - mixed reads, writes, trims and flushes with random backpressure on ``small``, several
        seeds
-   * - ``test_random_errors``
+   * - ``test_random_errors`` (not written)
      - the same with random program, erase, uncorrectable and DRAM errors
    * - ``random_cuts`` (``dv/top/test_top_cut.py``)
      - cuts at random cycles followed by mount, invariants checked after every mount (DR-14), as
@@ -923,20 +923,20 @@ model whose scenario is still worth a test. They run at the top level on ``small
    * - test
      - stimulus
      - expected
-   * - ``test_throttle_commit_hang``
+   * - ``test_throttle_commit_hang`` (not written)
      - SEQ_SPAN_MARK and the sort area set low, two writes whose blocks land in one die word
        line so that the throttle limit is reached between their commits, then a flush
      - both writes and the flush complete, a checkpoint commits, and nothing hangs
-   * - ``test_records_no_place``
+   * - ``test_records_no_place`` (not written)
      - free pool at RESERVE + 1 with the hot stream at the end of its superblock, a trim, and a
        program failure on the die word line that holds the trim record, then a flush
      - the record is journaled again in the GC stream, the flush completes, the gated
        superblocks are erased and host writes resume
-   * - ``test_lost_record_superseded``
+   * - ``test_lost_record_superseded`` (not written)
      - write A, then trim A with its record forced into the GC stream's die word line, which
        programs before A's word line reports a program failure, then a flush and a cut
      - the flush completes, and after mount A reads as unwritten
-   * - ``test_gc_skip_cleared_slot``
+   * - ``test_gc_skip_cleared_slot`` (not written)
      - a victim with LBA A valid, A overwritten before GC reaches its slot
      - GC skips the slot, the victim's count is zero after the walk and it passes the erase gate
 
@@ -951,22 +951,22 @@ cache testbench.
    * - test
      - stimulus
      - expected
-   * - ``test_map_data_bypass``
+   * - ``test_same_entry_back_to_back`` (``dv/unit/map/test_map_cache.py``)
      - two operations on one entry in consecutive slots, an update then a lookup as hits, and
        the same pair waiting on one fill and replayed back to back (a compare-and-swap then a
        lookup)
      - the lookup returns the updated entry in both cases
-   * - ``test_map_tag_bypass``
+   * - ``test_map_tag_bypass`` (not written)
      - a miss that evicts dirty line L, then an update of L in the next slot
      - the update misses, waits for the write response of L, refills L, and the map ends with
        the update
-   * - ``test_map_fill_after_write_back``
+   * - ``test_fill_waits_for_write_back`` (``dv/unit/map/test_map_cache.py``)
      - evict dirty line L with its write response held back, then a lookup of L
      - no AR for L before the write response, and the lookup returns the written-back entry
-   * - ``test_map_way_reservation``
+   * - ``test_map_way_reservation`` (not written)
      - two misses to different lines of one empty set in consecutive slots
      - the lines take different ways and both are valid after their fills
-   * - ``test_map_refetch_hold``
+   * - ``test_map_refetch_hold`` (not written)
      - a double-bit error injected into an entry of a clean line, a lookup of that entry and, in
        the next slot, a compare-and-swap of it
      - one AR for the line, the lookup returns the DRAM entry, and the compare-and-swap sees the
