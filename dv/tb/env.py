@@ -164,6 +164,8 @@ class Environment:
         self.status_cycles = []
         self.format_cycle = 0
         self.root_committed = False
+        # superblocks that a case expects GC may quarantine
+        self.quarantine_allowed = set()
         self.root_seq_seen = 0
         self.host_read_slots = {}
         self.learned = None
@@ -857,6 +859,8 @@ class Environment:
                     problems.append(f"{where}: back in the free pool through the erase gate, so empty and unprotected")
             else:
                 # GC may still be walking a superblock at the end of a run
+                if state == "QUARANTINE" and sb in self.quarantine_allowed:
+                    continue
                 if state not in ("OPEN", "CLOSED", "COLLECTING", "GATED"):
                     problems.append(f"{where}: opened by a stream, so it must be OPEN, CLOSED, COLLECTING, GATED or FREE")
                 if state == "CLOSED" and not info["count"]:

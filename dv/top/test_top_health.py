@@ -21,7 +21,7 @@ from tb.formats import (
     Ppa,
 )
 from tb.model import Geometry, slot_entries
-from tb.regs import status_bit
+from tb.regs import int_bit, status_bit
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
@@ -355,6 +355,92 @@ async def refresh_idle_open(dut):
     page_walk(walk)
     assert await env.regs.read("STREAM_COLD") & SB_FIELD != cold_sb, "the cold stream still writes the refreshed superblock"
     await env.finish()
+
+
+def summary_slots(env, die, block, wl):
+    """PPAs of the summary slots that the media holds for one die word line."""
+    found = []
+    for (page_die, plane, page_block, page), content in env.nand.pages.items():
+        if (page_die, page_block, page // 3) != (die, block, wl):
+            continue
+        for slot, stored in enumerate(content.slots):
+            if stored is None or stored[0] is None or stored[0].payload is None:
+                continue
+            if SUMMARY_HEADER.get(slot_entries(stored[0])[0], "magic") == SUMMARY_MAGIC:
+                found.append(Ppa(die, plane, block, page, slot))
+    return found
+
+
+def uncorrectable_statuses(env):
+    return sum(1 for _, status in env.status_cycles if status.fields["result"] == DIE_UNCORRECTABLE)
+
+
+async def clear_interrupt(env, name):
+    bit = int_bit(name)
+    assert await env.regs.read("INT_STATUS") & bit, f"INT_STATUS lacks {name}"
+    await env.regs.write("INT_STATUS", bit)
+    assert not await env.regs.read("INT_STATUS") & bit, f"W1C left {name} set"
+
+
+async def refresh_with_lost_slot(dut, summaries_lost):
+    """Closes a superblock, makes the slot of LBA 1 unreadable, and reads LBA 0 until the superblock
+    is refreshed. Returns the environment, the lost slot and the GC reads of the walk."""
+    threshold = 64
+    env = await formatted(dut, thresholds={"READ_DISTURB": threshold})
+    hot = await fill_and_close(env)
+    lba = 1
+    lost = await slot_of(env, lba)
+    assert lost.block == hot.block, f"LBA {lba:#x} is in superblock {lost.block}, LBA 0 in {hot.block}"
+
+    # unreadable slot and, if asked, every summary of its die word line
+    env.nand.inject_uncorrectable(lost, sticky=True)
+    if summaries_lost:
+        summaries = summary_slots(env, lost.die, lost.block, lost.page // 3)
+        assert summaries, f"no summary slot on the media for die {lost.die} word line {lost.page // 3} of superblock {lost.block}"
+        for summary in summaries:
+            env.nand.inject_uncorrectable(summary, sticky=True)
+    env.quarantine_allowed.add(lost.block)
+    await env.regs.write("INT_STATUS", 0xFFFF)
+    start = len(env.channels.die_commands)
+
+    await read_many(env, [0] * (threshold + 8))
+    await env.wait_until(lambda: gc_reads(env, start), 300_000, "GC reads of the hot superblock", step=64)
+    await quiet(env)
+    await env.cycles(20_000)
+    await quiet(env)
+
+    walk = page_walk(gc_reads(env, start))
+    key = (lost.die, lost.plane, lost.block, lost.page)
+    assert key in walk and walk[key].header["slots"] >> lost.slot & 1, f"the walk never read the lost slot {lost}"
+
+    # counted and raised for every uncorrectable status, GC and summary reads included
+    assert await env.regs.read("ERR_UNCORRECTABLE") == uncorrectable_statuses(env)
+    await clear_interrupt(env, "UNCORRECTABLE")
+    return env, lost
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def gc_uncorrectable_slot(dut):
+    env, lost = await refresh_with_lost_slot(dut, summaries_lost=False)
+    assert uncorrectable_statuses(env) == 1, "only the lost slot reads uncorrectable"
+    assert await env.regs.read("ERR_MEDIA_PPA") == lost.pack()
+    assert await env.regs.read("ERR_MEDIA_INFO") & 0x7 == DIE_UNCORRECTABLE
+
+    # poisoned from the summary record, so the read needs no die
+    reads_before = len(env.channels.page_reads)
+    assert await read_one(env, 1) == STATUS_POISONED, "LBA 0x1 was not poisoned after its slot was lost in GC"
+    assert len(env.channels.page_reads) == reads_before, "a poisoned LBA was read from the die"
+    await end_without_refresh(env)
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def gc_uncorrectable_summary(dut):
+    env, lost = await refresh_with_lost_slot(dut, summaries_lost=True)
+    assert await env.regs.read("QUARANTINED") == 1, "the victim with an unresolved lost slot was not quarantined"
+    await clear_interrupt(env, "QUARANTINE")
+    info = await env.read_sb_info()
+    assert info[lost.block]["state"] == "QUARANTINE", f"superblock {lost.block} is {info[lost.block]['state']}"
+    await end_without_refresh(env)
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
