@@ -625,6 +625,16 @@ before ``MOUNTED`` fails, and so does ``o_irq`` seen high before an enabled bit 
        ``o_irq`` follows INT_ENABLE and the W1C, and the block stays unmounted, so a host read
        completes with ``NOT_READY``. A format then ends with ``MOUNT_DONE``, and 100 random
        commands and the end checks follow
+   * - ``relocation_statistics``
+     - 640 writes close the first host superblock, and reads of one LBA take it past
+       ``READ_DISTURB`` 64. At the first GC read of the victim the eight live LBAs last in its
+       bitmap are overwritten, and eight more as GC reads them. The model counts every GC read of
+       a live slot as one compare-and-swap, which must fail if a write of its LBA completed before
+       the read returned, must succeed if no host change was accepted before its copy reached the
+       die, and may do either otherwise. ``RELOCATIONS`` and ``CAS_FAILED`` must sum to that count
+       and lie within those bounds, at least one must fail, and every other statistic must match
+       the testbench's count. ``MAP_HITS`` and ``MAP_MISSES`` depend on the cache contents, which
+       the ports do not show, so only their sum is checked against the map operations
 
 Not yet written:
 

@@ -26,6 +26,7 @@ from .formats import (
     UNIT_ALLOC,
     UNIT_CKPT,
     UNIT_FRONTEND,
+    UNIT_GC,
     UNIT_MOUNT,
     Ppa,
 )
@@ -205,6 +206,8 @@ class Environment:
         if command.header["unit"] in (UNIT_ALLOC, UNIT_CKPT):
             self.since_reset["slots"] += len(command.beats)
         for beat in command.beats:
+            if beat["source"] == SOURCE_HANDLE and command.header["unit"] == UNIT_ALLOC:
+                self.model.relocation_copy(beat["handle"], cycle)
             if beat["source"] == SOURCE_HANDLE and beat["oob_lba"] != OOB_NONE:
                 data = self.buffers.fetch(beat["handle"])
                 self.model.observe_data_slot(beat["oob_lba"], data.tag, beat["oob_seq"])
@@ -216,6 +219,12 @@ class Environment:
             header = status.command.header
             ppa = Ppa(status.command.die, status.command.plane, header["block"], header["page"], fields["slot"])
             self.host_read_slots[fields["handle"]] = ppa
+        if fields["unit"] == UNIT_GC and fields["result"] == DIE_OK and fields["handle"]:
+            header = status.command.header
+            ppa = Ppa(status.command.die, status.command.plane, header["block"], header["page"], fields["slot"])
+            content = self.nand.slot(ppa)
+            if content is not None and content[0] is not None and content[1] < self.geometry.lbas:
+                self.model.relocation_read(content[1], content[0].tag, fields["handle"], cycle)
 
     def _host_result(self, command, result, cycle):
         ppa = self.host_read_slots.pop(result.handle, None) if result.status == STATUS_OK else None

@@ -235,6 +235,8 @@ class ReferenceModel:
         self.pending_completion = []
         self.host_blocks_written = 0
         self.version_listeners = []
+        self.relocations = []
+        self.uncopied = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -247,6 +249,9 @@ class ReferenceModel:
     def _append(self, lba, version):
         history = self.history.setdefault(lba, [])
         history.append(version)
+        for relocation in self.uncopied.values():
+            if relocation["lba"] == lba:
+                relocation["newer"].append(version)
         for listener in self.version_listeners:
             listener(lba, version)
         self._prune(history)
@@ -301,6 +306,41 @@ class ReferenceModel:
             version.durable = True
         for history in self.history.values():
             self._prune(history)
+
+    # relocation compare-and-swaps
+    def relocation_read(self, lba, tag, handle, cycle):
+        """A GC read returned the slot of (lba, tag) into a buffer, and its compare-and-swap follows."""
+        history = self.history.get(lba, [])
+        own = next((index for index in range(len(history) - 1, -1, -1) if history[index].kind == "write" and history[index].tag == tag), None)
+        newer = list(history if own is None else history[own + 1 :])
+        relocation = {"lba": lba, "read": cycle, "newer": newer, "copied": None}
+        self.relocations.append(relocation)
+        self.uncopied[handle] = relocation
+
+    def relocation_copy(self, handle, cycle):
+        """The GC copy of a read buffer reached the die, so its compare-and-swap was issued before any
+        host change of the LBA accepted from now on."""
+        relocation = self.uncopied.pop(handle, None)
+        if relocation is not None:
+            relocation["copied"] = cycle
+
+    def relocation_outcomes(self):
+        """Counts of the relocation compare-and-swaps that must succeed, must fail, or may do either.
+
+        One fails for certain when a write or trim of its LBA completed before the GC read returned,
+        because a write completes only once its map update has returned. One succeeds for certain when
+        no host change of its LBA was accepted before its copy reached the die. The others raced a host
+        change whose order at the map the ports do not show.
+        """
+        succeed = fail = either = 0
+        for relocation in self.relocations:
+            if any(version.completed is not None and version.completed <= relocation["read"] for version in relocation["newer"]):
+                fail += 1
+            elif not relocation["newer"]:
+                succeed += 1
+            else:
+                either += 1
+        return succeed, fail, either
 
     # media and DRAM events
     def media_loss(self, lba, tag, sticky):

@@ -8,6 +8,7 @@ from tb.env import Environment
 from tb.formats import (
     DIE_ERASE,
     DIE_ERASE_FAIL,
+    DIE_OK,
     DIE_PROGRAM,
     DIE_PROGRAM_FAIL,
     DIE_READ,
@@ -26,6 +27,8 @@ from tb.formats import (
     STATUS_UNWRITTEN,
     UNIT_ALLOC,
     UNIT_CKPT,
+    UNIT_GC,
+    Ppa,
 )
 from tb.model import Geometry
 from tb.regs import CONTROL_MOUNT, status_bit, stream_fields
@@ -38,6 +41,10 @@ LINE = 16
 WAIT = 200_000
 MOUNT_WAIT = 400_000
 FATAL_NO_ROOT = 3
+
+# more LBAs than one superblock holds, and the overwrites placed in each way against the walk
+FILL_LBAS = 640
+RACES = 8
 
 STATISTICS = [
     "HOST_READS",
@@ -206,9 +213,10 @@ async def complete(env, command, timeout=WAIT):
 
 
 async def compare_statistics(env, tally, gc_superblocks, map_floor):
-    """Every statistic against the testbench's own counts. Map hits and misses cannot be told apart
-    by the testbench, so only their sum is bounded from below."""
+    """Every statistic against the testbench's own counts. Map hits and misses depend on the cache
+    contents, which the ports do not show, so only their sum is bounded from below."""
     seen = await read_all(env, STATISTICS + ERRORS)
+    succeed, fail, either = env.model.relocation_outcomes()
     expected = {
         "HOST_READS": env.host.tally["reads"],
         "HOST_WRITES": env.host.tally["writes"],
@@ -216,9 +224,6 @@ async def compare_statistics(env, tally, gc_superblocks, map_floor):
         "HOST_FLUSHES": env.host.tally["flushes"],
         "HOST_READ_BLOCKS": env.host.tally["read_blocks"],
         "HOST_WRITE_BLOCKS": env.host.tally["write_blocks"],
-        # no compare-and-swap client is wired in this build
-        "RELOCATIONS": 0,
-        "CAS_FAILED": 0,
         "POISONED": tally.poisoned,
         "ERR_PROGRAM_FAIL": tally.statuses(DIE_PROGRAM_FAIL),
         "ERR_ERASE_FAIL": tally.statuses(DIE_ERASE_FAIL),
@@ -229,7 +234,16 @@ async def compare_statistics(env, tally, gc_superblocks, map_floor):
     }
     expected.update(tally.expected(gc_superblocks))
     problems = [f"{name} reads {seen[name]}, the testbench counted {value}" for name, value in expected.items() if seen[name] != value]
+
+    # a relocation that raced a host change may land on either side
+    relocations, failed = seen["RELOCATIONS"], seen["CAS_FAILED"]
+    if relocations + failed != succeed + fail + either or not succeed <= relocations <= succeed + either:
+        problems.append(
+            f"RELOCATIONS reads {relocations} and CAS_FAILED {failed}, the model counts {succeed} relocations that "
+            f"must succeed, {fail} that must fail and {either} that may do either"
+        )
     assert not problems, "; ".join(problems)
+    map_floor += succeed + fail + either
     assert seen["MAP_HITS"] + seen["MAP_MISSES"] >= map_floor, f"{seen['MAP_HITS']} hits and {seen['MAP_MISSES']} misses, fewer than {map_floor} map operations"
     return seen
 
@@ -457,8 +471,7 @@ async def error_events_and_interrupts(dut):
     assert await read(env, "ERR_ERASE_FAIL") == tally.statuses(DIE_ERASE_FAIL) == 1
     await expect_interrupt(env, "ERASE_FAIL")
 
-    # A program failure, forced out by a flush. Without the health manager the failed die word line
-    # is never re-driven and the flush cannot complete, so the test ends at the count.
+    # a program failure, forced out by a flush
     env.nand.fail_program(env.rng.randrange(env.geometry.dies), planes)
     for _ in range(4):
         host.submit(OP_WRITE, lba, 8)
@@ -470,6 +483,96 @@ async def error_events_and_interrupts(dut):
     await expect_interrupt(env, "PROGRAM_FAIL")
     expected = tally.expected({gc_sb})
     assert await read(env, "NAND_ERASES") == expected["NAND_ERASES"]
+
+
+@cocotb.test(timeout_time=60_000, timeout_unit="us")
+async def relocation_statistics(dut):
+    """A closed superblock refreshed for read disturb while some of its LBAs are overwritten: some
+    before GC reaches their slots, so their compare-and-swaps fail, and some as GC reads them.
+    RELOCATIONS and CAS_FAILED are compared with the model's count of each outcome."""
+    env, tally = await formatted(dut)
+    host = env.host
+    threshold = 64
+    await write(env, "READ_DISTURB", threshold)
+    gc_superblocks = {await gc_superblock(env)}
+
+    # more than one superblock of writes, so the first closes
+    for lba in range(0, FILL_LBAS, 8):
+        while len(host.in_flight) + len(host.queue) >= 32:
+            await env.cycles(8)
+        host.submit(OP_WRITE, lba, 8)
+    await env.drain()
+    await env.flush()
+    await env.settle()
+    env.learned = {}
+    await complete(env, host.submit(OP_READ, 0, 1))
+    victim = env.learned[0][1].block
+    env.learned = None
+    open_superblocks = {stream_fields(await read(env, name))["sb"] for name in ("STREAM_HOT", "STREAM_COLD", "STREAM_GC")}
+    assert victim not in open_superblocks, f"superblock {victim} of LBA 0 is still open"
+
+    # live slots of the victim in bitmap order
+    live = []
+    for (die, plane, block, page), content in env.nand.pages.items():
+        if block != victim:
+            continue
+        for slot, stored in enumerate(content.slots):
+            if stored is None or stored[0] is None or not 0 < stored[1] < GEOMETRY.lbas:
+                continue
+            if env.model.current(stored[1]).tag == stored[0].tag:
+                live.append((Ppa(die, plane, block, page, slot).bitmap_index, stored[1]))
+    late = [lba for _, lba in sorted(live)[-RACES:]]
+    raced = set()
+
+    def on_command(command, cycle):
+        header = command.header
+        if command.kind == DIE_READ and header["unit"] == UNIT_GC and header["block"] == victim and not raced:
+            raced.update(late)
+            for lba in late:
+                host.submit(OP_WRITE, lba, 1)
+        copies = [beat["handle"] for beat in command.beats if beat["source"] == SOURCE_HANDLE] if command.kind == DIE_PROGRAM else []
+        if any(handle in read_handles for handle in copies):
+            gc_superblocks.add(header["block"])
+            read_handles.difference_update(copies)
+
+    def on_status(status, cycle):
+        fields = status.fields
+        if fields["unit"] != UNIT_GC or fields["result"] != DIE_OK or status.command.kind != DIE_READ:
+            return
+        read_handles.add(fields["handle"])
+        header = status.command.header
+        content = env.nand.slot(Ppa(status.command.die, status.command.plane, header["block"], header["page"], fields["slot"]))
+        if content is None or content[0] is None or content[1] >= GEOMETRY.lbas or content[1] in raced:
+            return
+        if len(raced) < 2 * RACES:
+            raced.add(content[1])
+            host.submit(OP_WRITE, content[1], 1)
+
+    read_handles = set()
+    env.channels.listeners["command"].append(on_command)
+    env.channels.listeners["status"].append(on_status)
+
+    # LBA 0 alone takes its block past READ_DISTURB
+    for _ in range(threshold + 8):
+        while len(host.in_flight) + len(host.queue) >= 32:
+            await env.cycles(4)
+        host.submit(OP_READ, 0, 1)
+    await env.drain()
+    await env.wait_until(lambda: raced, WAIT, f"GC reads of superblock {victim}", step=64)
+    await env.wait_register("STATUS", lambda value: not value & status_bit("GC_ACTIVE"), 400_000, "GC idle")
+    await write(env, "READ_DISTURB", 0)
+    await env.drain()
+    await env.flush()
+    await env.settle()
+    await env.cycles(64)
+
+    succeed, fail, either = env.model.relocation_outcomes()
+    env.log.info(f"relocations of superblock {victim}: {succeed} must succeed, {fail} must fail, {either} raced")
+    assert succeed > 0, "GC relocated no slot"
+    assert fail > 0, f"no overwrite of {late} completed before GC read its slot"
+    floor = host.tally["read_blocks"] + host.tally["write_blocks"]
+    await compare_statistics(env, tally, gc_superblocks, floor)
+    await env.finish()
 
 
 async def mount_with_interrupts(env, enabled):
