@@ -403,6 +403,28 @@ def test_model_detects_a_stale_relocation():
         model.observe_data_slot(5, 1, 13)
 
 
+def test_model_counts_relocation_outcomes():
+    model = ReferenceModel(SMALL)
+    first = model.accept_write(0, [1, 2, 3])
+    model.complete(first, 10)
+
+    # untouched until its copy programs
+    model.relocation_read(0, 1, handle=4, cycle=20)
+    model.relocation_copy(4, 30)
+    model.accept_write(0, [9])
+
+    # overwritten and completed before the read returned
+    overwrite = model.accept_write(1, [7])
+    model.complete(overwrite, 15)
+    model.relocation_read(1, 2, handle=5, cycle=20)
+
+    # overwritten between the read and the copy
+    model.relocation_read(2, 3, handle=6, cycle=20)
+    model.accept_trim(2, 1)
+    model.relocation_copy(6, 40)
+    assert model.relocation_outcomes() == (1, 1, 1)
+
+
 def test_model_invariants():
     model = ReferenceModel(SMALL)
     model.accept_write(0, [7, 8])
