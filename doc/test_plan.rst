@@ -329,8 +329,14 @@ Streams, GC and the erase gate
        before that program's status, and the buffer manager checks that no handle is released
        before its program succeeds
    * - ``gc_uncorrectable_slot``, ``gc_uncorrectable_summary`` (``dv/top/test_top_health.py``)
-     - uncorrectable victim slot read, LBA found in the summary and poisoned; a second case with
-       the summary unreadable quarantines the victim
+     - the slot of one LBA in a closed superblock is made uncorrectable (sticky), and reads of
+       another LBA take the superblock past ``READ_DISTURB`` 64 so that GC walks it. The walk must
+       read the slot, ``ERR_UNCORRECTABLE`` must equal the uncorrectable statuses seen at the die
+       port, and ``UNCORRECTABLE`` must be set and clear by writing 1. In the first case the LBA
+       must then read ``POISONED`` with no die read, and ``ERR_MEDIA_PPA`` must name the slot. In
+       the second, every summary slot of the die word line is made uncorrectable too, so
+       ``QUARANTINED`` must read 1, ``QUARANTINE`` must be set and clear by writing 1, and the
+       victim's state must be ``QUARANTINE``. Both end with the end checks on every LBA
    * - ``score_tie``, ``splice_many``, ``random_streams`` (``dv/unit/gc/test_victim_select.py``)
      - constructed lists across generations and buckets, including ties and a splice; the
        victim matches the model's choice every time
