@@ -201,8 +201,8 @@ Second review
        die's tail word line in full and drops it if any page fails, and a MOUNT_PAD with
        PREV_DROPPED keeps a dropped word line dropped. (Program failure, Tail check)
      - ``dv/top/test_top_cut.py`` ``program_fail_flush_cut`` and ``trim_in_failed_word_line`` (a
-       trim record in a failed die word line must be journaled again), both listed in the known
-       issues; not yet written: ``test_cut_torn_tail``
+       trim record in a failed die word line must be journaled again); not yet written:
+       ``test_cut_torn_tail``
    * - R2-2
      - A program failure on the die word line holding a successor's open records caused them to
        be journaled again in the successor itself, where mount never looks for them.
@@ -252,7 +252,8 @@ Second review
        passed through a read (write A, a read over A, a write over only the read), which the
        front-end unit testbench met. (Writes)
      - unit level: ``dv/unit/frontend/test_frontend.py`` sends handles under the rule in every
-       test, with the port assertion on; top level: ``test_handle_order`` not yet written
+       test, with the port assertion on; top level: ``dv/top/test_top_basic.py``
+       ``handle_order_overlapping_writes`` and ``handle_order_interleaved_writes``
 
 Review of recovery
 ===========
