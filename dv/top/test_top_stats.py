@@ -321,8 +321,7 @@ async def statistics_after_traffic(dut):
     # MOUNT_DONE from format, held until cleared
     await expect_interrupt(env, "MOUNT_DONE")
 
-    # reads and writes only: one lookup per read block and one update per write block, and no other
-    # map client is wired in this build
+    # reads and writes only, one lookup per read block and one update per write block
     start = await read_all(env, STATISTICS)
     for _ in range(60):
         op = env.rng.choice((OP_READ, OP_WRITE, OP_WRITE))
@@ -392,8 +391,8 @@ async def statistics_after_traffic(dut):
 @cocotb.test(timeout_time=40_000, timeout_unit="us")
 async def error_events_and_interrupts(dut):
     """Each event the top level can cause, counted and raised: a map fill error response (DRAM_ERROR,
-    POISONED), an uncorrectable host read, a program failure and an erase failure. The events no
-    unit of this build can cause are raised through INT_SET."""
+    POISONED), an uncorrectable host read, a program failure and an erase failure. The other
+    events are raised through INT_SET."""
     env, tally = await formatted(dut, precleared=True)
     host = env.host
     await write(env, "INT_STATUS", 0xFFFF)
@@ -571,7 +570,8 @@ async def relocation_statistics(dut):
     assert succeed > 0, "GC relocated no slot"
     assert fail > 0, f"no overwrite of {late} completed before GC read its slot"
     floor = host.tally["read_blocks"] + host.tally["write_blocks"]
-    await compare_statistics(env, tally, gc_superblocks, floor)
+    seen = await compare_statistics(env, tally, gc_superblocks, floor)
+    env.log.info(f"RELOCATIONS {seen['RELOCATIONS']}, CAS_FAILED {seen['CAS_FAILED']}")
     await env.finish()
 
 
