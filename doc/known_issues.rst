@@ -395,6 +395,14 @@ Weaknesses found and not yet fixed
      - In one run of ``buffered_set_drain`` it read 0 on every poll while the hot stream's first
        superblock filled through all six word lines. No test checks the field, and the cause has
        not been looked for.
+   * - ``RELOCATIONS`` and ``CAS_FAILED`` are checked exactly only where no host change raced the
+       relocation.
+     - A relocation whose LBA was written or trimmed between the GC read and the program of its
+       copy may commit on either side of that change, and the ports do not show which. Such
+       relocations are checked as a range (8 of 552 in ``relocation_statistics``).
+   * - ``MAP_HITS`` and ``MAP_MISSES`` are not checked one by one.
+     - A hit depends on the lines that the map cache holds, which the ports do not show, so only
+       their sum is checked against the map operations that the testbench counts.
 
 Targets not yet measured or not met
 ===================================
