@@ -202,11 +202,16 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 3, superblock 12 holds an older checkpoint image and stays in state
        ``CHECKPOINT``, where it must be ``GATED`` or ``FREE``, empty and unprotected. Not yet
        reduced to a short case
-   * - ``dv/top/test_top_cut.py`` ``ninth_resume_position`` and ``dv/top/test_top_soak.py``
-       ``soak_cuts`` seed 3
-     - mount does not finish. Each case times out after 400,000 cycles waiting for ``MOUNTED``,
-       with ``STATUS`` 0x104 (mounting, every die idle) and no fatal cause. Not yet reduced to a
-       short case
+   * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
+     - not yet seen to pass. No checkpoint commits between its cuts, so each mount replays every
+       record since format and takes about 35,000 cycles more than the one before (see the
+       weaknesses). The sixth mount took about 392,000 cycles, just inside the earlier fixed
+       bound of 400,000, so the ninth mount, which takes a checkpoint in place of its root, was
+       never reached. No run with the scaled bound has yet reached it
+   * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
+     - after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its
+       flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet
+       reduced to a short case
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0
@@ -372,8 +377,15 @@ Weaknesses found and not yet fixed
    * - Mount replay, and the scan's release of records to the sort area, wait one DRAM round
        trip per map record.
      - The map read-modify-write and the sort-entry check before each write wait for their
-       read; only scan records and sort entries are read ahead. Mount time is not measured at
-       full size.
+       read; only scan records and sort entries are read ahead, and summaries are read one slot
+       at a time. Mount time therefore grows with the records since the last committed S0. At
+       the reduced geometry the two mounts of ``soak_cuts`` seed 3, both from the format root,
+       took 477,804 and 554,712 cycles, and the mounts of ``ninth_resume_position`` grew from
+       about 220,000 cycles for the first to about 392,000 for the sixth. The top-level tests
+       therefore bound a mount at 400,000 cycles plus 1,000 for each summary or tail-check page
+       and 400 for each record that the reference model finds in the summaries, and a mount
+       that stops making progress is ended by the progress watchdog. Mount time is not measured
+       at full size.
    * - Mount and the checkpoint unit are tested at reduced geometries only.
      - Their unit testbenches run at 4 dies and 2 planes, and neither runs at full size.
    * - A GC or refresh walk that starts after a checkpoint has written its superblock table and

@@ -92,6 +92,13 @@ def progress_limit(timing, queue_limit):
     return (queue_limit + 1) * longest + transfers
 
 
+# Mount bound per page and per record that the mount may read, on top of a case's own bound. The
+# scan reads one summary slot at a time, twice, and the scan and replay spend a few DRAM round trips
+# on each record, so a mount grows with the records since the last committed S0.
+MOUNT_PAGE_CYCLES = 1_000
+MOUNT_RECORD_CYCLES = 400
+
+
 def round_up(value, unit):
     return -(-value // unit) * unit
 
@@ -599,6 +606,9 @@ class Environment:
         if not roots:
             raise AssertionError(f"no readable root on the media to mount from (ROOT_SEQ read {self.root_seq_seen} after the last format or mount)")
         expected = expected_mount_reads(self.geometry, self.nand.peek)
+        if timeout is not None:
+            pages = len(expected.summaries) + expected.tail_pages
+            timeout += MOUNT_PAGE_CYCLES * pages + MOUNT_RECORD_CYCLES * expected.records
         first = len(self.channels.page_reads)
         start = self.cycle
         await self.mount(thresholds, timeout)
@@ -616,7 +626,7 @@ class Environment:
             f"mount {len(self.mount_reads)} from {newest.describe()} took {self.cycle - start} cycles and read {len(reads)} pages: "
             f"{tally['probes']} root probes, {tally['image']} image, {tally['summary']} summary, {tally['tail']} tail-check, "
             f"{tally['other']} other ({expected.checkpoint_reads} image reads, {len(expected.summaries)} summary pages and "
-            f"{expected.tail_pages} tail-check pages allowed), {len(problems)} problems"
+            f"{expected.tail_pages} tail-check pages allowed, {expected.records} records in the summaries), {len(problems)} problems"
         )
         return problems
 

@@ -1095,6 +1095,7 @@ class MountReads:
     checkpoint: dict = field(default_factory=dict)
     summaries: dict = field(default_factory=dict)
     tails: dict = field(default_factory=dict)
+    records: int = 0
 
     @property
     def tail_pages(self):
@@ -1250,6 +1251,7 @@ def expected_mount_reads(geometry, read):
                         summaries.append(slot_entries(more.data))
                 for entries_of_slot in summaries:
                     records = SUMMARY_HEADER.get(entries_of_slot[0], "records")
+                    expected.records += records
                     for word in entries_of_slot[1 : 1 + records]:
                         record = CONTROL_RECORD.unpack(word)
                         if record.control and record.kind == CONTROL_OPEN and record.stream == stream:

@@ -11,11 +11,6 @@ if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
 
-MOUNT_HANG = (
-    "mount does not finish: the case times out after 400,000 cycles waiting for MOUNTED with STATUS 0x104 "
-    "(mounting, every die idle) and no fatal cause; not yet reduced to a short case"
-)
-
 # Cases that fail on the design as it stands. They run, stay in the suite and are listed in the known
 # issues; strict is off so that a fix shows as an unexpected pass rather than a failure. A hang ends
 # through the environment's progress watchdog. A key of (file, case) covers every seed of the case, and
@@ -41,7 +36,10 @@ KNOWN_FAILURES = {
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "ninth_resume_position"):
-        MOUNT_HANG,
+        "not yet seen to pass: each mount replays every record since format, so mount time grows by about "
+        "35,000 cycles a round; the sixth mount took about 392,000 cycles, just inside the earlier fixed bound of "
+        "400,000, so the ninth mount, which takes a checkpoint in place of its root, was never reached, and no "
+        "run with the bound now scaled to the pages and records that the mount may read has yet reached it",
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
@@ -58,7 +56,8 @@ KNOWN_FAILURES = {
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 3):
-        MOUNT_HANG,
+        "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
+        "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",
 }
 
 

@@ -44,6 +44,7 @@ RANDOM_SEEDS = (1, 2, 3)
 
 # cycle bounds, besides the progress watchdog
 CHECKPOINT_CYCLES = 200_000
+# a mount's bound grows by a share for each page and record that it may read (environment)
 MOUNT_CYCLES = 400_000
 WAIT_CYCLES = 200_000
 PROGRAM_CYCLES = 1_500
