@@ -207,7 +207,9 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        record since format and takes about 35,000 cycles more than the one before (see the
        weaknesses). The sixth mount took about 392,000 cycles, just inside the earlier fixed
        bound of 400,000, so the ninth mount, which takes a checkpoint in place of its root, was
-       never reached. No run with the scaled bound has yet reached it
+       never reached. A run with a fixed bound of 3,000,000 cycles passed the checks of mounts
+       1 to 8 (the seventh and eighth took about 432,000 and 465,000 cycles) and was stopped
+       during the scan of the ninth. No run with the scaled bound has been made
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
      - after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet
@@ -381,7 +383,7 @@ Weaknesses found and not yet fixed
        at a time. Mount time therefore grows with the records since the last committed S0. At
        the reduced geometry the two mounts of ``soak_cuts`` seed 3, both from the format root,
        took 477,804 and 554,712 cycles, and the mounts of ``ninth_resume_position`` grew from
-       about 220,000 cycles for the first to about 392,000 for the sixth. The top-level tests
+       about 220,000 cycles for the first to about 465,000 for the eighth. The top-level tests
        therefore bound a mount at 400,000 cycles plus 1,000 for each summary or tail-check page
        and 400 for each record that the reference model finds in the summaries, and a mount
        that stops making progress is ended by the progress watchdog. Mount time is not measured
