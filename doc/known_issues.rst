@@ -208,8 +208,10 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        weaknesses). The sixth mount took about 392,000 cycles, just inside the earlier fixed
        bound of 400,000, so the ninth mount, which takes a checkpoint in place of its root, was
        never reached. A run with a fixed bound of 3,000,000 cycles passed the checks of mounts
-       1 to 8 (the seventh and eighth took about 432,000 and 465,000 cycles) and was stopped
-       during the scan of the ninth. No run with the scaled bound has been made
+       1 to 8 (the seventh and eighth took about 432,000 and 465,000 cycles). Its ninth mount
+       took the checkpoint in place of its root and reported mounted after about 505,000 cycles,
+       and the run was stopped before the checks of that mount had ended. No run with the
+       scaled bound has been made
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
      - after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet

@@ -39,7 +39,8 @@ KNOWN_FAILURES = {
         "not yet seen to pass: each mount replays every record since format, so mount time grows by about "
         "35,000 cycles a round; the sixth mount took about 392,000 cycles, just inside the earlier fixed bound of "
         "400,000, so the ninth mount, which takes a checkpoint in place of its root, was never reached; a run with "
-        "a fixed bound of 3,000,000 cycles passed mounts 1 to 8 and was stopped during the scan of the ninth",
+        "a fixed bound of 3,000,000 cycles passed mounts 1 to 8, and its ninth mount took the checkpoint and "
+        "reported mounted, but the run was stopped before the checks of that mount had ended",
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
