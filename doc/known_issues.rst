@@ -238,11 +238,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
-     - the first mount, after the cut at cycle 143,937, does not finish. It times out after 400,000
-       cycles waiting for ``MOUNTED`` with ``STATUS`` 0x104 and no fatal cause, after the mount's
-       erase of block 12 on die 1 for a fresh superblock, like the other mount hangs. Before the
-       tail check kept word lines whose uncorrectable slots share a page with a good slot, this
-       mount finished and lost the flushed LBA 0x5df. Not yet reduced to a short case
+     - the first mount, after the cut at cycle 143,937, did not finish within the earlier fixed
+       bound of 400,000 cycles (``STATUS`` 0x104, last die command the mount's erase of block 12
+       on die 1 for a fresh superblock). It has not been run under the mount bound that now grows
+       with the pages and records a mount reads. Before the tail check kept word lines whose
+       uncorrectable slots share a page with a good slot, this mount finished and lost the flushed
+       LBA 0x5df
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a

@@ -45,10 +45,10 @@ KNOWN_FAILURES = {
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
     ("test_top_soak", "soak_cuts", 1):
-        "the first mount, after the cut at cycle 143,937, does not finish: it times out after 400,000 cycles "
-        "waiting for MOUNTED with STATUS 0x104 and no fatal cause, after the mount's erase of block 12 on die 1 "
-        "(a fresh superblock), the signature of the other mount hangs; before the tail rule for slot media errors "
-        "this mount finished and lost the flushed LBA 0x5df; not yet reduced to a short case",
+        "the first mount, after the cut at cycle 143,937, did not finish within the earlier fixed bound of "
+        "400,000 cycles (STATUS 0x104, last die command the mount's erase of block 12 on die 1 for a fresh "
+        "superblock), and has not been run under the bound scaled by pages and records; before the tail rule "
+        "for slot media errors this mount finished and lost the flushed LBA 0x5df",
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
