@@ -471,11 +471,13 @@ Targets not yet measured or not met
        (+831.6 ps, after its die offer was registered), die port (+273.2 ps), DRAM port
        (+690.2 ps) and health manager (+829.8 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``,
        Synthesis and timing, Results), and so do the checkpoint unit (+555.2 ps) and the mount
-       sequencer (+592.9 ps). The runs of the front end, allocator and journal have not
-       finished. The allocator's was stopped in technology mapping after 64 minutes and
-       the journal's after 74 minutes, on its buffer table, and the front end was
-       not run after its arbiters changed (Synthesis and timing, Technology mapping of the
-       large units). The full-size ``dcf_top`` was not run again.
+       sequencer (+592.9 ps). The front end and the allocator miss it alone, after two
+       attempts each: the front end by 208.6 ps on 7,884 endpoints, from ``i_trim_credit`` into
+       the read tracker's state through 52 levels, and the allocator by 201.7 ps on 136
+       endpoints, from ``i_dies_ready`` to ``o_die`` through 32 levels in the 1,200 ps that the
+       input and output delays leave. The journal's run has not finished after two attempts; the
+       second was stopped after 74 minutes, on its buffer table (Synthesis and timing, Technology
+       mapping of the large units). The full-size ``dcf_top`` was not run again.
    * - Mount reads
      - not met, by the tail-check pages (see the deviations). The power-cut cases check every
        page that mount reads against the model of the reads it may make. At the reduced geometry

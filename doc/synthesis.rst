@@ -187,9 +187,27 @@ input and output delays of the SDC, which is stricter than what the unit sees in
      - 12,611
      - 592.9
      - ``i_die_ready_bits[31]`` to ``o_die_valid``, 15 levels
+   * - ``dcf_write_alloc``
+     - 278,660
+     - not counted
+     - 96
+     - 77,471
+     - -201.7
+     - ``i_dies_ready[41]`` to ``o_die[104]``, 32 levels
+   * - ``dcf_cmd_frontend``
+     - 610,447
+     - not counted
+     - 0
+     - 73,977
+     - -208.6
+     - ``i_trim_credit[4]`` to the read tracker's ``state_r[918]``, 52 levels
 
-Every unit above meets 3.0 ns. Its worst path runs from an input port to an output port, in
-the 1,200 ps that the input and output delays leave. The units with round-robin arbiters were
+Every unit above but the allocator and the front end meets 3.0 ns. Its worst path runs from
+an input port to an output port, in the 1,200 ps that the input and output delays leave. The
+allocator misses by 201.7 ps on 136 endpoints, all on such a path from a die's ready bit through
+the die choice to the die command. The front end misses by 208.6 ps on 7,884 endpoints, from the
+trim credit input into the read tracker's 256-entry state update, and its 610,447 cells are
+mostly that tracker. Neither has been pipelined for it yet. The units with round-robin arbiters were
 run before the arbiter took prefix ORs (see `Round-robin arbiter`_), and the mount sequencer
 has none. The DRAM port had 3,442 cells and 759.5 ps of slack before it reported the id and
 burst address of every error response. The entries that keep the id, rank and burst address of
@@ -279,7 +297,9 @@ what was found and what was changed.
        time and 4.8 minutes of processor time. It took 17 minutes on the holding table (54,054
        gates in its input), mapped the RAM wrappers of the slot tables and the first stream
        (44,751 gates) in 9 minutes, and was on the second stream when the run was stopped
-       after 64 minutes of wall time and 15 minutes of processor time.
+       after 64 minutes of wall time and 15 minutes of processor time. Run again with the
+       prefix-OR arbiter, it finished in 77 minutes of wall time at a load average of 15 to
+       23, with the figures under Results. It misses 3.0 ns.
    * - ``dcf_journal``
      - ``make synth SYN_TOP=dcf_journal``
      - Run with the packed table and the earlier arbiter. ABC began after 50 minutes of wall
@@ -288,9 +308,12 @@ what was found and what was changed.
        minutes, and had been on the buffer table (410,286 gates) for 6 minutes when the run
        was stopped after 74 minutes of wall time and 16 minutes of processor time.
    * - ``dcf_cmd_frontend``
-     - none
-     - Not run after the arbiter change. The last run, with the packed tracker fields, reached
-       ABC after 12 minutes, mapped the conflict check and was stopped at 20 minutes.
+     - ``make synth SYN_TOP=dcf_cmd_frontend``
+     - The run before the arbiter change, with the packed tracker fields, reached ABC after 12
+       minutes, mapped the conflict check and was stopped at 20 minutes. Run again with the
+       prefix-OR arbiter, it finished in 117 minutes of wall time at a load average of 4 to 23,
+       about 50 minutes of it in ABC on the read tracker, with the figures under Results. It
+       misses 3.0 ns.
 
 The full-size ``dcf_top`` has no figures. Its run (``make synth``, units kept as modules)
 passed the memory check, and the RAM wrappers placed 138 macros in the elaborated design (20 of
