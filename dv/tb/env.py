@@ -623,7 +623,7 @@ class Environment:
     async def mount(self, thresholds=None, timeout=None):
         await self.start_drive(CONTROL_MOUNT, thresholds, timeout)
 
-    async def mount_checked(self, thresholds=None, timeout=None):
+    async def mount_checked(self, thresholds=None, timeout=None, scaled=True):
         """Mount with every page read of it checked against the reads that the media as it stands allows.
 
         Returns the problems found; the counts are logged beside the mount-read target."""
@@ -631,7 +631,7 @@ class Environment:
         if not roots:
             raise AssertionError(f"no readable root on the media to mount from (ROOT_SEQ read {self.root_seq_seen} after the last format or mount)")
         expected = expected_mount_reads(self.geometry, self.nand.peek)
-        if timeout is not None:
+        if timeout is not None and scaled:
             pages = len(expected.summaries) + expected.tail_pages
             timeout += MOUNT_PAGE_CYCLES * pages + MOUNT_RECORD_CYCLES * expected.records
         first = len(self.channels.page_reads)

@@ -51,7 +51,8 @@ PROGRAM_CYCLES = 1_500
 ERASE_CYCLES = 3_500
 CUT_ROUNDS = 3
 # A full-size mount from the format root first writes zero to the whole 7.5 GB map (469 M DRAM
-# beats), which the simulation cannot reach, so the bound only keeps the expected failure short.
+# beats), which the simulation cannot reach, so the bound only keeps the expected failure short
+# and does not grow with the pages and records of the mount.
 FULL_MOUNT_CYCLES = 50_000
 
 
@@ -912,7 +913,7 @@ async def full_size_cut(dut):
     await write_blocks(env, more)
     await wait_for(env, lambda: arrivals(env, since, UNIT_ALLOC), "a program of the second batch", timeout=2_000_000)
     await cut_within(env, arrivals(env, since, UNIT_ALLOC)[0], PROGRAM_CYCLES)
-    problems = await env.mount_checked(timeout=FULL_MOUNT_CYCLES)
+    problems = await env.mount_checked(timeout=FULL_MOUNT_CYCLES, scaled=False)
     problems += await env.check_by_reads(lbas + more)
     report(env, problems, "a mount at full size")
     await env.finish(lbas=lbas + more)
