@@ -215,16 +215,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 3, superblock 12 holds an older checkpoint image and stays in state
        ``CHECKPOINT``, where it must be ``GATED`` or ``FREE``, empty and unprotected. Not yet
        reduced to a short case
-   * - ``dv/top/test_top_cut.py`` ``ninth_resume_position``
-     - not yet seen to pass. No checkpoint commits between its cuts, so each mount replays every
-       record since format and takes about 35,000 cycles more than the one before (see the
-       weaknesses). The sixth mount took about 392,000 cycles, just inside the earlier fixed
-       bound of 400,000, so the ninth mount, which takes a checkpoint in place of its root, was
-       never reached. A run with a fixed bound of 3,000,000 cycles passed the checks of mounts
-       1 to 8 (the seventh and eighth took about 432,000 and 465,000 cycles). Its ninth mount
-       took the checkpoint in place of its root and reported mounted after about 505,000 cycles,
-       and the run was stopped before the checks of that mount had ended. No run with the
-       scaled bound has been made
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
      - after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet
@@ -238,12 +228,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
-     - the first mount, after the cut at cycle 143,937, did not finish within the earlier fixed
-       bound of 400,000 cycles (``STATUS`` 0x104, last die command the mount's erase of block 12
-       on die 1 for a fresh superblock). It has not been run under the mount bound that now grows
-       with the pages and records a mount reads. Before the tail check kept word lines whose
-       uncorrectable slots share a page with a good slot, this mount finished and lost the flushed
-       LBA 0x5df
+     - under the mount bound that grows with the pages and records a mount reads, both mounts
+       finish. After mount 2 the end checks find 185 problems, the first that the bitmap changed
+       while the block was idle (for example the bit of die 0, plane 1, block 2, page 0, slot 2).
+       Before the tail check kept word lines whose uncorrectable slots share a page with a good
+       slot, the first mount lost the flushed LBA 0x5df. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a

@@ -35,20 +35,13 @@ KNOWN_FAILURES = {
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
-    ("test_top_cut", "ninth_resume_position"):
-        "not yet seen to pass: each mount replays every record since format, so mount time grows by about "
-        "35,000 cycles a round; the sixth mount took about 392,000 cycles, just inside the earlier fixed bound of "
-        "400,000, so the ninth mount, which takes a checkpoint in place of its root, was never reached; a run with "
-        "a fixed bound of 3,000,000 cycles passed mounts 1 to 8, and its ninth mount took the checkpoint and "
-        "reported mounted, but the run was stopped before the checks of that mount had ended",
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
     ("test_top_soak", "soak_cuts", 1):
-        "the first mount, after the cut at cycle 143,937, did not finish within the earlier fixed bound of "
-        "400,000 cycles (STATUS 0x104, last die command the mount's erase of block 12 on die 1 for a fresh "
-        "superblock), and has not been run under the bound scaled by pages and records; before the tail rule "
-        "for slot media errors this mount finished and lost the flushed LBA 0x5df",
+        "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
+        "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "
+        "die 0, plane 1, block 2, page 0, slot 2); not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
