@@ -50,23 +50,32 @@ Deviations
      - A wait can pass through a read or a trim, so a looser rule let a younger write's handle
        block the port ahead of an older write's handles. The controller keeps acceptance order
        (interface specification, Write handle port).
-   * - CI takes well over the thirty minutes aimed at, and close to its limit of 120 minutes.
-     - In the last full run on an otherwise idle 8-core machine ``make test`` took 6,458 s (108
-       minutes) for every case but the write-amplification one, whose end checks ran on and were
-       stopped (they are now bounded, and the case took 39 minutes to its measurement). The
-       cases that pass to their end since the tail check was corrected, the nine mounts of
-       ``ninth_resume_position`` (58 minutes) and the three ``random_cuts`` seeds (21 to 24
-       minutes each) added about 35 minutes. Alone on the machine afterwards, ``make elab formal``
-       took 184 s and ``make mutants`` 368 s. ``.ci/run`` now runs elaboration, the proofs and the
-       mutants beside the tests, four jobs at a time, so that they fill the cores that the tests
-       leave idle. The whole ``.ci/run`` of this revision was not timed. An earlier CI run spent 73
-       minutes (4,363 s) in ``make test``, and an earlier ``.ci/run`` took 84 minutes in all. Simulation dominates, and the top level most of all, with 97 top-level cases
-       among 179 tests. The write-amplification run alone takes 16 to 28 minutes and the full-size
-       read-rate runs 5 to 15 minutes each, so the write-amplification run with its build sets a
-       floor of about 20 to 30 minutes. No two of the
-       four top-level geometries can share a build: the map-error cases need 65,536 LBAs so that a
-       cache set holds more lines than ways, more than the reduced geometry's 18,432 slots, and the
-       write-amplification and full sizes are the test plan's.
+   * - CI takes well over the thirty minutes aimed at.
+     - The last CI run on record did not finish ``make test`` within its 120 minutes. Since then
+       the top-level build makes only the shell's ports and the RAM models' arrays public, not
+       every signal. With every signal public, Verilator treated nearly all of the block's
+       combinational logic as written from outside and placed it in the input region that it
+       evaluates on every call (74,458 lines of that region's code, against 21,134 now). The RAM
+       models' reset check was a concurrent assertion over the array, so every evaluation copied
+       each array whole (the map cache's data alone is 256 KiB); it is now an immediate assertion
+       at the clock edge with the same rule. Together the two changes took ``test_top_cut``
+       ``cut_after_open`` from 483 s to 203 s of wall time in runs started side by side, and the
+       clock written at once (below) saves about a fifth more.
+
+       ``.ci/run`` of this revision, before its last four commits, ran on an otherwise idle 8-core
+       machine. Package installation and lint took about 4 minutes. ``make elab formal mutants``
+       beside the tests passed
+       (53 of 53 mutants killed or on the known list) and had ended within 25 minutes. In ``make
+       test`` every case but two had ended within 70 minutes, and five map error cases failed
+       only because their bit injection could no longer reach the RAM arrays, which the last
+       commits made public again (the five then passed in 126 s, build included). The
+       write-amplification case, started first, ran for more than 77 minutes: 54 minutes to its
+       measurement at 490 cycles per second, then its bounded end checks. It sets the length of
+       the run. ``full_size_cut`` ran for more than 50 minutes under a mount bound that had grown
+       with the pages of a full-size mount; its bound is fixed again. No two of the four
+       top-level geometries can share a build: the map-error cases need 65,536 LBAs so that a
+       cache set holds more lines than ways, more than the reduced geometry's 18,432 slots, and
+       the write-amplification and full sizes are the test plan's.
 
        The Verilator model, not the testbench's Python, takes most of a top-level case's processor
        time. In ``test_top_cut`` ``cut_after_open`` a sampling profile put about 62% of the samples
