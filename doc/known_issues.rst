@@ -64,8 +64,8 @@ Deviations
 
        ``.ci/run`` of this revision, before its last four commits, ran on an otherwise idle 8-core
        machine. Package installation and lint took about 4 minutes. ``make elab formal mutants``
-       beside the tests passed
-       (53 of 53 mutants killed or on the known list) and had ended within 25 minutes. In ``make
+       beside the tests passed (53 of 53 mutants killed or on the known list) and had ended within
+       25 minutes. In ``make
        test`` every case but two had ended within 70 minutes, and five map error cases failed
        only because their bit injection could no longer reach the RAM arrays, which the last
        commits made public again (the five then passed in 126 s, build included). The
