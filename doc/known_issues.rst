@@ -211,10 +211,13 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
      - passes its 5% check: write amplification 15.96 against 15.42 for the model with the
        checkpoint unit (11.05 without one), with 286 victims against 279 and 2,688 checkpoint
-       slots on both sides. Its end checks then did not finish. After the last write the block did
-       not settle for over an hour of simulation, so the end checks now run under a bound of
-       500,000 cycles. The cause is not found. GC walking victims with no stale slot at or below
-       ``GC_START`` (see the weaknesses) is suspected
+       slots on both sides. Its end checks then do not finish. A run that read the status
+       registers found GC stopped and the dies idle after the last write, with the read-back of
+       the LBAs not yet started about 80,000 cycles later, so the wait is in the first steps of
+       the end checks, and GC is not the cause. Under a bound of 500,000 cycles the end checks ran
+       for more than an hour of wall time, most of it in the testbench's Python, which set the
+       length of the whole CI run. The bound is now 100,000 cycles, too short for a read-back of
+       all 87,700 LBAs, so the case cannot pass until the cause is found and the bound raised
    * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``
      - the free pool fell to 1 with ``RESERVE`` 2 for 6,273 cycles, because the checkpoint unit
        takes its superblocks from any in the pool, the reserve included (see the deviations). The

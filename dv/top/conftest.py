@@ -18,9 +18,10 @@ if str(DV) not in sys.path:
 KNOWN_FAILURES = {
     ("test_top_gc_wa", "wa_random_overwrite"):
         "passes its 5% check (write amplification 15.96 against 15.42 for the model with the checkpoint unit, "
-        "11.05 without one), and then its end checks did not finish: after the last write the block did not "
-        "settle for over an hour of simulation, so the end checks now run under a bound of 500,000 cycles; the "
-        "cause (GC walking victims with no stale slot at or below GC_START is suspected) is not yet found",
+        "11.05 without one), and then its end checks do not finish: with GC stopped and the dies idle after the "
+        "last write they had not started the read-back about 80,000 cycles later, and under a bound of 500,000 cycles "
+        "they ran for more than an hour of wall time; the bound is now 100,000 cycles, too short for the "
+        "read-back of every LBA, so the case cannot pass until the cause is found and the bound raised",
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
