@@ -217,7 +217,13 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        the end checks, and GC is not the cause. Under a bound of 500,000 cycles the end checks ran
        for more than an hour of wall time, most of it in the testbench's Python, which set the
        length of the whole CI run. The bound is now 100,000 cycles, too short for a read-back of
-       all 87,700 LBAs, so the case cannot pass until the cause is found and the bound raised
+       all 87,700 LBAs, so the case cannot pass until the cause is found and the bound raised.
+       A profile of the end checks put 76% of the samples in Python and 0.3% in the model, most of
+       it in the NAND model's event queue, at roughly 50 to 100 cycles per second. The NAND model
+       schedules another wake-up of a die (``try_start``) on every call made while a plane is
+       busy, and each wake-up that finds the plane busy again schedules one more, so with many
+       reads queued to the two dies of this geometry the queue fills with duplicates. That is the
+       likely cause of the slow end checks and is not yet fixed
    * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``
      - the free pool fell to 1 with ``RESERVE`` 2 for 6,273 cycles, because the checkpoint unit
        takes its superblocks from any in the pool, the reserve included (see the deviations). The
