@@ -69,9 +69,9 @@ Deviations
        test`` every case but two had ended within 70 minutes, and five map error cases failed
        only because their bit injection could no longer reach the RAM arrays, which the last
        commits made public again (the five then passed in 126 s, build included). The
-       write-amplification case, started first, ran for more than 77 minutes: 54 minutes to its
-       measurement at 490 cycles per second, then its bounded end checks. It sets the length of
-       the run. ``full_size_cut`` ran for more than 50 minutes under a mount bound that had grown
+       write-amplification case, started first, ran for more than 80 minutes: about 24 minutes,
+       build included, to its measurement at cycle 1.47 M, then more than 55 minutes in its end
+       checks, whose bound is now lower (see its row under the failing tests). ``full_size_cut`` ran for more than 50 minutes under a mount bound that had grown
        with the pages of a full-size mount; its bound is fixed again. No two of the four
        top-level geometries can share a build: the map-error cases need 65,536 LBAs so that a
        cache set holds more lines than ways, more than the reduced geometry's 18,432 slots, and
