@@ -216,7 +216,7 @@ class Environment:
             self.since_reset["slots"] += len(command.beats)
         for beat in command.beats:
             if beat["source"] == SOURCE_HANDLE and command.header["unit"] == UNIT_ALLOC:
-                self.model.relocation_copy(beat["handle"], cycle)
+                self.model.relocation_copy(beat["handle"])
             if beat["source"] == SOURCE_HANDLE and beat["oob_lba"] != OOB_NONE:
                 data = self.buffers.fetch(beat["handle"])
                 self.model.observe_data_slot(beat["oob_lba"], data.tag, beat["oob_seq"])
@@ -356,11 +356,8 @@ class Environment:
 
         # most cycles drive what the last one did
         if values != self.exchange_driven:
-            driven = self.driven
             for name, port_value in zip(EXCHANGE_INPUTS, values):
-                if driven.get(name) != port_value:
-                    self.handle(name).value = port_value
-                    driven[name] = port_value
+                self.drive(name, port_value)
             self.exchange_driven = values
 
     def _first_cycle_ports(self):

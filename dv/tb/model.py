@@ -313,16 +313,14 @@ class ReferenceModel:
         history = self.history.get(lba, [])
         own = next((index for index in range(len(history) - 1, -1, -1) if history[index].kind == "write" and history[index].tag == tag), None)
         newer = list(history if own is None else history[own + 1 :])
-        relocation = {"lba": lba, "read": cycle, "newer": newer, "copied": None}
+        relocation = {"lba": lba, "read": cycle, "newer": newer}
         self.relocations.append(relocation)
         self.uncopied[handle] = relocation
 
-    def relocation_copy(self, handle, cycle):
+    def relocation_copy(self, handle):
         """The GC copy of a read buffer reached the die, so its compare-and-swap was issued before any
         host change of the LBA accepted from now on."""
-        relocation = self.uncopied.pop(handle, None)
-        if relocation is not None:
-            relocation["copied"] = cycle
+        self.uncopied.pop(handle, None)
 
     def relocation_outcomes(self):
         """Counts of the relocation compare-and-swaps that must succeed, must fail, or may do either.

@@ -38,7 +38,7 @@ RUNTIME_CACHE = Path(os.environ.get("DCF_RUNTIME_CACHE", REPO / "build" / "veril
 
 class Simulator(Verilator):
     # cocotb builds with every signal public, which unit tests need for peeking inside. A top-level
-    # build makes only the shell's ports public.
+    # build makes public only what the shell's control file names.
     public_all = True
 
     def _runtime_dir(self):

@@ -417,7 +417,7 @@ def test_model_counts_relocation_outcomes():
 
     # untouched until its copy programs
     model.relocation_read(0, 1, handle=4, cycle=20)
-    model.relocation_copy(4, 30)
+    model.relocation_copy(4)
     model.accept_write(0, [9])
 
     # overwritten and completed before the read returned
@@ -428,7 +428,7 @@ def test_model_counts_relocation_outcomes():
     # overwritten between the read and the copy
     model.relocation_read(2, 3, handle=6, cycle=20)
     model.accept_trim(2, 1)
-    model.relocation_copy(6, 40)
+    model.relocation_copy(6)
     assert model.relocation_outcomes() == (1, 1, 1)
 
 

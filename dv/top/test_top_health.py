@@ -278,21 +278,25 @@ async def read_many(env, lbas, outstanding=32):
     await env.drain()
 
 
-@cocotb.test(timeout_time=40_000, timeout_unit="us")
-async def read_disturb_hot_block(dut):
-    threshold = 64
-    env = await formatted(dut, thresholds={"READ_DISTURB": threshold})
-    ppa = await fill_and_close(env)
+async def heat_and_walk(env, threshold):
+    """Reads LBA 0 past the read-disturb threshold and returns the GC reads of the walk that follows."""
     start = len(env.channels.die_commands)
-
-    # LBA 0 alone takes its block past the threshold, the slot_of read included
     await read_many(env, [0] * (threshold + 8))
     await env.wait_until(lambda: gc_reads(env, start), 300_000, "GC reads of the hot superblock", step=64)
     await quiet(env)
     await env.cycles(20_000)
     await quiet(env)
+    return gc_reads(env, start)
 
-    walk = gc_reads(env, start)
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def read_disturb_hot_block(dut):
+    threshold = 64
+    env = await formatted(dut, thresholds={"READ_DISTURB": threshold})
+    ppa = await fill_and_close(env)
+
+    # LBA 0 alone takes its block past the threshold, the slot_of read included
+    walk = await heat_and_walk(env, threshold)
     others = {command.header["block"] for command in walk} - {ppa.block}
     assert not others, f"GC read superblocks {sorted(others)} beside the hot superblock {ppa.block}"
     page_walk(walk)
@@ -401,15 +405,8 @@ async def refresh_with_lost_slot(dut, summaries_lost):
             env.nand.inject_uncorrectable(summary, sticky=True)
     env.quarantine_allowed.add(lost.block)
     await env.regs.write("INT_STATUS", 0xFFFF)
-    start = len(env.channels.die_commands)
 
-    await read_many(env, [0] * (threshold + 8))
-    await env.wait_until(lambda: gc_reads(env, start), 300_000, "GC reads of the hot superblock", step=64)
-    await quiet(env)
-    await env.cycles(20_000)
-    await quiet(env)
-
-    walk = page_walk(gc_reads(env, start))
+    walk = page_walk(await heat_and_walk(env, threshold))
     key = (lost.die, lost.plane, lost.block, lost.page)
     assert key in walk and walk[key].header["slots"] >> lost.slot & 1, f"the walk never read the lost slot {lost}"
 
