@@ -751,8 +751,8 @@ ID, relying on AXI ordering within an ID.
    * - ID
      - User
    * - ``0_xxxxx``
-     - Map cache, bits 4:0 are the MSHR (fills) or write-back slot (write-backs). The map cache takes
-       each of its read beats in the cycle the port offers it.
+     - Map cache, bits 4:0 are the MSHR (fills) or write-back slot (write-backs). ``o_axi_rready`` may be
+       low for a beat of any ID, the map cache's included.
    * - ``1_000_xx``
      - Valid tracker (bitmap)
    * - ``1_001_xx``
@@ -1596,7 +1596,8 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
    * - 0
      - None
    * - 1
-     - A stream had no die word line left for its ``OPEN`` records
+     - A stream had no die word line left for its ``OPEN`` records, or mount found no place to resume
+       a stream
    * - 2
      - A stream found no superblock it may take
    * - 3
@@ -1606,7 +1607,8 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
    * - 5
      - The checkpoint named by the newest root could not be read
    * - 6
-     - Format could not write a root
+     - Format could not write a root, or mount could not write its root or the checkpoint in its
+       place, or met a DRAM error in its resume step
    * - 7
      - Format met a DRAM error response while clearing or reading the bad-block table
    * - 8
@@ -1668,7 +1670,7 @@ A host command counts as executed when its completion transfers with a status ot
 ``NOT_READY``, ``DUPLICATE_TAG``, ``ZERO_LENGTH`` and ``LBA_RANGE``. Slot and NAND counters count when the
 last beat of the command transfers. ``SLOTS_DATA`` counts slots of the host hot and cold streams with
 source handle, and ``SLOTS_RELOCATION`` counts those of the GC stream (relocations, refresh moves and
-re-drives). Root programs are counted only in ``NAND_PROGRAMS``. A map operation counts once as a hit or
+re-drives). Root programs and mount pad programs are counted only in ``NAND_PROGRAMS``. A map operation counts once as a hit or
 a miss when it reaches the map cache, and an operation that joins an outstanding miss counts as a miss.
 Write amplification is (``SLOTS_DATA`` + ``SLOTS_RELOCATION`` + ``SLOTS_PADDING`` + ``SLOTS_SUMMARY`` +
 ``SLOTS_CHECKPOINT``) / ``HOST_WRITE_BLOCKS``.
@@ -1678,8 +1680,9 @@ Interrupts
 
 An event sets its ``INT_STATUS`` bit whether or not it is enabled, and writing 1 to an ``INT_SET`` bit
 sets it as an event would. ``o_irq`` is high while any bit is set in both ``INT_STATUS`` and
-``INT_ENABLE``, and is driven from a register, so it follows a change of either one cycle after the
-change takes effect. Writing 1 to an ``INT_STATUS`` bit clears it, and an event in the same cycle as the
+``INT_ENABLE``. It is a register that changes at the same clock edge as the ``INT_STATUS`` or
+``INT_ENABLE`` bit that changes it (for a register write, the edge that ends its access phase), so it
+is high exactly while a bit is set in both. Writing 1 to an ``INT_STATUS`` bit clears it, and an event in the same cycle as the
 clear leaves the bit set. A condition that lasts (``FREE_LOW``) sets its bit once when it begins, so a
 clear holds until the condition ends and begins again. Quarantines rebuilt by mount raise no
 ``QUARANTINE``.
@@ -1699,10 +1702,10 @@ clear holds until the condition ends and begins again. Quarantines rebuilt by mo
      - Format or mount gave up
    * - 2
      - ``CHECKPOINT_DONE``
-     - A checkpoint root was committed
+     - A checkpoint started by a trigger committed its root
    * - 3
      - ``CHECKPOINT_FAIL``
-     - A checkpoint was abandoned
+     - A checkpoint started by a trigger was abandoned
    * - 4
      - ``DRAM_ERROR``
      - An AXI error response

@@ -1365,7 +1365,8 @@ blocking younger commands and becomes active once no older conflicting command i
 
 A command rejected with ``NOT_READY``, ``ZERO_LENGTH`` or ``LBA_RANGE`` keeps its entry until its
 completion transfers, so its tag stays in flight as the interface specification defines it
-(Host command port). A new command with that tag before then completes with ``DUPLICATE_TAG``.
+(Host command port). Once the block is mounted, a new command with that tag before then completes with
+``DUPLICATE_TAG``. Before that it completes with ``NOT_READY``.
 A duplicate owns no entry, and its completion frees nothing. Handles that arrive for a rejected
 write are released at once.
 
@@ -2957,16 +2958,16 @@ superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fi
 
    * - cause
      - mount failed because
-   * - ``FATAL_NO_ROOT``
+   * - ``FATAL_NO_ROOT`` (3)
      - no root is readable
-   * - ``FATAL_ROOT_PARAMETERS``
+   * - ``FATAL_ROOT_PARAMETERS`` (4)
      - the newest root was written with other parameters
-   * - ``FATAL_CHECKPOINT_READ``
+   * - ``FATAL_CHECKPOINT_READ`` (5)
      - a checkpoint page did not read ``OK``, or a DRAM access returned an error
-   * - ``FATAL_NO_OPEN_PLACE``
+   * - ``FATAL_NO_OPEN_PLACE`` (1)
      - a mount pad failed to program, or a stream without room for one found no free superblock
        with a good block, or the erase of its fresh superblock failed
-   * - ``FATAL_ROOT_WRITE``
+   * - ``FATAL_ROOT_WRITE`` (6)
      - the mount root, or the checkpoint taken in its place, failed, or a DRAM access of the
        resume step returned an error
    * - ``FATAL_SEQ_REPEATED`` (8)
