@@ -263,8 +263,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        specification gives no timing for it, so no test can tell
    * - Mutant M20 (victim selector score tree)
      - survives: generations differ in age, the low part of the compared key, so no tie reaches
-       this compare. An eqy run at a small geometry found the fault equivalent, and the table
-       already holds its two waivers.
+       this compare. An eqy run at a small geometry found the fault equivalent, but no script in
+       the repository repeats that proof, so the row is listed here and not waived.
    * - Mutant M30 (victim selector place RAM enable)
      - survives: the extra read of the place RAM falls in an idle cycle whose data no stage
        uses, which is not yet shown equivalent
