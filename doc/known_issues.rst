@@ -484,7 +484,11 @@ Targets not yet measured or not met
        endpoints, from ``i_dies_ready`` to ``o_die`` through 32 levels in the 1,200 ps that the
        input and output delays leave. The journal's run has not finished after two attempts; the
        second was stopped after 74 minutes, on its buffer table (Synthesis and timing, Technology
-       mapping of the large units). The full-size ``dcf_top`` was not run again.
+       mapping of the large units). The full-size ``dcf_top`` was not run again. The unit runs do
+       not bound paths that cross two units combinationally. The path from ``i_die_ready``
+       through the allocator's die choice and the die port to ``o_die_beat`` needs about
+       1,400 ps plus 930 ps within the 1,200 ps that the port delays leave, so it is about
+       1.1 ns short (summed from the two unit runs, Synthesis and timing, Results).
    * - Mount reads
      - not met, by the tail-check pages (see the deviations). The power-cut cases check every
        page that mount reads against the model of the reads it may make. At the reduced geometry

@@ -117,8 +117,18 @@ Results
 
 Every figure is at the slow corner before placement, with the settings above. Each unit was
 synthesized alone with ``make synth SYN_TOP=<module>``, so every port carries the board-level
-input and output delays of the SDC, which is stricter than what the unit sees inside
-``dcf_top``. Area includes the macros.
+input and output delays of the SDC. Area includes the macros.
+
+A unit run bounds the paths that begin and end at flops of that unit, and those between the
+unit and a flop on the other side of a port. It does not bound a path that crosses two units
+combinationally. Inside ``dcf_top``, ``i_die_ready`` (900 ps input delay) reaches the allocator's
+die choice through one gate, the choice reaches ``o_die`` combinationally, and the die port takes
+that command to ``o_die_beat`` (900 ps output delay) combinationally as well. Both units' logic
+therefore lies in series within the 1,200 ps that the two delays leave. From the runs below, the
+allocator's part needs about 1,400 ps and the die port's about 930 ps, so that path is about
+1.1 ns short at 333 MHz. This figure is the sum of two unit runs, not a timing run of
+``dcf_top``. Other units that drive the die port from ``i_die_ready`` in the same cycle add
+their depth to the die port's in the same way.
 
 .. list-table::
    :header-rows: 1
