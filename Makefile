@@ -55,7 +55,7 @@ build_top = $(word 2,$(subst ., ,$(1)))
 # and -k reports every failing build before the target fails.
 PARALLEL = $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target
 
-.PHONY: all lint test elab model mutants header clean FORCE
+.PHONY: all lint test coverage elab model mutants header clean FORCE
 
 all: lint test elab
 
@@ -85,8 +85,14 @@ lint-package.%:
 # of the full-size and write-amplification top levels, so those builds get more compile jobs.
 TOP_BUILD_JOBS ?= 4
 
+# Every simulation of make test writes its line, branch and cover-property coverage under
+# build/coverage, which make coverage merges and checks.
 test:
-	DCF_TOP_BUILD_JOBS=$(TOP_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+	rm -rf $(BUILD_DIR)/coverage
+	DCF_COVERAGE=1 DCF_TOP_BUILD_JOBS=$(TOP_BUILD_JOBS) $(PYTHON) -m pytest $(PYTEST_FLAGS) dv
+
+coverage:
+	$(PYTHON) scripts/coverage.py
 
 elab:
 	@$(PARALLEL) $(addprefix elab.,$(BUILDS))

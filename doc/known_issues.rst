@@ -442,6 +442,13 @@ Targets not yet measured or not met
 
    * - target
      - state
+   * - Coverage of 90% of the RTL's lines and branches, and the test plan's cover points
+     - not met. ``make coverage`` merges what every simulation of ``make test`` writes and
+       reports the figures, and the expected misses are listed in ``scripts/coverage.py``. The
+       basic case alone (``test_top_basic.py`` ``write_read_trim_flush``) reaches 72.6% of the
+       line points, 77.3% of the branch points and 15 of the 74 cover properties. The test
+       plan's cover points are prose and are not yet tied to named cover properties, so they are
+       not counted.
    * - Write amplification within 5% of the reference model, free pool never below the reserve
      - met by the figure, with the case still failing. Fourth attempt, after the count of stream
        opens restarted at the checkpoint of format: on the same trace the block gives 15.96 and

@@ -24,6 +24,22 @@ TOP_BUILD_JOBS = int(os.environ.get("DCF_TOP_BUILD_JOBS", BUILD_JOBS))
 
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 
+# make test builds with line and cover-property coverage, and every simulation writes its own data
+# file under build/coverage for make coverage to merge
+COVERAGE_DIR = REPO / "build" / "coverage"
+if os.environ.get("DCF_COVERAGE") == "1":
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+
+
+def coverage_plusargs(name):
+    """The plusarg that names a simulation's own coverage file, or none when coverage is off."""
+    if "--coverage-line" not in BUILD_ARGS:
+        return []
+    COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+    handle, path = tempfile.mkstemp(prefix=name.replace("/", "_") + "_", suffix=".dat", dir=COVERAGE_DIR)
+    os.close(handle)
+    return [f"+verilator+coverage+file+{path}"]
+
 # The model is compiled at -O1, in less than half the time of Verilator's default -Os. Code that
 # runs only at start-up (constructors, VPI tables, initial blocks) is compiled at -O0, in less than
 # half the time of -O1. The model itself at -O0 simulates five times slower.
@@ -159,7 +175,7 @@ def run_top(test_module, run_name, geometry, testcase=None, seeds=(1,), extra_en
             test_dir=build_dir / run_name / (testcase or "all") / f"seed_{seed}",
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + coverage_plusargs(run_name),
             extra_env=environment,
         )
         num_tests, num_failed = get_results(results)
@@ -199,7 +215,7 @@ def run_unit(top, test_module, build_name, lists=(), extra=(), parameters=None, 
         test_dir=build_dir,
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + coverage_plusargs(build_name),
         extra_env=extra_env or {},
     )
     num_tests, num_failed = get_results(results)

@@ -93,6 +93,7 @@ measured.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build; waivers in `rtl/lint/` with reasons |
 | `make test` | every cocotb test under `dv/` through pytest (Verilator, assertions on, random initial state) |
+| `make coverage` | merges the line, branch and cover-property coverage that `make test` writes under `build/coverage` and checks it against 90% (`scripts/coverage.py`, exclusions in `dv/coverage_exclusions.tsv`) |
 | `make elab` | Yosys reads each build and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` (`doc/formal.rst`) |
 | `make mutants` | each row of `dv/mutants.tsv` applied to a copy of the tree and run against its test |
