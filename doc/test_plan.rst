@@ -605,6 +605,30 @@ does a wait of a case for its cut point after 200,000 cycles.
        block is checked against the newest root on the media: a block holding data recorded at or
        after that root's S0 is protected and must not be erased. Then a flush, a cut and a mount
        (DR-1)
+   * - ``torn_root_middle_page``
+     - CHECKPOINT_OPENS 0, 200 writes and a flush, then a cut in the array time of the next root
+       program, leaving plane 0's lower and upper pages erased and its middle page good. Mount
+       must put its root on the next die word line and program nothing on the torn one
+   * - ``mount_sort_read_error``
+     - random traffic, a flush and a cut, then ``SLVERR`` with random data on mount's first one-beat
+       read of a sort entry. Mount must end with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` 5
+   * - ``mount_summary_read_error``
+     - the same with the error on the last beat of mount's first record burst from the summary
+       working page
+   * - ``mount_pad_bad_planes``
+     - factory bad blocks at die 0 plane 0 of superblocks 2 to 4 and die 1 plane 1 of superblocks 5
+       to 13, cold writes up to word line W-3, 16 hot writes, a flush and a cut. Mount gives the
+       cold stream a fresh superblock and pads the others, and every LBA must read back
+   * - ``mount_pad_program_fail``
+     - 64 writes, a flush and a cut, then the first mount pad fails on its lowest plane. Mount
+       must fail with ``FATAL_CAUSE`` 1, and no later program may reach the failed block through a
+       second mount and the end checks
+   * - ``reused_superblock_after_trim``
+     - superblocks 2 to 14 with die 0 alone and 15 to 31 bad, CHECKPOINT_OPENS 0,
+       ERASE_GATE_TIMEOUT 2,000, then GC_START 4 and GC_STOP 5. Hot writes fill superblocks A and B
+       and put 32 LBAs in C, B is trimmed whole, then cold writes fill superblocks, each trimmed
+       once full, until the cold stream erases B or has filled eight. A flush, a cut, and every
+       flushed LBA must read back after mount
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

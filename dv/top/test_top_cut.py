@@ -2,10 +2,12 @@ import pytest
 import cocotb
 from cocotbext.axi import AxiResp
 
+from tb.dram import BEAT_BYTES, MOUNT_ID_PREFIX
 from tb.env import Environment
 from tb.formats import (
     CONTROL_RECORD,
     DIE_ERASE,
+    DIE_ERASED,
     DIE_OK,
     DIE_PROGRAM,
     DIE_PROGRAM_FAIL,
@@ -21,6 +23,7 @@ from tb.formats import (
     UNIT_ALLOC,
     UNIT_CKPT,
     UNIT_GC,
+    UNIT_MOUNT,
     position_ppa,
 )
 from tb.model import CONTROL_OPEN, RESUME_POSITIONS, Geometry, checkpoint_pages, die_planes, member_positions, seq_newer, slot_entries
@@ -28,10 +31,12 @@ from tb.regs import CONTROL_CHECKPOINT, CONTROL_MOUNT, int_bit, status_bit, stre
 from tb.roots import (
     checkpoint_programs,
     committed_root,
+    expected_location,
     good_members,
     newest_root,
     note_request,
     read_roots,
+    root_ppa,
     run_checkpoint,
     stream_dwls,
 )
@@ -55,15 +60,24 @@ CUT_ROUNDS = 3
 # and does not grow with the pages and records of the mount.
 FULL_MOUNT_CYCLES = 50_000
 
+SCRATCH_MOUNT_SUMMARY = 0x1F_D000
+FATAL_NO_OPEN_PLACE = 1
+FATAL_CHECKPOINT_READ = 5
+# cold superblocks a case fills before it stops waiting for an emptied one to be reused
+COLD_SUPERBLOCKS = 8
 
-async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=()):
+
+async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=(), bad_blocks=()):
     """Format. A case that takes checkpoints before its cut stops here if format left no root, because
-    none of them could commit; the others go on to the cut and stop at the mount."""
+    none of them could commit; the others go on to the cut and stop at the mount. bad_blocks holds
+    (die, plane, block) of further factory bad blocks."""
     env = Environment(dut)
     for block in bad_superblocks:
         for die in range(env.geometry.dies):
             for plane in range(env.geometry.planes):
                 env.nand.add_factory_bad(die, plane, block)
+    for die, plane, block in bad_blocks:
+        env.nand.add_factory_bad(die, plane, block)
     await env.start()
     await env.reset()
     await env.format(thresholds, timeout)
@@ -892,6 +906,283 @@ async def gc_empties_new_superblock(dut):
         f"cut at {env.cycle}"
     )
     report(env, violations, "writes with GC running")
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
+    await env.finish()
+
+
+@cocotb.test()
+async def torn_root_middle_page(dut):
+    thresholds = {"CHECKPOINT_OPENS": 0}
+    env = await formatted(dut, thresholds)
+    await write_blocks(env, range(0, 200))
+    await env.drain()
+    await env.flush()
+    root_seq = await env.regs.read("ROOT_SEQ")
+    target = expected_location(env.geometry, root_seq + 1)
+    block, wl, die = target
+
+    # the root program runs its array time, and the cut leaves only the middle page of plane 0
+    since = env.cycle
+    await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
+    await wait_for(env, lambda: checkpoint_programs(env, since, image=False), "the root program", timeout=CHECKPOINT_CYCLES)
+    program = checkpoint_programs(env, since, image=False)[0]
+    assert (program.header["block"], program.header["page"] // 3, program.die) == target, (
+        f"root {root_seq + 1} went to root superblock {program.header['block']} word line {program.header['page'] // 3} "
+        f"die {program.die}, not to {target}"
+    )
+    state = env.channels.die_state[die]
+    await wait_for(env, lambda: state.long is not None and state.long.command is program and state.long.phase == "array", "the root program's array time")
+    await env.cycles(PROGRAM_CYCLES // 4)
+    assert not program.applied, "the root program finished before the cut meant for it"
+    for level, result in enumerate((DIE_ERASED, DIE_OK, DIE_ERASED)):
+        env.nand.choose_tear(die, 0, block, 3 * wl + level, result)
+    await env.power_cut()
+    assert env.nand.peek(root_ppa(block, wl, die)).result == DIE_ERASED, "the torn root slot does not read erased"
+    assert newest_seq(env) == root_seq, f"newest readable root is {newest_seq(env)} after a cut in root {root_seq + 1}"
+
+    # any program of the torn die word line would meet a programmed middle page
+    def torn_word_line(command, cycle):
+        header = command.header
+        if command.kind == DIE_PROGRAM and (header["block"], header["page"] // 3, command.die) == target:
+            raise AssertionError(
+                f"cycle {cycle}: program of root superblock {block} word line {wl} die {die}, whose middle page on plane 0 "
+                f"holds a torn root's padding"
+            )
+
+    env.channels.listeners["command"].append(torn_word_line)
+    await mount_and_check(env, thresholds)
+    env.channels.listeners["command"].remove(torn_word_line)
+    root = newest_root(read_roots(env.nand, env.geometry))
+    following = expected_location(env.geometry, root_seq + 2)
+    assert root.location == following, f"mount {root.describe()}, expected at the die word line after the torn one {following}"
+    await env.finish()
+
+
+async def mount_failed(env, thresholds=None, timeout=MOUNT_CYCLES):
+    """Requests a mount that is expected to fail. Returns whether the request ended within timeout
+    cycles, then STATUS, INT_STATUS and FATAL_CAUSE."""
+    await env.program_layout(thresholds)
+    await env.regs.write("INT_STATUS", 0xFFFF)
+    await env.regs.write("CONTROL", CONTROL_MOUNT)
+    start = env.cycle
+    while await env.regs.read("CONTROL") & CONTROL_MOUNT and env.cycle - start < timeout:
+        await env.cycles(64)
+    ended = not await env.regs.read("CONTROL") & CONTROL_MOUNT
+    return ended, await env.regs.read("STATUS"), await env.regs.read("INT_STATUS"), await env.regs.read("FATAL_CAUSE")
+
+
+async def mount_read_error(dut, target):
+    env = await formatted(dut, needs_checkpoint=False)
+    traffic = Traffic(env)
+    await env.cycles(10_000)
+    await traffic.stop()
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    # the first mount read of the target gets SLVERR and noise on one beat
+    sort_low = env.layout.SORT_BASE
+    sort_high = sort_low + 4096 * env.layout.SORT_SIZE
+    summary = env.layout.SCRATCH_BASE + SCRATCH_MOUNT_SUMMARY
+    failed = []
+
+    def inject(address, beats, arid):
+        if failed or arid >> 2 != MOUNT_ID_PREFIX:
+            return
+        if target == "sort entry" and beats == 1 and sort_low <= address < sort_high:
+            beat = address
+        elif target == "summary records" and summary < address < summary + 4096:
+            beat = address + BEAT_BYTES * (beats - 1)
+        else:
+            return
+        env.dram.inject_error(False, beat, beat + BEAT_BYTES, AxiResp.SLVERR, noise=True)
+        failed.append(beat)
+        env.log.info(f"{target} beat at {beat:#x} (ID {arid:#04x}, burst of {beats} at {address:#x}) gets SLVERR at cycle {env.cycle}")
+
+    env.dram.read_listeners.append(inject)
+    ended, status, interrupts, cause = await mount_failed(env)
+    env.dram.read_listeners.remove(inject)
+    assert failed, f"mount made no read of a {target}"
+    problems = []
+    if not ended:
+        problems.append(f"mount still running {MOUNT_CYCLES} cycles after its request, past an error response on a {target} read")
+    elif status & status_bit("MOUNTED"):
+        problems.append(f"mount reported mounted after an error response on a {target} read")
+    if not interrupts & int_bit("MOUNT_FAIL"):
+        problems.append(f"INT_STATUS {interrupts:#06x} lacks MOUNT_FAIL")
+    if cause != FATAL_CHECKPOINT_READ:
+        problems.append(f"FATAL_CAUSE reads {cause}, not {FATAL_CHECKPOINT_READ} (checkpoint read)")
+    report(env, problems, f"a mount with a failed {target} read")
+
+
+@cocotb.test()
+async def mount_sort_read_error(dut):
+    await mount_read_error(dut, "sort entry")
+
+
+@cocotb.test()
+async def mount_summary_read_error(dut):
+    await mount_read_error(dut, "summary records")
+
+
+@cocotb.test()
+async def mount_pad_bad_planes(dut):
+    bad = [(0, 0, block) for block in range(2, 5)] + [(1, 1, block) for block in range(5, 14)]
+    env = await formatted(dut, bad_blocks=bad)
+    wls = env.geometry.wls
+    cold = newest_root(read_roots(env.nand, env.geometry)).streams[1].sb
+    started = []
+
+    def cold_word_lines(command, cycle):
+        if command.kind == DIE_PROGRAM and command.header["unit"] == UNIT_ALLOC and command.header["block"] == cold:
+            started.append(command.header["page"] // 3)
+
+    # cold writes up to word line W-3, so the cold stream has no room for a pad
+    env.channels.listeners["command"].append(cold_word_lines)
+    lba = 0
+    while max(started, default=-1) < wls - 3:
+        assert lba < 2 * env.geometry.capacity, f"no program reached word line {wls - 3} of superblock {cold} in {lba} writes"
+        await submit(env, OP_WRITE, lba, 1, cold=True)
+        lba += 1
+    env.channels.listeners["command"].remove(cold_word_lines)
+    await write_blocks(env, range(lba, lba + 8), cold=True)
+    await write_blocks(env, range(4096, 4112))
+    await env.drain()
+    await env.flush()
+    written = highest_written(env, cold)
+    assert written == wls - 3, f"the cold stream wrote up to word line {written} of superblock {cold}, not {wls - 3}"
+    env.log.info(f"cold stream at word line {written} of superblock {cold} after {lba + 8} writes, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def mount_pad_program_fail(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 64))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    # the first mount pad fails on its lowest plane
+    failed = []
+
+    def fail_pad(command, cycle):
+        header = command.header
+        if failed or command.kind != DIE_PROGRAM or header["unit"] != UNIT_MOUNT:
+            return
+        plane = (header["planes"] & -header["planes"]).bit_length() - 1
+        env.nand.fail_program(command.die, 1 << plane, block=header["block"], wl=header["page"] // 3)
+        failed.append((command.die, plane, header["block"], header["page"] // 3))
+
+    env.channels.listeners["command"].append(fail_pad)
+    ended, status, interrupts, cause = await mount_failed(env)
+    env.channels.listeners["command"].remove(fail_pad)
+    assert failed, "mount programmed no pad"
+    die, plane, block, wl = failed[0]
+    assert ended and not status & status_bit("MOUNTED") and cause == FATAL_NO_OPEN_PLACE, (
+        f"a mount whose pad failed ended with STATUS {status:#x} and FATAL_CAUSE {cause}, not unmounted with {FATAL_NO_OPEN_PLACE}"
+    )
+    env.log.info(f"mount pad at die {die} plane {plane} block {block} word line {wl} failed")
+
+    # the failed block is retired, so no later program may reach it
+    def retired_block(command, cycle):
+        header = command.header
+        if command.kind == DIE_PROGRAM and command.die == die and header["block"] == block and header["planes"] >> plane & 1:
+            raise AssertionError(
+                f"cycle {cycle}: program of die {die} plane {plane} block {block} word line {header['page'] // 3}, "
+                f"whose mount pad failed at word line {wl}"
+            )
+
+    env.channels.listeners["command"].append(retired_block)
+    await mount_and_check(env)
+    await env.finish()
+    env.channels.listeners["command"].remove(retired_block)
+
+
+def lbas_held(env, sb):
+    """LBAs whose data a superblock holds, in order."""
+    lbas = set()
+    for (die, plane, block, page), content in env.nand.pages.items():
+        if block != sb or content.uncorrectable:
+            continue
+        for slot in content.slots:
+            if slot is not None and slot[0] is not None and slot[0].tag is not None and slot[1] != OOB_NONE:
+                lbas.add(slot[1])
+    return sorted(lbas)
+
+
+async def trim_all(env, lbas):
+    runs = []
+    for lba in lbas:
+        if runs and runs[-1][0] + runs[-1][1] == lba:
+            runs[-1][1] += 1
+        else:
+            runs.append([lba, 1])
+    for lba, count in runs:
+        await submit(env, OP_TRIM, lba, count)
+
+
+@cocotb.test()
+async def reused_superblock_after_trim(dut):
+    # superblocks 2 to 14 keep die 0 alone and the rest are bad, so every data superblock has one member die
+    geometry = GEOMETRY
+    bad = [(die, plane, block) for block in range(2, 15) for die in range(1, geometry.dies) for plane in range(geometry.planes)]
+    thresholds = {"CHECKPOINT_OPENS": 0, "ERASE_GATE_TIMEOUT": 2_000}
+    env = await formatted(dut, thresholds, bad_superblocks=range(15, geometry.sbs), bad_blocks=bad)
+    thresholds.update(GC_START=4, GC_STOP=5)
+    await env.regs.write("GC_START", thresholds["GC_START"])
+    await env.regs.write("GC_STOP", thresholds["GC_STOP"])
+    streams = newest_root(read_roots(env.nand, env.geometry)).streams
+
+    # hot writes through superblocks A and B into C, then 32 LBAs more. One write at a time, so that
+    # the stream registers follow the writes closely.
+    hot = [streams[0].sb]
+    lba = 0x100
+    while len(hot) < 3:
+        assert lba < 0x100 + 2 * env.geometry.capacity, f"the hot stream kept superblocks {hot} through {lba - 0x100} LBAs"
+        await submit(env, OP_WRITE, lba, 4, limit=1)
+        lba += 4
+        fields = stream_fields(await env.regs.read("STREAM_HOT"))
+        if fields["open"] and fields["sb"] != hot[-1]:
+            hot.append(fields["sb"])
+    for offset in range(0, 32, 4):
+        await submit(env, OP_WRITE, lba + offset, 4, limit=1)
+    await env.drain()
+    await env.flush()
+    middle, last = hot[1:]
+    held = lbas_held(env, last)
+    assert held, f"superblock {last}, where the hot stream went after {middle}, holds no data"
+    env.log.info(f"hot stream through superblocks {hot}, LBAs {held[0]:#x} to {held[-1]:#x} in superblock {last}")
+
+    # B empties and, unprotected, may go back to the pool
+    trimmed = lbas_held(env, middle)
+    await trim_all(env, trimmed)
+    await env.drain()
+    await env.flush()
+    since = env.cycle
+
+    # cold writes, each full superblock trimmed, until the cold stream erases B as its successor
+    cold = [streams[1].sb]
+    lba = 0x1000
+    while not arrivals(env, since, UNIT_ALLOC, DIE_ERASE, block=middle) and len(cold) <= COLD_SUPERBLOCKS:
+        await submit(env, OP_WRITE, lba, 4, cold=True, limit=1)
+        lba += 4
+        fields = stream_fields(await env.regs.read("STREAM_COLD"))
+        if fields["open"] and fields["sb"] != cold[-1]:
+            cold.append(fields["sb"])
+            await env.drain()
+            await env.flush()
+            await trim_all(env, lbas_held(env, cold[-2]))
+    await env.drain()
+    await env.flush()
+    reopened = bool(arrivals(env, since, UNIT_ALLOC, DIE_ERASE, block=middle))
+    env.log.info(
+        f"{len(trimmed)} LBAs of superblock {middle} trimmed, cold stream through superblocks {cold}, superblock {middle} "
+        f"{'reopened' if reopened else 'not reopened'}, CHECKPOINT_SEQ {await env.regs.read('CHECKPOINT_SEQ')}, cut at {env.cycle}"
+    )
     await env.power_cut()
     await mount_and_check(env, thresholds)
     await env.finish()
