@@ -258,6 +258,16 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
+   * - ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
+     - the program of word line 4, die 1 of the hot stream's first superblock, which holds the
+       second set of OPEN records, fails on plane 0, and the set journaled again in word line 5,
+       die 2 fails on plane 0 as well. No write completes after that, and the case ends at the
+       progress watchdog with writes in flight
+   * - ``dv/top/test_top_program_fail.py`` ``open_records_fail_on_last_die``
+     - with dies 0 and 1 bad in every stream superblock, the program of word line 4, die 3, the
+       last member die of that word line, holds the second set of OPEN records and fails on plane
+       0. No write completes after that single failure, and the case ends at the progress
+       watchdog with writes in flight
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

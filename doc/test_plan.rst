@@ -386,6 +386,12 @@ Media errors
    * - ``gc_destination_last_word_line_fails`` (``dv/top/test_top_redrive.py``)
      - program failure on the last word line of a GC destination, with and without a full
        holding table; no hang, every LBA readable (R2-5)
+   * - ``open_records_fail_twice`` (``dv/top/test_top_program_fail.py``)
+     - the second set of OPEN records and the set journaled again both fail; every write completes
+       and the hot stream moves to its successor
+   * - ``open_records_fail_on_last_die`` (``dv/top/test_top_program_fail.py``)
+     - two member dies, the second set of OPEN records on the last member die of word line W-2
+       fails; every write completes and the hot stream moves to its successor
    * - ``test_program_fail_open_records`` (not written)
      - program failure of the die word line holding OPEN records; they are journaled again in
        the same superblock, cut, mount follows the successor (R2-2)

@@ -2,11 +2,18 @@ import pytest
 import cocotb
 
 from tb.env import Environment
-from tb.formats import DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK
-from tb.model import Geometry
+from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC
+from tb.model import CONTROL_OPEN, Geometry, slot_entries
+from tb.regs import stream_fields
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
+HOT = 0
+
+# more LBAs than the hot stream's first superblock holds, so the stream moves to its successor
+FILL_LBAS = 768
+# a write that waits this long after the one before it completed is taken as stopped
+STALL_CYCLES = 40_000
 
 
 def programs_holding(env, handle):
@@ -20,6 +27,81 @@ def programs_holding(env, handle):
 async def complete(env, command, timeout=200_000):
     await env.wait_until(lambda: command.completed is not None, timeout, command.describe(), step=4)
     return command.status
+
+
+def open_successors(contents, stream):
+    """Superblocks named by a stream's OPEN records in the summary slots of one program."""
+    named = set()
+    for data, _, _ in contents or []:
+        if data is None or data.tag is not None:
+            continue
+        entries = slot_entries(data)
+        if SUMMARY_HEADER.get(entries[0], "magic") != SUMMARY_MAGIC:
+            continue
+        for word in entries[1 : 1 + SUMMARY_HEADER.get(entries[0], "records")]:
+            record = CONTROL_RECORD.unpack(word)
+            if record.control and record.kind == CONTROL_OPEN and record.stream == stream:
+                named.add(record.sb)
+    return named
+
+
+def fail_open_programs(env, die, wl, failures):
+    """Fails plane 0 of the program of die word line (wl, die) if it carries hot OPEN records, and then of
+    each later program of that superblock that carries them, up to failures in all.
+
+    The NAND model's program is wrapped because the summary contents are fetched only after the die
+    command has arrived, too late for a command listener to see them.
+    """
+    failed = []
+    program = env.nand.program
+
+    def failing(program_die, planes, block, program_wl, contents):
+        if failed:
+            chosen = block == failed[0]["block"] and (program_wl, program_die) > (wl, die)
+        else:
+            chosen = (program_wl, program_die) == (wl, die)
+        if chosen and len(failed) < failures and planes & 1 and open_successors(contents, HOT):
+            env.nand.fail_program(program_die, 1, block=block, wl=program_wl)
+            failed.append({"die": program_die, "wl": program_wl, "block": block, "cycle": env.channels.cycle})
+            env.log.info(f"program of OPEN records fails on plane 0: {failed[-1]}")
+        return program(program_die, planes, block, program_wl, contents)
+
+    env.nand.program = failing
+    return failed
+
+
+async def stopped_report(env):
+    status = await env.regs.read("STATUS")
+    cause = await env.regs.read("FATAL_CAUSE")
+    interrupts = await env.regs.read("INT_STATUS")
+    return f"STATUS {status:#x}, FATAL_CAUSE {cause}, INT_STATUS {interrupts:#x}"
+
+
+async def fill_hot_superblock(env, lbas, chunk=8, limit=32):
+    """Writes lbas in order and flushes, failing when no command completes for STALL_CYCLES."""
+    host = env.host
+    writes = []
+    for lba in range(0, lbas, chunk):
+        if len(host.in_flight) + len(host.queue) >= limit:
+            waited = 0
+            while len(host.in_flight) + len(host.queue) >= limit and waited < STALL_CYCLES:
+                await env.cycles(16)
+                waited += 16
+            if waited >= STALL_CYCLES:
+                done = sum(write.completed is not None for write in writes)
+                raise AssertionError(
+                    f"no write completed for {STALL_CYCLES} cycles after {done} of {len(writes)} writes "
+                    f"({await stopped_report(env)})"
+                )
+        writes.append(host.submit(OP_WRITE, lba, min(chunk, lbas - lba)))
+    writes.append(host.submit(OP_FLUSH, 0, 1))
+    for write in writes:
+        try:
+            await env.wait_until(lambda: write.completed is not None, STALL_CYCLES, write.describe(), step=16)
+        except AssertionError as error:
+            done = sum(write.completed is not None for write in writes)
+            raise AssertionError(f"{error}, {done} of {len(writes)} commands complete ({await stopped_report(env)})") from None
+        assert write.status == STATUS_OK, f"{write.describe()} completed with status {write.status}"
 
 
 @cocotb.test(timeout_time=10_000, timeout_unit="us")
@@ -51,6 +133,49 @@ async def overwrite_while_program_fails(dut):
     await complete(env, read)
     assert read.results[0] == (STATUS_OK, second.data_tags[0])
     await env.finish()
+
+
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
+async def open_records_fail_twice(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format()
+
+    # second set of OPEN records fails, then the set journaled again
+    failed = fail_open_programs(env, die=1, wl=GEOMETRY.wls - 2, failures=2)
+    await fill_hot_superblock(env, FILL_LBAS)
+    assert len(failed) == 2, f"failed programs {failed}, the case needs two programs of OPEN records to fail"
+    env.log.info(f"failed programs: {failed}")
+    block = failed[0]["block"]
+
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))
+    assert hot["sb"] != block, f"the hot stream is still on superblock {block} after {FILL_LBAS} written LBAs"
+    await env.finish(lbas=range(FILL_LBAS))
+
+
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
+async def open_records_fail_on_last_die(dut):
+    env = Environment(dut)
+
+    # dies 0 and 1 bad in every stream superblock, so the second set lies on the last member die
+    for block in range(2, GEOMETRY.sbs):
+        for die in (0, 1):
+            for plane in range(GEOMETRY.planes):
+                env.nand.add_factory_bad(die, plane, block)
+    await env.start()
+    await env.reset()
+    await env.format()
+
+    failed = fail_open_programs(env, die=GEOMETRY.dies - 1, wl=GEOMETRY.wls - 2, failures=1)
+    await fill_hot_superblock(env, FILL_LBAS // 2)
+    assert failed, "the program of the last member die of the successor's word line held no OPEN records to fail"
+    env.log.info(f"failed programs: {failed}")
+    block = failed[0]["block"]
+
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))
+    assert hot["sb"] != block, f"the hot stream is still on superblock {block} after {FILL_LBAS // 2} written LBAs"
+    await env.finish(lbas=range(FILL_LBAS // 2))
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
