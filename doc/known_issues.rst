@@ -268,6 +268,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        last member die of that word line, holds the second set of OPEN records and fails on plane
        0. No write completes after that single failure, and the case ends at the progress
        watchdog with writes in flight
+   * - ``dv/top/test_top_full.py`` ``format_fast_erases``
+     - at full size with a DRAM latency of 200 cycles and 200-cycle erases, the assertion "read
+       count event with the queue full" of the health manager stops the simulation at cycle
+       7,487 of format, while the checkpoint unit erases the root superblocks and the image
+       superblock. With 400-cycle erases the case passes
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

@@ -369,6 +369,9 @@ Streams, GC and the erase gate
      - uniform random reads below READ_DISTURB trigger no refresh (DR-10)
    * - ``read_disturb_hot_block`` (``dv/top/test_top_health.py``)
      - one hot block triggers exactly one refresh (DR-10)
+   * - ``format_fast_erases`` (``dv/top/test_top_full.py``)
+     - ``full`` geometry, DRAM latency 200 cycles, 200-cycle erases, ``FORMAT`` with
+       ``PRECLEARED``; format ends with no read count event lost, then one write reads back
 
 Media errors
 ------------

@@ -55,6 +55,9 @@ KNOWN_FAILURES = {
     ("test_top_program_fail", "open_records_fail_on_last_die"):
         "with two member dies, the second set of OPEN records on word line 4, die 3 fails on plane 0 once, and no write "
         "completes after that; the case ends at the progress watchdog",
+    ("test_top_full", "format_fast_erases"):
+        "the assertion \"read count event with the queue full\" stops the simulation at cycle 7,487 of format, while the "
+        "checkpoint unit erases the root superblocks and the image superblock",
 }
 
 

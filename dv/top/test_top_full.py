@@ -5,7 +5,7 @@ from tb.env import Environment
 from tb.formats import OP_READ, OP_TRIM, OP_WRITE, STATUS_OK, STATUS_UNWRITTEN, UNIT_FRONTEND
 from tb.ideal import IdealFtl, load_nand, placement, rate_workload
 from tb.model import Geometry
-from tb.nand import CAPACITY, NOMINAL, SCALED, NandArray
+from tb.nand import CAPACITY, NOMINAL, SCALED, NandArray, Timing
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry.full()
@@ -16,6 +16,7 @@ LINE = 16
 READ_RATE_TARGET = 3.4e6
 CAPACITY_FLOOR = 4.5e6
 NOMINAL_SHARE = 0.95
+FAST_ERASE = Timing(read=SCALED.read, program=SCALED.program, erase=200, suspend=SCALED.suspend, transfer=SCALED.transfer)
 
 
 async def formatted(dut, read_latency=20):
@@ -80,6 +81,21 @@ async def read_latency(dut):
         samples.append(env.block_read_latency(read))
     dut._log.info(f"block's own read latency: {min(samples)} to {max(samples)} cycles (command to die beat plus status to result)")
     assert samples and all(sample > 0 for sample in samples)
+    await env.finish(lbas=[777])
+
+
+@cocotb.test(timeout_time=5_000, timeout_unit="us")
+async def format_fast_erases(dut):
+    env = Environment(dut, timing=FAST_ERASE, read_latency=DRAM_LATENCY)
+    await env.start()
+    await env.reset()
+    await env.format(precleared=True)
+    write = env.host.submit(OP_WRITE, 777, 1)
+    await env.drain()
+    await env.flush()
+    read = env.host.submit(OP_READ, 777, 1)
+    await env.drain()
+    assert read.results[0] == (STATUS_OK, write.data_tags[0])
     await env.finish(lbas=[777])
 
 
