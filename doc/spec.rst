@@ -2660,9 +2660,12 @@ Root program
 A checkpoint's root is written to the root staging page (``SCRATCH_ROOT_STAGING``) as one burst of
 256 entries. For a mount root the unit reads entry 0 of the page that mount has written, writes it
 back with the new root sequence, and writes entry 94. The root is then programmed as the
-interface specification gives. When the program fails, the die is excluded, the cursor moves to
-the next die word line in root order, entry 94 is written again and the root is programmed there.
-Any number of such retries may happen.
+interface specification gives, on plane 0 only: the root fills slot 0 of the lower page, and the
+other slots of the lower page and the whole middle and upper pages are padding. A cut during this
+program can therefore leave the root slot erased while the middle or upper page holds padding.
+When the program fails, the die is excluded, the cursor moves to the next die word line in root
+order, entry 94 is written again and the root is programmed there. Any number of such retries may
+happen.
 
 To use the other root superblock, the unit reads its bad-block row and erases plane 0 on every die
 whose plane 0 block is good, waits for every status, and excludes the dies that are bad there or
@@ -2689,23 +2692,29 @@ Mount searches each root superblock in turn.
 #. It reads the roots of the last non-empty word line and of the word line before it, in case the
    last one holds only torn roots.
 
+In step 2 and at the last non-empty word line of step 3, a die reads erased only when slot 0 of
+all three pages of plane 0 reads ``ERASED``. The middle page is read only when the root slot reads
+``ERASED``, and the upper page only when the middle page does too. Word line 0 in step 1 and the
+word line before the last one in step 3 are read at the root slot only, because only their roots
+are used.
+
 The newest root is the readable root with the highest root sequence found over both superblocks.
 A root is readable when the die reports ``OK`` and its magic matches. If no root is readable,
 mount fails with ``FATAL_NO_ROOT``. A newest root whose ``dies``, ``planes``, ``sbs`` or ``wls``
 differ from the parameters fails mount with ``FATAL_ROOT_PARAMETERS``.
 
-Probes run one at a time. Each reads slot 0 into the working page ``SCRATCH_MOUNT_ROOT`` and, when
-the die reports ``OK``, mount reads the header (entry 0) and the exclusion mask (entry 94) from
-DRAM. When the search ends the newest root is read once more, so that the working page holds it
-until the mount root has been built from it.
+Probes run one at a time. Each reads slot 0 of one page into the working page
+``SCRATCH_MOUNT_ROOT`` and, when the root slot reads ``OK``, mount reads the header (entry 0) and
+the exclusion mask (entry 94) from DRAM. When the search ends the newest root is read once more,
+so that the working page holds it until the mount root has been built from it.
 
 The search also gives the checkpoint unit its root cursor (``root_cursor_t``), which says where
 the next root goes. The cursor stays in the superblock of the newest root and uses the exclusion
 mask of that root. Its die is the first die that is not excluded above the highest die that did
 not read erased in the last non-empty word line, on that word line. If there is none, the cursor
 is the lowest die that is not excluded on the next word line, and ``full`` is set when that word
-line is W. ``root_seq`` is the sequence of the newest root. Word lines that hold only torn roots
-are therefore never programmed again.
+line is W. ``root_seq`` is the sequence of the newest root. A die word line that holds a torn root
+in any of its pages is therefore never programmed again.
 
 
 Mount

@@ -1178,7 +1178,7 @@ class MountReads:
         for read in reads:
             key = (read.die, read.plane, read.block, read.page)
             done.setdefault(key, []).append(read.slots)
-            if read.block < ROOT_SUPERBLOCKS and read.plane == 0 and read.page % 3 == 0 and read.slots == 1:
+            if read.block < ROOT_SUPERBLOCKS and read.plane == 0 and read.slots == 1:
                 probes += 1
                 continue
             if read.slots & ~self.allowed(key):
@@ -1249,8 +1249,11 @@ def expected_mount_reads(geometry, read):
     if found is None:
         raise ModelError("no readable root")
     header, entries = found
-    search_steps = max(1, (geometry.wls - 1).bit_length()) + 4
-    expected = MountReads(probe_limit=ROOT_SUPERBLOCKS * geometry.dies * search_steps)
+    # word line 0, the search, the last word line and the one before it, and the newest root again,
+    # where a die of the search or of the last word line may take three pages to read erased
+    search_steps = max(1, (geometry.wls - 1).bit_length())
+    probes = 1 + 3 * (search_steps + 1) + 2
+    expected = MountReads(probe_limit=ROOT_SUPERBLOCKS * geometry.dies * probes)
     expected.checkpoint = checkpoint_reads(geometry, header, entries)
 
     def note(pages, ppa):

@@ -39,6 +39,7 @@ module dcf_mount_root
   localparam logic [MAX_DIES-1:0] PRESENT = MAX_DIES'((65'd1 << NUM_DIES) - 1);
   localparam logic [WL_W-1:0] LAST_WL = WL_W'(NUM_WLS - 1);
   localparam logic [WL_W:0] WL_COUNT = (WL_W + 1)'(NUM_WLS);
+  localparam logic [LEVEL_W-1:0] UPPER = LEVEL_W'(2);
   localparam int ENTRY_BYTES_W = 4;
 
   typedef enum logic [3:0] {
@@ -72,7 +73,9 @@ module dcf_mount_root
   logic                        sb_r;
   logic         [    WL_W-1:0] wl_r;
   logic         [   DIE_W-1:0] die_r;
+  logic         [ LEVEL_W-1:0] level_r;
   logic                        final_r;
+  logic                        whole_check;
   logic         [MAX_DIES-1:0] probe_dies;
   logic         [     DIE_W:0] next_die;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,6 +139,7 @@ module dcf_mount_root
   assign probe_dies = (probe_r == PROBE_FIRST) ? PRESENT : PRESENT & ~excluded_r;
   assign next_die = die_from(probe_dies, (DIE_W + 1)'(die_r) + 1'b1);
   assign first_die = die_from(PRESENT & ~excluded_r, '0);
+  assign whole_check = probe_r == PROBE_SEARCH || probe_r == PROBE_LAST;
   assign middle = ((WL_W + 1)'(low_r) + (WL_W + 1)'(high_r) + 1'b1) >> 1;
 
   assign entry_header = root_header_t'(i_dram_r.data);
@@ -165,7 +169,7 @@ module dcf_mount_root
       MAX_PLANES'(1),
       BLOCK_W'(sb_r),
       wl_page(
-        wl_r, '0
+        wl_r, level_r
       ),
       SLOTS_PER_PAGE'(1),
       page_address(
@@ -194,6 +198,7 @@ module dcf_mount_root
       sb_r <= 1'b0;
       wl_r <= '0;
       die_r <= '0;
+      level_r <= '0;
       final_r <= 1'b0;
       low_r <= '0;
       high_r <= '0;
@@ -225,6 +230,7 @@ module dcf_mount_root
             sb_r <= 1'b0;
             wl_r <= '0;
             die_r <= '0;
+            level_r <= '0;
             final_r <= 1'b0;
             nonempty_r <= 1'b0;
             first_found_r <= 1'b0;
@@ -241,15 +247,22 @@ module dcf_mount_root
           end
         end
 
+        // A torn root program can leave its root slot erased while the middle or upper page holds
+        // data, so a die of the search or of the last word line counts as erased only when all
+        // three pages of plane 0 read erased.
         ROOT_STATUS: begin
           if (i_status_valid) begin
             readable_r <= 1'b0;
-            erased_r   <= i_status.result == DIE_ERASED;
-            if (i_status.result == DIE_OK) begin
+            erased_r <= i_status.result == DIE_ERASED;
+            level_r <= '0;
+            if (i_status.result == DIE_OK && level_r == '0) begin
               state_r <= ROOT_HEADER_ASK;
             end else if (final_r) begin
               state_r <= ROOT_FAIL;
               cause_r <= FATAL_NO_ROOT;
+            end else if (i_status.result == DIE_ERASED && whole_check && level_r != UPPER) begin
+              level_r <= level_r + 1'b1;
+              state_r <= ROOT_ISSUE;
             end else begin
               state_r <= ROOT_CHOOSE;
             end
@@ -445,6 +458,10 @@ module dcf_mount_root
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> best_found_r)
   else $error("search ended without a root");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_die_valid && level_r != '0 |-> whole_check && !final_r)
+  else $error("root probe of a middle or upper page outside the search");
 `endif
 
 endmodule

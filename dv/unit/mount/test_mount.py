@@ -560,8 +560,13 @@ async def start(dut):
 def check_root_reads(bench, excluded_dies):
     root_reads = [read for read in bench.reads if read[2] in (0, 1) and read[5] == ROOT_PAGE * PAGE]
     assert root_reads, "no root probes"
-    for die, plane, block, page, slots, addr in root_reads:
-        assert plane == 0 and slots == 1 and page % 3 == 0, "a root probe reads slot 0 of a lower page on plane 0"
+    for index, (die, plane, block, page, slots, addr) in enumerate(root_reads):
+        assert plane == 0 and slots == 1, "a root probe reads slot 0 of one page on plane 0"
+        if page % 3:
+            # a middle or upper page only right after the page below it on the same die word line
+            assert index and root_reads[index - 1][:4] == (die, 0, block, page - 1), (
+                f"die {die} page {page} of root sb {block} probed without the page below it just before"
+            )
         if page:
             assert die not in excluded_dies[block], f"excluded die {die} probed at page {page} of root sb {block}"
     # a binary search probes far fewer word lines than a linear walk
