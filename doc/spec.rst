@@ -2727,6 +2727,11 @@ The steps below run in order, and a failure in any of them ends mount with ``MOU
 cause in the table at the end of this section. The block reports mounted only after the last
 step.
 
+A DRAM read beat that comes with an error response (``SLVERR`` or ``DECERR``) carries no data, so
+no step acts on it or on any beat after it. The step takes and drops the beats still due to it,
+waits for the write responses still due, and fails. The cause is ``FATAL_CHECKPOINT_READ``, except
+in the resume step, where it is ``FATAL_ROOT_WRITE``.
+
 Checkpoint load
 ---------------
 

@@ -240,7 +240,10 @@ module dcf_mount_rebuild
           page_r <= '0;
           returned_r <= '0;
           issued_r <= 1'b0;
-          if ((sent_r && i_dram_r_valid) || sb_r[0]) begin
+          if (sent_r && i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
+            sent_r  <= 1'b0;
+            state_r <= REBUILD_FAIL;
+          end else if ((sent_r && i_dram_r_valid) || sb_r[0]) begin
             sent_r <= 1'b0;
             quarantine_r <= table_state == SB_QUARANTINE;
             if (!sb_r[0]) begin
@@ -275,7 +278,7 @@ module dcf_mount_rebuild
         REBUILD_SETTLE: begin
           settle_r <= settle_r + 1'b1;
           if (settle_r == 2'd2) begin
-            state_r <= REBUILD_EMIT;
+            state_r <= error_r ? REBUILD_FAIL : REBUILD_EMIT;
           end
         end
 

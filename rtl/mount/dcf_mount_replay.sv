@@ -127,7 +127,7 @@ module dcf_mount_replay
   assign burst_take = burst_valid && i_dram_ar_ready;
   assign entry_beat = i_dram_r_valid && burst_beats_r != '0;
   assign map_response = i_dram_r_valid && burst_beats_r == '0;
-  assign entry_pop = entry_valid && (state_r == REPLAY_ENTRY || state_r == REPLAY_DRAIN);
+  assign entry_pop = entry_valid && ((state_r == REPLAY_ENTRY && !error_r) || state_r == REPLAY_DRAIN);
 
   dcf_fifo #(
       .WIDTH(RECORD_W),
@@ -240,7 +240,9 @@ module dcf_mount_replay
         end
 
         REPLAY_ENTRY: begin
-          if (entry_valid) begin
+          if (error_r) begin
+            state_r <= REPLAY_DRAIN;
+          end else if (entry_valid) begin
             state_r <= REPLAY_CHECK;
           end
         end
@@ -258,8 +260,9 @@ module dcf_mount_replay
 
         REPLAY_MAP: begin
           if (forward || (sent_r && map_response)) begin
-            sent_r  <= 1'b0;
-            state_r <= REPLAY_CLEAR_OLD;
+            sent_r <= 1'b0;
+            state_r <= (map_response && i_dram_r.resp != AXI_RESP_OKAY) ? REPLAY_DRAIN :
+                REPLAY_CLEAR_OLD;
           end
         end
 

@@ -148,6 +148,7 @@ module dcf_mount_resume
   logic                                w_sent_r;
   logic            [    PENDING_W-1:0] pending_r;
   logic                                error_r;
+  logic                                read_error;
   logic                                store_valid;
   logic            [   AXI_ADDR_W-1:0] store_addr;
   logic            [     RECORD_W-1:0] store_data;
@@ -266,6 +267,7 @@ module dcf_mount_resume
   end
 
   assign o_dram_ar_valid = (state_r == RESUME_COPY_READ || state_r == RESUME_BAD_READ) && !sent_r;
+  assign read_error = i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY;
 
   always_comb begin
     store_valid = 1'b0;
@@ -326,7 +328,7 @@ module dcf_mount_resume
       if (o_dram_ar_valid && i_dram_ar_ready) begin
         sent_r <= 1'b1;
       end
-      if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
+      if (read_error) begin
         error_r <= 1'b1;
       end
 
@@ -369,7 +371,11 @@ module dcf_mount_resume
         RESUME_BAD_READ: begin
           if (sent_r && i_dram_r_valid) begin
             bad_high_r <= 1'b1;
-            if (i_dram_r.last) begin
+            if (i_dram_r.last && (error_r || read_error)) begin
+              sent_r  <= 1'b0;
+              state_r <= RESUME_FAIL;
+              cause_r <= FATAL_ROOT_WRITE;
+            end else if (i_dram_r.last) begin
               sent_r  <= 1'b0;
               state_r <= RESUME_ERASE_START;
             end
@@ -465,7 +471,7 @@ module dcf_mount_resume
             sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
-            state_r <= RESUME_COPY_WRITE;
+            state_r <= read_error ? RESUME_CHECK : RESUME_COPY_WRITE;
             // the first free resume position of a stream with a fresh superblock takes it
             if (entry_r >= RESUME_FIRST &&
                 entry_r < EXCLUDED && copy_field_r == '0 &&
@@ -503,7 +509,7 @@ module dcf_mount_resume
 
         // a stream with every resume position in use takes a checkpoint instead of the mount root
         RESUME_CHECK: begin
-          if (error_r) begin
+          if (pending_r == '0 && !i_dram_b_valid && error_r) begin
             state_r <= RESUME_FAIL;
             cause_r <= FATAL_ROOT_WRITE;
           end else if (pending_r == '0 && !i_dram_b_valid) begin

@@ -264,6 +264,7 @@ module dcf_mount_scan
   logic            [      RECORD_W-1:0] record_data;
   logic            [RECORD_COUNT_W-1:0] record_count;
   logic                                 response;
+  logic                                 read_error;
   logic                                 write_clear;
   logic                                 sort_clear;
   logic            [         SEQ_W-1:0] scatter_index_r;
@@ -367,6 +368,7 @@ module dcf_mount_scan
       8'(record_count) + 8'(burst_beats_r) + burst_len <= 8'(unsigned'(RECORD_DEPTH)));
   assign record_beat = i_dram_r_valid && burst_beats_r != '0;
   assign response = i_dram_r_valid && burst_beats_r == '0;
+  assign read_error = i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY;
 
   always_comb begin
     o_dram_ar_valid = fetch_valid && !fetch_sent_r;
@@ -381,7 +383,9 @@ module dcf_mount_scan
   assign ar_take = o_dram_ar_valid && i_dram_ar_ready && !burst_valid;
   assign burst_take = burst_valid && i_dram_ar_ready;
 
-  assign record_pop = state_r == SCAN_RECORD && record_r != header_r.records && record_valid;
+  // records fetched ahead of an error are dropped
+  assign record_pop = record_valid && ((state_r == SCAN_RECORD && !error_r &&
+      record_r != header_r.records) || state_r == SCAN_DRAIN);
 
   dcf_fifo #(
       .WIDTH(RECORD_W),
@@ -511,7 +515,7 @@ module dcf_mount_scan
       if (burst_take) begin
         ahead_r <= ahead_r + burst_len;
       end
-      if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
+      if ((i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) || read_error) begin
         error_r <= 1'b1;
       end
       if (ar_take) begin
@@ -676,7 +680,7 @@ module dcf_mount_scan
             end
           end else if (response) begin
             fetch_sent_r <= 1'b0;
-            state_r <= SCAN_HEADER;
+            state_r <= read_error ? SCAN_DRAIN : SCAN_HEADER;
           end
         end
 
@@ -697,7 +701,9 @@ module dcf_mount_scan
         end
 
         SCAN_RECORD: begin
-          if (record_r == header_r.records) begin
+          if (error_r) begin
+            state_r <= SCAN_DRAIN;
+          end else if (record_r == header_r.records) begin
             state_r <= SCAN_SUMMARY_NEXT;
           end else if (record_valid) begin
             state_r <= SCAN_RECORD_TAKE;
@@ -740,7 +746,7 @@ module dcf_mount_scan
             fetch_sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
-            state_r <= SCAN_RETIRE_WRITE;
+            state_r <= read_error ? SCAN_DRAIN : SCAN_RETIRE_WRITE;
           end
         end
 
@@ -750,7 +756,9 @@ module dcf_mount_scan
             fetch_sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
-            if (!sort_entry.control && sort_entry.seq == map_entry.seq) begin
+            if (read_error) begin
+              state_r <= SCAN_DRAIN;
+            end else if (!sort_entry.control && sort_entry.seq == map_entry.seq) begin
               repeated_r <= 1'b1;
               error_r <= 1'b1;
               state_r <= SCAN_RECORD;
@@ -836,13 +844,10 @@ module dcf_mount_scan
         SCAN_TAIL_TABLE: begin
           if (fetch_sent_r && response) begin
             table_high_r <= 1'b1;
-            if (i_dram_r.resp != AXI_RESP_OKAY) begin
-              error_r <= 1'b1;
-            end
             if (i_dram_r.last) begin
               fetch_sent_r <= 1'b0;
               die_r <= first_die[DIE_W-1:0];
-              state_r <= SCAN_TAIL_DIE;
+              state_r <= (error_r || read_error) ? SCAN_DRAIN : SCAN_TAIL_DIE;
             end
           end
         end
@@ -975,13 +980,10 @@ module dcf_mount_scan
             end else if (position_beat_r == 2'd2) begin
               members_r[MEMBER_MASK_W-1:AXI_DATA_W] <= i_dram_r.data;
             end
-            if (i_dram_r.resp != AXI_RESP_OKAY) begin
-              error_r <= 1'b1;
-            end
             if (i_dram_r.last) begin
               fetch_sent_r <= 1'b0;
               position_beat_r <= '0;
-              state_r <= SCAN_RESUME_TAKE;
+              state_r <= (error_r || read_error) ? SCAN_DRAIN : SCAN_RESUME_TAKE;
             end
           end
         end
@@ -1045,8 +1047,10 @@ module dcf_mount_scan
           end
         end
 
+        // after an error, record beats still due are taken and dropped
         SCAN_DRAIN: begin
-          if (pending_r == '0 && !i_dram_b_valid) begin
+          if (pending_r == '0 && !i_dram_b_valid && !burst_hold_r && burst_beats_r == '0 &&
+              !record_valid) begin
             state_r <= error_r ? SCAN_FAIL : SCAN_DONE;
           end
         end
