@@ -576,8 +576,10 @@ module dcf_mount_resume
   ))
   else $error("program beat changed before it was taken");
 
+  // Only slot beats of the running program are checked, because plane_r and header_sent_r keep
+  // the last pad's values while an erase is offered.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_die_valid |-> die_planes[plane_r] || !header_sent_r)
+      o_die_valid && state_r == RESUME_PROGRAM && !o_die.first |-> die_planes[plane_r])
   else $error("mount pad slot beat outside the member planes");
 `endif
 
