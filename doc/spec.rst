@@ -910,6 +910,11 @@ ready output is low during reset.
      - in, out, in
      - 1, 1, ``die_status_t``
      - die port, statuses of context unit 5, always taken
+   * - ``o_pad_fail_valid``, ``o_pad_fail``
+     - out
+     - 1, ``media_fail_t``
+     - health manager (``mount_fail``), one pulse per failed mount pad with its die word line and
+       failing planes
    * - ``o_dram_ar_*``, ``i_dram_r_*``, ``o_dram_r_ready``
      - out, in
      - ``dram_cmd_t``, ``dram_rbeat_t``
@@ -2184,6 +2189,9 @@ the DRAM client.
    * - ``checkpoint_fail``
      - from checkpoint unit
      - ``media_fail_t`` and an erase flag, a pulse with no backpressure
+   * - ``mount_fail``
+     - from mount sequencer
+     - ``media_fail_t`` of a failed mount pad, a pulse with no backpressure
    * - ``retire``
      - to journal
      - ``control_record_t`` of kind RETIRE, valid/ready
@@ -2308,11 +2316,11 @@ program failure.
 Bad-block updates
 -----------------
 
-The allocator and the checkpoint unit report each program and erase failure in one cycle with
-the failing planes, in the cycle its status transfers. The die port passes one status a cycle,
-so no two reports meet. The manager queues the reports in a RAM of FAIL_DEPTH entries, one for
-every program and erase of the allocator that can await its status. Reports are handled one at a
-time in arrival order. The manager reads the 16-byte table word that holds the die's planes, sets
+The allocator, the checkpoint unit and the mount sequencer report each program and erase failure
+in one cycle with the failing planes, in the cycle its status transfers. The die port passes one
+status a cycle, so no two reports meet. The manager queues the reports in a RAM of FAIL_DEPTH
+entries, one for every program and erase of the allocator that can await its status. Reports are
+handled one at a time in arrival order. The manager reads the 16-byte table word that holds the die's planes, sets
 the bits of the failing planes below ``NUM_PLANES``, writes the word back and waits for its write
 response, so the next report always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
 first, with ``seq`` set to the newest sequence number given when the manager started on the report. Each
@@ -2942,6 +2950,16 @@ superblock. Mount pads are programmed one at a time, stream by stream and die by
 summary is first written to ``SCRATCH_MOUNT_SUMMARY``, and the program takes it from there as the
 slot beat of the highest member position. Every other position is padding with out-of-band LBA
 0xFFFF_FFFF. A program failure fails mount with ``FATAL_NO_OPEN_PLACE``.
+
+The blocks of the failing planes of a failed mount pad are retired when its status transfers.
+Mount reports the die word line and the failing planes to the health manager in that cycle, and
+the manager marks the blocks bad in the bad-block table in DRAM and journals their RETIRE records
+as in `Bad-block updates`_. The records wait in the journal until a mount succeeds. Mount also
+keeps the report until reset, because the next mount loads the checkpoint's bad-block table over
+the marks. That mount sets the bits again, by read-modify-write, after the sort area is cleared
+and before the first pass of the scan. The tail check then counts the die as skipped, so it gets
+no mount pad, and the allocator leaves the blocks out of the member mask when the stream resumes.
+Only the last failed mount pad is kept, and a reset before a mount succeeds loses it.
 
 Mount then commits a root and waits for its program before it reports mounted. The root copies
 the checkpoint superblocks, S0 and stream positions of the root it mounted from, keeps that

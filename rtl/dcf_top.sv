@@ -407,6 +407,8 @@ module dcf_top
   logic                                                                   mount_done;
   logic                                                                   mount_fail;
   fatal_cause_e                                                           mount_cause;
+  logic                                                                   pad_fail_valid;
+  media_fail_t                                                            pad_fail;
   logic                                                                   summary_lost;
   logic                                                                   cursor_load;
   root_cursor_t                                                           mount_cursor;
@@ -1419,6 +1421,8 @@ module dcf_top
       .i_status_valid          (die_status_valid[DIE_UNIT_MOUNT]),
       .o_status_ready          (die_status_ready[DIE_UNIT_MOUNT]),
       .i_status                (die_status),
+      .o_pad_fail_valid        (pad_fail_valid),
+      .o_pad_fail              (pad_fail),
       .o_dram_ar_valid         (mount_ar_valid),
       .i_dram_ar_ready         (dram_ar_ready[PORT_MOUNT] && !format_busy),
       .o_dram_ar               (mount_ar),
@@ -1491,6 +1495,8 @@ module dcf_top
       .i_checkpoint_fail_valid(checkpoint_failure_valid),
       .i_checkpoint_fail_erase(checkpoint_failure_erase),
       .i_checkpoint_fail      (checkpoint_failure),
+      .i_mount_fail_valid     (pad_fail_valid),
+      .i_mount_fail           (pad_fail),
       .o_retire_valid         (retire_valid),
       .i_retire_ready         (retire_ready),
       .o_retire               (retire),

@@ -56,7 +56,7 @@ package dcf_health_pkg;
   } count_event_t;
 
   typedef struct packed {
-    logic        checkpoint;
+    die_unit_e   unit;
     logic        erase;
     media_fail_t fail;
   } retire_job_t;

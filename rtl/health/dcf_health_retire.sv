@@ -15,6 +15,8 @@ module dcf_health_retire
     input  logic                              i_checkpoint_fail_valid,
     input  logic                              i_checkpoint_fail_erase,
     input  media_fail_t                       i_checkpoint_fail,
+    input  logic                              i_mount_fail_valid,
+    input  media_fail_t                       i_mount_fail,
     output logic                              o_ar_valid,
     input  logic                              i_ar_ready,
     output logic            [ AXI_ADDR_W-1:0] o_ar_addr,
@@ -64,14 +66,17 @@ module dcf_health_retire
 
   // Failure reports have no backpressure. Every report comes with the transfer of its die status,
   // and the die port passes one status a cycle, so two sources never report in one cycle.
-  assign push = i_program_fail_valid || i_erase_fail_valid || i_checkpoint_fail_valid;
+  assign push = i_program_fail_valid || i_erase_fail_valid || i_checkpoint_fail_valid ||
+      i_mount_fail_valid;
 
   always_comb begin
-    push_job = '{checkpoint: 1'b0, erase: 1'b0, fail: i_program_fail};
+    push_job = '{unit: DIE_UNIT_ALLOC, erase: 1'b0, fail: i_program_fail};
     if (i_checkpoint_fail_valid) begin
-      push_job = '{checkpoint: 1'b1, erase: i_checkpoint_fail_erase, fail: i_checkpoint_fail};
+      push_job = '{unit: DIE_UNIT_CKPT, erase: i_checkpoint_fail_erase, fail: i_checkpoint_fail};
     end else if (i_erase_fail_valid) begin
-      push_job = '{checkpoint: 1'b0, erase: 1'b1, fail: i_erase_fail};
+      push_job = '{unit: DIE_UNIT_ALLOC, erase: 1'b1, fail: i_erase_fail};
+    end else if (i_mount_fail_valid) begin
+      push_job = '{unit: DIE_UNIT_MOUNT, erase: 1'b0, fail: i_mount_fail};
     end
   end
 
@@ -190,7 +195,7 @@ module dcf_health_retire
   // last failure for the registers
   always_comb begin
     o_media_error = '0;
-    o_media_error.unit = job.checkpoint ? DIE_UNIT_CKPT : DIE_UNIT_ALLOC;
+    o_media_error.unit = job.unit;
     o_media_error.result = job.erase ? DIE_ERASE_FAIL : DIE_PROGRAM_FAIL;
     o_media_error.ppa.die = job.fail.dwl.die;
     o_media_error.ppa.plane = lowest_plane(job.fail.planes);
@@ -212,7 +217,9 @@ module dcf_health_retire
   assert property (push |-> push_ready)
   else $error("failure report queue overflow");
 
-  assert property ($onehot0({i_program_fail_valid, i_erase_fail_valid, i_checkpoint_fail_valid}))
+  assert property ($onehot0(
+      {i_program_fail_valid, i_erase_fail_valid, i_checkpoint_fail_valid, i_mount_fail_valid}
+  ))
   else $error("two failure reports in one cycle");
 
   assert property (i_r_valid |-> step_r == STEP_DATA)

@@ -29,6 +29,8 @@ module dcf_mount
     input  logic                            i_status_valid,
     output logic                            o_status_ready,
     input  die_status_t                     i_status,
+    output logic                            o_pad_fail_valid,
+    output media_fail_t                     o_pad_fail,
     output logic                            o_dram_ar_valid,
     input  logic                            i_dram_ar_ready,
     output dram_cmd_t                       o_dram_ar,
@@ -96,6 +98,10 @@ module dcf_mount
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                  fail_r;
   logic                                                  info_error_r;
+
+  // the last failed mount pad, kept until reset
+  logic                                                  retired_valid_r;
+  media_fail_t                                           retired_r;
 
   // working pages
   logic             [DRAM_PAGE_W-1:0]                    root_page_r;
@@ -355,6 +361,8 @@ module dcf_mount
       .i_sort_page     (config_r.sort_base),
       .i_sort_size     (config_r.sort_size),
       .i_bad_block_page(config_r.bad_block_base),
+      .i_retired_valid (retired_valid_r),
+      .i_retired       (retired_r),
       .o_done          (scan_done),
       .o_fail          (scan_fail),
       .o_summary_lost  (summary_lost),
@@ -552,6 +560,8 @@ module dcf_mount
       .i_die_open              (i_die_open),
       .i_status_valid          (i_status_valid && state_r == MOUNT_RESUME),
       .i_status                (i_status),
+      .o_pad_fail_valid        (o_pad_fail_valid),
+      .o_pad_fail              (o_pad_fail),
       .o_dram_ar_valid         (resume_ar_valid),
       .i_dram_ar_ready         (i_dram_ar_ready),
       .o_dram_ar               (resume_ar),
@@ -780,6 +790,16 @@ module dcf_mount
         MOUNT_MOUNTED: ;
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retired_valid_r <= 1'b0;
+      retired_r <= '0;
+    end else if (o_pad_fail_valid) begin
+      retired_valid_r <= 1'b1;
+      retired_r <= o_pad_fail;
     end
   end
 

@@ -33,9 +33,11 @@ module dcf_mount_resume
     input  logic             [   MAX_DIES-1:0]                    i_die_open,
     input  logic                                                  i_status_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // programs run one at a time, so the result is enough
+    // programs run one at a time, so the result and failing planes are enough
     input  die_status_t                                           i_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                  o_pad_fail_valid,
+    output media_fail_t                                           o_pad_fail,
     output logic                                                  o_dram_ar_valid,
     input  logic                                                  i_dram_ar_ready,
     output dram_cmd_t                                             o_dram_ar,
@@ -550,6 +552,18 @@ module dcf_mount_resume
             ~i_dram_r.data & CONFIGURED[MEMBER_MASK_W-1:AXI_DATA_W];
       end
     end
+  end
+
+  // a failed mount pad goes to the health manager for retirement
+  assign o_pad_fail_valid = state_r == RESUME_STATUS && i_status_valid &&
+      i_status.result == DIE_PROGRAM_FAIL && i_rst_n;
+
+  always_comb begin
+    o_pad_fail = '0;
+    o_pad_fail.dwl.die = die_r;
+    o_pad_fail.dwl.sb = i_resume[stream_r].sb;
+    o_pad_fail.dwl.wl = pad_wl;
+    o_pad_fail.planes = i_status.failed_planes & die_planes;
   end
 
   assign o_mount_root_valid = state_r == RESUME_REQUEST && !checkpoint_r;

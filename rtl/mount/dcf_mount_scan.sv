@@ -17,6 +17,8 @@ module dcf_mount_scan
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_page,
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_size,
     input  logic           [DRAM_PAGE_W-1:0]                    i_bad_block_page,
+    input  logic                                                i_retired_valid,
+    input  media_fail_t                                         i_retired,
     output logic                                                o_done,
     output logic                                                o_fail,
     output logic                                                o_summary_lost,
@@ -235,8 +237,11 @@ module dcf_mount_scan
 
   // retire marks
   logic            [   BAD_INDEX_W-1:0] retire_index;
+  logic            [   BAD_INDEX_W-1:0] retired_index;
   logic            [    AXI_ADDR_W-1:0] retire_word_r;
   logic            [               6:0] retire_bit_r;
+  logic            [    MAX_PLANES-1:0] retire_planes_r;
+  logic                                 remark_r;
   logic                                 after_release_tail_r;
 
   // tail check
@@ -289,7 +294,8 @@ module dcf_mount_scan
   assign sort_entry = map_record_t'(i_dram_r.data);
   assign control_entry = control_record_t'(entry_r);
   assign index = map_entry.seq - i_s0;
-  assign retire_index = {control_entry.sb, control_entry.die, control_entry.plane};
+  assign retire_index = {control_entry.sb, control_entry.die, PLANE_W'(0)};
+  assign retired_index = {i_retired.dwl.sb, i_retired.dwl.die, PLANE_W'(0)};
   assign sort_entries = {i_sort_size, 8'h00};
   assign position_index = 8'(unsigned'(ROOT_RESUME_ENTRY)) + 8'({stream_r, 4'h0}) + 8'({stream_r, 3'h0}) +
       8'({position_r, 1'b0}) + 8'(position_r);
@@ -503,6 +509,8 @@ module dcf_mount_scan
       scatter_index_r <= '0;
       retire_word_r <= '0;
       retire_bit_r <= '0;
+      retire_planes_r <= '0;
+      remark_r <= 1'b0;
       after_release_tail_r <= 1'b0;
       o_resume_sb <= '0;
       o_resume_written <= '0;
@@ -561,7 +569,15 @@ module dcf_mount_scan
         // every sort entry starts as a hole
         SCAN_CLEAR_ADDRESS: begin
           clear_beat_r <= '0;
-          if (clear_left_r == '0 && pending_r == '0) begin
+          // The load has put back the checkpoint's bad-block table, so the blocks of a mount pad
+          // that failed in an earlier mount are marked bad again before the scan reads the table.
+          if (clear_left_r == '0 && pending_r == '0 && i_retired_valid) begin
+            state_r <= SCAN_RETIRE_READ;
+            remark_r <= 1'b1;
+            retire_word_r <= AXI_ADDR_W'(retired_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
+            retire_bit_r <= retired_index[6:0];
+            retire_planes_r <= i_retired.planes & PLANES;
+          end else if (clear_left_r == '0 && pending_r == '0) begin
             state_r <= SCAN_STREAM;
           end else if (aw_take) begin
             state_r <= SCAN_CLEAR_DATA;
@@ -736,6 +752,7 @@ module dcf_mount_scan
               state_r <= SCAN_RETIRE_READ;
               retire_word_r <= AXI_ADDR_W'(retire_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
               retire_bit_r <= retire_index[6:0];
+              retire_planes_r <= MAX_PLANES'(1'b1) << control_entry.plane;
             end
           end
         end
@@ -773,7 +790,8 @@ module dcf_mount_scan
           if ((aw_sent_r || aw_take) && (w_sent_r || w_take)) begin
             aw_sent_r <= 1'b0;
             w_sent_r  <= 1'b0;
-            state_r   <= SCAN_RECORD;
+            remark_r  <= 1'b0;
+            state_r   <= remark_r ? SCAN_STREAM : SCAN_RECORD;
           end
         end
 
@@ -1069,7 +1087,7 @@ module dcf_mount_scan
       entry_r <= record_data;
     end
     if (state_r == SCAN_RETIRE_READ && response) begin
-      entry_r <= i_dram_r.data | (RECORD_W'(1'b1) << retire_bit_r);
+      entry_r <= i_dram_r.data | (RECORD_W'(retire_planes_r) << retire_bit_r);
     end
     if (state_r == SCAN_TAIL_TABLE && response) begin
       if (!table_high_r) begin

@@ -220,7 +220,7 @@ class Bench:
     def quiet(self):
         dut = self.dut
         for name in ("i_poison_valid", "i_map_ready", "i_map_resp_valid", "i_program_fail_valid",
-                     "i_erase_fail_valid", "i_checkpoint_fail_valid", "i_checkpoint_fail_erase", "i_retire_ready", "i_lost_valid", "i_refresh_ready", "i_sb_read_ready",
+                     "i_erase_fail_valid", "i_checkpoint_fail_valid", "i_checkpoint_fail_erase", "i_mount_fail_valid", "i_retire_ready", "i_lost_valid", "i_refresh_ready", "i_sb_read_ready",
                      "i_sb_report_valid", "i_snoop_cmd_valid", "i_snoop_cmd_first", "i_snoop_status_valid",
                      "i_dies_ready", "i_dies_open", "i_die_ready", "i_status_valid", "i_dram_ar_ready",
                      "i_dram_r_valid", "i_dram_aw_ready", "i_dram_w_ready", "i_dram_b_valid"):
@@ -244,7 +244,8 @@ class Bench:
         self.observe()
         if any(int(getattr(self.dut, name).value) for name in (
                 "i_snoop_cmd_valid", "i_snoop_status_valid", "i_poison_valid", "i_lost_valid",
-                "i_program_fail_valid", "i_erase_fail_valid", "i_checkpoint_fail_valid", "i_sb_report_valid",
+                "i_program_fail_valid", "i_erase_fail_valid", "i_checkpoint_fail_valid", "i_mount_fail_valid",
+                "i_sb_report_valid",
                 "i_status_valid", "i_dram_r_valid", "i_dram_b_valid")):
             self.last_activity = self.cycle_index
 
@@ -317,14 +318,18 @@ class Bench:
         if self.lost_in:
             dut.i_lost.value = self.lost_in[0]
 
-        # allocator and checkpoint failure pulses, at most one a cycle as the die port gives them
+        # allocator, checkpoint and mount failure pulses, at most one a cycle as the die port gives them
         dut.i_program_fail_valid.value = 0
         dut.i_erase_fail_valid.value = 0
         dut.i_checkpoint_fail_valid.value = 0
+        dut.i_mount_fail_valid.value = 0
         if self.fails and self.fails[0][0] <= now:
             _, erase, fail, checkpoint = self.fails.pop(0)
             word = pack(MEDIA_FAIL, **fail)
-            if checkpoint:
+            if checkpoint == "mount":
+                dut.i_mount_fail_valid.value = 1
+                dut.i_mount_fail.value = word
+            elif checkpoint:
                 dut.i_checkpoint_fail_valid.value = 1
                 dut.i_checkpoint_fail_erase.value = int(erase)
                 dut.i_checkpoint_fail.value = word

@@ -16,6 +16,7 @@ from health_model import (
     UNIT_ALLOC,
     UNIT_CKPT,
     UNIT_GC,
+    UNIT_MOUNT,
     UNREADABLE,
     bad_bit_address,
     count_address,
@@ -101,6 +102,8 @@ def queue_failures(bench, count, start_cycle=5, spacing=(0, 30)):
     for _ in range(count):
         erase = bench.chance(0.4)
         checkpoint = bench.chance(0.25)
+        if not erase and not checkpoint and bench.chance(0.2):
+            checkpoint = "mount"
         fail = {"stream": 0 if checkpoint else bench.rng.randrange(3), "die": bench.rng.randrange(bench.dies),
                 "sb": bench.rng.randrange(2, 40), "wl": 0 if erase else bench.rng.randrange(20),
                 "planes": bench.rng.randrange(1, 16)}
@@ -121,13 +124,13 @@ def expected_retirement(bench, jobs, skip_write=()):
 def media_error_of(fail, erase, checkpoint):
     plane = next(plane for plane in range(4) if fail["planes"] >> plane & 1)
     page = 0 if erase else 3 * fail["wl"]
-    unit = UNIT_CKPT if checkpoint else UNIT_ALLOC
+    unit = UNIT_MOUNT if checkpoint == "mount" else UNIT_CKPT if checkpoint else UNIT_ALLOC
     return (unit, ERASE_FAIL if erase else PROGRAM_FAIL, ppa(fail["die"], plane, fail["sb"], page, 0))
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def retirement(dut):
-    """Program and erase failures of the allocator and the checkpoint unit set the failing planes' bad
+    """Program and erase failures of the allocator, the checkpoint unit and mount set the failing planes' bad
     bits by read-modify-write and journal one RETIRE each; failures back to back on one word keep every
     bit, and DRAM errors skip only the write."""
     bench = await start(dut, 5, ready=0.6)

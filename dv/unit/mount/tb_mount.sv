@@ -37,6 +37,8 @@ module tb_mount
     input  logic                                        status_valid,
     output logic                                        status_ready,
     input  logic [             $bits(die_status_t)-1:0] status,
+    output logic                                        pad_fail_valid,
+    output logic [             $bits(media_fail_t)-1:0] pad_fail,
     output logic                                        cursor_load,
     output logic [            $bits(root_cursor_t)-1:0] cursor,
     output logic                                        committed_load,
@@ -62,26 +64,26 @@ module tb_mount
 
   localparam int MOUNT_PORT = 1 + int'(DRAM_CLIENT_MOUNT);
 
-  logic                                hold_r = 1'b1;
-  logic                                unit_rst_n;
+  logic hold_r = 1'b1;
+  logic unit_rst_n;
 
   `TB_DRAM_CLIENTS
-  logic                                mount_ar_valid;
-  logic                                port_stalled_r;
-  logic                                ar_block;
-  dram_cmd_t                           mount_ar;
-  logic                                mount_r_ready;
-  logic                                mount_aw_valid;
-  dram_cmd_t                           mount_aw;
-  logic                                mount_w_valid;
-  dram_wbeat_t                         mount_w;
-  logic                                mount_b_ready;
+  logic                          mount_ar_valid;
+  logic                          port_stalled_r;
+  logic                          ar_block;
+  dram_cmd_t                     mount_ar;
+  logic                          mount_r_ready;
+  logic                          mount_aw_valid;
+  dram_cmd_t                     mount_aw;
+  logic                          mount_w_valid;
+  dram_wbeat_t                   mount_w;
+  logic                          mount_b_ready;
 
-  regs_config_t                        config_bits;
-  die_beat_t                           beat;
-  fatal_cause_e                        cause;
-  logic         [      AXI_RESP_W-1:0] bresp;
-  logic         [      AXI_RESP_W-1:0] rresp;
+  regs_config_t                  config_bits;
+  die_beat_t                     beat;
+  fatal_cause_e                  cause;
+  logic         [AXI_RESP_W-1:0] bresp;
+  logic         [AXI_RESP_W-1:0] rresp;
 
   // With random initial state the simulator can see a clock edge at time zero, before the test
   // drives reset, so the units are held in reset for that edge.
@@ -155,6 +157,8 @@ module tb_mount
       .i_status_valid          (status_valid),
       .o_status_ready          (status_ready),
       .i_status                (die_status_t'(status)),
+      .o_pad_fail_valid        (pad_fail_valid),
+      .o_pad_fail              (pad_fail),
       .o_dram_ar_valid         (mount_ar_valid),
       .i_dram_ar_ready         (ar_ready[MOUNT_PORT] && !ar_block),
       .o_dram_ar               (mount_ar),

@@ -41,6 +41,7 @@ FATAL_ROOT_WRITE = 6
 FATAL_SEQ_REPEATED = 8
 DIE_PROGRAM = 1
 DIE_ERASE = 2
+PROGRAM_FAIL = 1
 ERASE_FAIL = 2
 FATAL_NO_OPEN_PLACE = 1
 SOURCE_DRAM, SOURCE_PAD = 1, 2
@@ -173,6 +174,8 @@ class Bench:
         self.programs = []
         self.erases = []
         self.erase_failures = set()
+        self.program_failures = {}
+        self.pad_failures = []
         self.open_programs = {}
         self.root_requests = []
         self.checkpoint_requests = []
@@ -301,6 +304,10 @@ class Bench:
                 self.rebuilt.append((field(value, 51, 42), field(value, 41, 20), field(value, 19, 17),
                                      field(value, 16, 16), field(value, 15, 0)))
             self.lost += int(dut.summary_lost.value)
+            if int(dut.pad_fail_valid.value):
+                value = int(dut.pad_fail.value)
+                self.pad_failures.append((field(value, 29, 24), field(value, 23, 14), field(value, 13, 4),
+                                          field(value, 3, 0)))
             if int(dut.replay_valid.value) and int(dut.replay_ready.value):
                 value = int(dut.replay.value)
                 clear, set_ = field(value, 63, 63), field(value, 31, 31)
@@ -381,7 +388,9 @@ class Bench:
             program["summary"] = int.from_bytes(self.ram.mem.read(address, ENTRY), "little")
             program["summary_position"] = program["slots"].index(summaries[0])
             self.programs.append(program)
-            value = (MOUNT_UNIT << 117) | (die << 98) | (OK << 95) | (1 << 92)
+            failed = self.program_failures.pop((die, field(program["header"], 97, 88)), 0)
+            value = (MOUNT_UNIT << 117) | (die << 98) | ((PROGRAM_FAIL if failed else OK) << 95) | (1 << 92)
+            value |= failed << 88
             self.pending.append((self.cycle + random.randint(20, 60), value, None))
             self.pending.sort(key=lambda item: item[0])
 
@@ -1029,6 +1038,49 @@ async def mount_root_program_fails(dut):
     assert not int(dut.busy.value), "busy after the failure"
 
 
+def pads_programmed(bench, first=0):
+    """(stream, sb, wl, die, planes, previous dropped) of the mount pads from program index first on."""
+    seen = []
+    for program in bench.programs[first:]:
+        header, summary = program["header"], program["summary"]
+        seen.append((field(summary, 111, 110), field(header, 97, 88), field(header, 87, 77) // 3,
+                     field(header, 125, 120), field(header, 101, 98), field(summary, 108, 108)))
+    return seen
+
+
+@cocotb.test(timeout_time=40000, timeout_unit="us")
+async def mount_pad_fails(dut):
+    """The first mount pad fails on plane 1 of die 0: mount reports the die word line and plane for
+    retirement and fails. A second mount without a reset marks the block bad again after the load and
+    pads around it."""
+    bench = await start(dut)
+    g = bench.g
+    checkpoint = scan_checkpoint()
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks",))
+    _, outcome = scan_scenario(bench, checkpoint["s0"])
+    stream, sb, wl, die, planes, _ = outcome["pads"][0]
+    bench.program_failures[(die, sb)] = 0b10
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    assert "fail" in bench.events and bench.fail_cause == FATAL_NO_OPEN_PLACE, (bench.events, bench.fail_cause)
+    assert pads_programmed(bench) == outcome["pads"][:1], pads_programmed(bench)
+    assert bench.pad_failures == [(die, sb, wl, 0b10)], bench.pad_failures
+
+    # the second load puts back the image's bad-block table, which lacks the failed block
+    programs = len(bench.programs)
+    bench.events.clear()
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    assert "done" in bench.events and int(dut.mounted.value), (bench.events, bench.fail_cause)
+    expected = [pad for pad in outcome["pads"] if (pad[1], pad[3]) != (sb, die)]
+    assert pads_programmed(bench, programs) == expected, pads_programmed(bench, programs)
+    table = bench.ram.mem.read(BAD_BLOCK_PAGE * PAGE, g["NUM_SBS"] * 32)
+    marked = [bit for bit in range(8 * len(table)) if table[bit // 8] >> (bit % 8) & 1]
+    assert marked == [sb * 256 + die * 4 + 1, 14 * 256 + 1 * 4 + 1], marked
+
+
 def redrive_scenario(bench, s0, retire):
     """Records of a die word line in cold superblock 12 journaled again in hot superblock 11.
 
@@ -1546,4 +1598,4 @@ def test_mount(name):
     parameters = GEOMETRIES[name]
     shell = Path(__file__).with_name("tb_mount.sv")
     run_unit("tb_mount", "test_mount", f"unit_mount/mount_{name}", ["mount.f", "port.f"], [shell], parameters, seed=SEED,
-             extra_env={key: str(value) for key, value in parameters.items()}, expected=19)
+             extra_env={key: str(value) for key, value in parameters.items()}, expected=20)
