@@ -497,7 +497,7 @@ read buffers still at the channel controllers are dropped, DRAM is cleared, and 
 Firmware then programs the layout and sets MOUNT (``Environment.mount_checked``).
 
 Before each mount the model computes from the media the reads allowed: root probes (slot 0 of a
-lower page of plane 0 in superblocks 0 and 1, at most 2D x (ceil(log2 W) + 4) of them), one read
+page of plane 0 in superblocks 0 and 1, at most 2D x (3 ceil(log2 W) + 6) of them), one read
 per image part on each page of the checkpoint named by the newest root, the summary slots of the
 scanned superblocks, and every page of each die's tail word line (and of the programmed word line
 below a tail whose summary is unreadable). Every page read between the MOUNT write and
