@@ -21,6 +21,12 @@ Deviations
        word line of each stream's mount pad in full, because a torn program can leave the summary
        page erased and other pages written, and a pad programmed there would meet pages that are
        not erased.
+   * - A block retired after a failed mount pad is programmed again by a mount that follows a
+       reset, or by a mount after a second failed pad elsewhere.
+     - Mount keeps only the last failed pad, and only until reset, because a mount that fails
+       writes nothing to the media. The RETIRE records wait in the journal until a mount succeeds,
+       and the checkpoint's bad-block table that each mount loads does not hold the marks. A pad
+       on a block that fails again fails that mount in the same way and is reported again.
    * - Mount also reads in full the word line below a tail word line whose summary is
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would
@@ -240,25 +246,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0
-   * - ``dv/top/test_top_cut.py`` ``torn_root_middle_page``
-     - the cut leaves the torn root's slot erased and its middle page programmed. Mount takes that
-       die word line for empty and programs its own root there (root superblock 0, word line 0,
-       die 1) instead of on the next die word line
-   * - ``dv/top/test_top_cut.py`` ``mount_sort_read_error``
-     - an ``SLVERR`` with random data on mount's one-beat read of a sort entry is used as data.
-       Mount ends ``MOUNTED`` with ``FATAL_CAUSE`` 0 and no ``MOUNT_FAIL``, where ``FATAL_CAUSE`` 5
-       is expected
-   * - ``dv/top/test_top_cut.py`` ``mount_summary_read_error``
-     - an ``SLVERR`` with random data on one beat of a summary record burst is used as records.
-       The mount has not ended 400,000 cycles after its request. Under a longer bound it ended
-       ``MOUNTED`` with ``FATAL_CAUSE`` 0 after about 628,000 cycles, where ``MOUNT_FAIL`` with
-       ``FATAL_CAUSE`` 5 is expected
-   * - ``dv/top/test_top_cut.py`` ``mount_pad_bad_planes``
-     - the assertion "mount pad slot beat outside the member planes" stops the simulation in the
-       mount after the cut (cycle 236,832), although the input is legal
-   * - ``dv/top/test_top_cut.py`` ``mount_pad_program_fail``
-     - the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired,
-       and the next mount programs word line 2 of it
    * - ``dv/top/test_top_cut.py`` ``reused_superblock_after_trim``
      - superblock B (6) is freed unprotected once trimmed and is erased as the cold stream's
        successor with no checkpoint since format. Mount reports mounted without reaching the hot

@@ -910,6 +910,11 @@ ready output is low during reset.
      - in, out, in
      - 1, 1, ``die_status_t``
      - die port, statuses of context unit 5, always taken
+   * - ``o_pad_fail_valid``, ``o_pad_fail``
+     - out
+     - 1, ``media_fail_t``
+     - health manager (``mount_fail``), one pulse per failed mount pad with its die word line and
+       failing planes
    * - ``o_dram_ar_*``, ``i_dram_r_*``, ``o_dram_r_ready``
      - out, in
      - ``dram_cmd_t``, ``dram_rbeat_t``
@@ -2185,6 +2190,9 @@ the DRAM client.
    * - ``checkpoint_fail``
      - from checkpoint unit
      - ``media_fail_t`` and an erase flag, a pulse with no backpressure
+   * - ``mount_fail``
+     - from mount sequencer
+     - ``media_fail_t`` of a failed mount pad, a pulse with no backpressure
    * - ``retire``
      - to journal
      - ``control_record_t`` of kind RETIRE, valid/ready
@@ -2309,11 +2317,11 @@ program failure.
 Bad-block updates
 -----------------
 
-The allocator and the checkpoint unit report each program and erase failure in one cycle with
-the failing planes, in the cycle its status transfers. The die port passes one status a cycle,
-so no two reports meet. The manager queues the reports in a RAM of FAIL_DEPTH entries, one for
-every program and erase of the allocator that can await its status. Reports are handled one at a
-time in arrival order. The manager reads the 16-byte table word that holds the die's planes, sets
+The allocator, the checkpoint unit and the mount sequencer report each program and erase failure
+in one cycle with the failing planes, in the cycle its status transfers. The die port passes one
+status a cycle, so no two reports meet. The manager queues the reports in a RAM of FAIL_DEPTH
+entries, one for every program and erase of the allocator that can await its status. Reports are
+handled one at a time in arrival order. The manager reads the 16-byte table word that holds the die's planes, sets
 the bits of the failing planes below ``NUM_PLANES``, writes the word back and waits for its write
 response, so the next report always reads the updated word. It then journals one RETIRE record per failing plane, lowest plane
 first, with ``seq`` set to the newest sequence number given when the manager started on the report. Each
@@ -2661,9 +2669,12 @@ Root program
 A checkpoint's root is written to the root staging page (``SCRATCH_ROOT_STAGING``) as one burst of
 256 entries. For a mount root the unit reads entry 0 of the page that mount has written, writes it
 back with the new root sequence, and writes entry 94. The root is then programmed as the
-interface specification gives. When the program fails, the die is excluded, the cursor moves to
-the next die word line in root order, entry 94 is written again and the root is programmed there.
-Any number of such retries may happen.
+interface specification gives, on plane 0 only: the root fills slot 0 of the lower page, and the
+other slots of the lower page and the whole middle and upper pages are padding. A cut during this
+program can therefore leave the root slot erased while the middle or upper page holds padding.
+When the program fails, the die is excluded, the cursor moves to the next die word line in root
+order, entry 94 is written again and the root is programmed there. Any number of such retries may
+happen.
 
 To use the other root superblock, the unit reads its bad-block row and erases plane 0 on every die
 whose plane 0 block is good, waits for every status, and excludes the dies that are bad there or
@@ -2690,23 +2701,29 @@ Mount searches each root superblock in turn.
 #. It reads the roots of the last non-empty word line and of the word line before it, in case the
    last one holds only torn roots.
 
+In step 2 and at the last non-empty word line of step 3, a die reads erased only when slot 0 of
+all three pages of plane 0 reads ``ERASED``. The middle page is read only when the root slot reads
+``ERASED``, and the upper page only when the middle page does too. Word line 0 in step 1 and the
+word line before the last one in step 3 are read at the root slot only, because only their roots
+are used.
+
 The newest root is the readable root with the highest root sequence found over both superblocks.
 A root is readable when the die reports ``OK`` and its magic matches. If no root is readable,
 mount fails with ``FATAL_NO_ROOT``. A newest root whose ``dies``, ``planes``, ``sbs`` or ``wls``
 differ from the parameters fails mount with ``FATAL_ROOT_PARAMETERS``.
 
-Probes run one at a time. Each reads slot 0 into the working page ``SCRATCH_MOUNT_ROOT`` and, when
-the die reports ``OK``, mount reads the header (entry 0) and the exclusion mask (entry 94) from
-DRAM. When the search ends the newest root is read once more, so that the working page holds it
-until the mount root has been built from it.
+Probes run one at a time. Each reads slot 0 of one page into the working page
+``SCRATCH_MOUNT_ROOT`` and, when the root slot reads ``OK``, mount reads the header (entry 0) and
+the exclusion mask (entry 94) from DRAM. When the search ends the newest root is read once more,
+so that the working page holds it until the mount root has been built from it.
 
 The search also gives the checkpoint unit its root cursor (``root_cursor_t``), which says where
 the next root goes. The cursor stays in the superblock of the newest root and uses the exclusion
 mask of that root. Its die is the first die that is not excluded above the highest die that did
 not read erased in the last non-empty word line, on that word line. If there is none, the cursor
 is the lowest die that is not excluded on the next word line, and ``full`` is set when that word
-line is W. ``root_seq`` is the sequence of the newest root. Word lines that hold only torn roots
-are therefore never programmed again.
+line is W. ``root_seq`` is the sequence of the newest root. A die word line that holds a torn root
+in any of its pages is therefore never programmed again.
 
 
 Mount
@@ -2718,6 +2735,11 @@ the chosen checkpoint, the summaries of the scanned superblocks and the tail-che
 The steps below run in order, and a failure in any of them ends mount with ``MOUNT_FAIL`` and the
 cause in the table at the end of this section. The block reports mounted only after the last
 step.
+
+A DRAM read beat that comes with an error response (``SLVERR`` or ``DECERR``) carries no data, so
+no step acts on it or on any beat after it. The step takes and drops the beats still due to it,
+waits for the write responses still due, and fails. The cause is ``FATAL_CHECKPOINT_READ``, except
+in the resume step, where it is ``FATAL_ROOT_WRITE``.
 
 Checkpoint load
 ---------------
@@ -2929,6 +2951,16 @@ superblock. Mount pads are programmed one at a time, stream by stream and die by
 summary is first written to ``SCRATCH_MOUNT_SUMMARY``, and the program takes it from there as the
 slot beat of the highest member position. Every other position is padding with out-of-band LBA
 0xFFFF_FFFF. A program failure fails mount with ``FATAL_NO_OPEN_PLACE``.
+
+The blocks of the failing planes of a failed mount pad are retired when its status transfers.
+Mount reports the die word line and the failing planes to the health manager in that cycle, and
+the manager marks the blocks bad in the bad-block table in DRAM and journals their RETIRE records
+as in `Bad-block updates`_. The records wait in the journal until a mount succeeds. Mount also
+keeps the report until reset, because the next mount loads the checkpoint's bad-block table over
+the marks. That mount sets the bits again, by read-modify-write, after the sort area is cleared
+and before the first pass of the scan. The tail check then counts the die as skipped, so it gets
+no mount pad, and the allocator leaves the blocks out of the member mask when the stream resumes.
+Only the last failed mount pad is kept, and a reset before a mount succeeds loses it.
 
 Mount then commits a root and waits for its program before it reports mounted. The root copies
 the checkpoint superblocks, S0 and stream positions of the root it mounted from, keeps that

@@ -33,9 +33,11 @@ module dcf_mount_resume
     input  logic             [   MAX_DIES-1:0]                    i_die_open,
     input  logic                                                  i_status_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // programs run one at a time, so the result is enough
+    // programs run one at a time, so the result and failing planes are enough
     input  die_status_t                                           i_status,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                                  o_pad_fail_valid,
+    output media_fail_t                                           o_pad_fail,
     output logic                                                  o_dram_ar_valid,
     input  logic                                                  i_dram_ar_ready,
     output dram_cmd_t                                             o_dram_ar,
@@ -148,6 +150,7 @@ module dcf_mount_resume
   logic                                w_sent_r;
   logic            [    PENDING_W-1:0] pending_r;
   logic                                error_r;
+  logic                                read_error;
   logic                                store_valid;
   logic            [   AXI_ADDR_W-1:0] store_addr;
   logic            [     RECORD_W-1:0] store_data;
@@ -266,6 +269,7 @@ module dcf_mount_resume
   end
 
   assign o_dram_ar_valid = (state_r == RESUME_COPY_READ || state_r == RESUME_BAD_READ) && !sent_r;
+  assign read_error = i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY;
 
   always_comb begin
     store_valid = 1'b0;
@@ -326,7 +330,7 @@ module dcf_mount_resume
       if (o_dram_ar_valid && i_dram_ar_ready) begin
         sent_r <= 1'b1;
       end
-      if (i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY) begin
+      if (read_error) begin
         error_r <= 1'b1;
       end
 
@@ -369,7 +373,11 @@ module dcf_mount_resume
         RESUME_BAD_READ: begin
           if (sent_r && i_dram_r_valid) begin
             bad_high_r <= 1'b1;
-            if (i_dram_r.last) begin
+            if (i_dram_r.last && (error_r || read_error)) begin
+              sent_r  <= 1'b0;
+              state_r <= RESUME_FAIL;
+              cause_r <= FATAL_ROOT_WRITE;
+            end else if (i_dram_r.last) begin
               sent_r  <= 1'b0;
               state_r <= RESUME_ERASE_START;
             end
@@ -465,7 +473,7 @@ module dcf_mount_resume
             sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
-            state_r <= RESUME_COPY_WRITE;
+            state_r <= read_error ? RESUME_CHECK : RESUME_COPY_WRITE;
             // the first free resume position of a stream with a fresh superblock takes it
             if (entry_r >= RESUME_FIRST &&
                 entry_r < EXCLUDED && copy_field_r == '0 &&
@@ -503,7 +511,7 @@ module dcf_mount_resume
 
         // a stream with every resume position in use takes a checkpoint instead of the mount root
         RESUME_CHECK: begin
-          if (error_r) begin
+          if (pending_r == '0 && !i_dram_b_valid && error_r) begin
             state_r <= RESUME_FAIL;
             cause_r <= FATAL_ROOT_WRITE;
           end else if (pending_r == '0 && !i_dram_b_valid) begin
@@ -546,6 +554,18 @@ module dcf_mount_resume
     end
   end
 
+  // a failed mount pad goes to the health manager for retirement
+  assign o_pad_fail_valid = state_r == RESUME_STATUS && i_status_valid &&
+      i_status.result == DIE_PROGRAM_FAIL && i_rst_n;
+
+  always_comb begin
+    o_pad_fail = '0;
+    o_pad_fail.dwl.die = die_r;
+    o_pad_fail.dwl.sb = i_resume[stream_r].sb;
+    o_pad_fail.dwl.wl = pad_wl;
+    o_pad_fail.planes = i_status.failed_planes & die_planes;
+  end
+
   assign o_mount_root_valid = state_r == RESUME_REQUEST && !checkpoint_r;
   assign o_mount_checkpoint_valid = state_r == RESUME_REQUEST && checkpoint_r;
 
@@ -570,8 +590,10 @@ module dcf_mount_resume
   ))
   else $error("program beat changed before it was taken");
 
+  // Only slot beats of the running program are checked, because plane_r and header_sent_r keep
+  // the last pad's values while an erase is offered.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_die_valid |-> die_planes[plane_r] || !header_sent_r)
+      o_die_valid && state_r == RESUME_PROGRAM && !o_die.first |-> die_planes[plane_r])
   else $error("mount pad slot beat outside the member planes");
 `endif
 

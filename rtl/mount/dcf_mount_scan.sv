@@ -17,6 +17,8 @@ module dcf_mount_scan
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_page,
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_size,
     input  logic           [DRAM_PAGE_W-1:0]                    i_bad_block_page,
+    input  logic                                                i_retired_valid,
+    input  media_fail_t                                         i_retired,
     output logic                                                o_done,
     output logic                                                o_fail,
     output logic                                                o_summary_lost,
@@ -235,8 +237,11 @@ module dcf_mount_scan
 
   // retire marks
   logic            [   BAD_INDEX_W-1:0] retire_index;
+  logic            [   BAD_INDEX_W-1:0] retired_index;
   logic            [    AXI_ADDR_W-1:0] retire_word_r;
   logic            [               6:0] retire_bit_r;
+  logic            [    MAX_PLANES-1:0] retire_planes_r;
+  logic                                 remark_r;
   logic                                 after_release_tail_r;
 
   // tail check
@@ -264,6 +269,7 @@ module dcf_mount_scan
   logic            [      RECORD_W-1:0] record_data;
   logic            [RECORD_COUNT_W-1:0] record_count;
   logic                                 response;
+  logic                                 read_error;
   logic                                 write_clear;
   logic                                 sort_clear;
   logic            [         SEQ_W-1:0] scatter_index_r;
@@ -288,7 +294,8 @@ module dcf_mount_scan
   assign sort_entry = map_record_t'(i_dram_r.data);
   assign control_entry = control_record_t'(entry_r);
   assign index = map_entry.seq - i_s0;
-  assign retire_index = {control_entry.sb, control_entry.die, control_entry.plane};
+  assign retire_index = {control_entry.sb, control_entry.die, PLANE_W'(0)};
+  assign retired_index = {i_retired.dwl.sb, i_retired.dwl.die, PLANE_W'(0)};
   assign sort_entries = {i_sort_size, 8'h00};
   assign position_index = 8'(unsigned'(ROOT_RESUME_ENTRY)) + 8'({stream_r, 4'h0}) + 8'({stream_r, 3'h0}) +
       8'({position_r, 1'b0}) + 8'(position_r);
@@ -367,6 +374,7 @@ module dcf_mount_scan
       8'(record_count) + 8'(burst_beats_r) + burst_len <= 8'(unsigned'(RECORD_DEPTH)));
   assign record_beat = i_dram_r_valid && burst_beats_r != '0;
   assign response = i_dram_r_valid && burst_beats_r == '0;
+  assign read_error = i_dram_r_valid && i_dram_r.resp != AXI_RESP_OKAY;
 
   always_comb begin
     o_dram_ar_valid = fetch_valid && !fetch_sent_r;
@@ -381,7 +389,9 @@ module dcf_mount_scan
   assign ar_take = o_dram_ar_valid && i_dram_ar_ready && !burst_valid;
   assign burst_take = burst_valid && i_dram_ar_ready;
 
-  assign record_pop = state_r == SCAN_RECORD && record_r != header_r.records && record_valid;
+  // records fetched ahead of an error are dropped
+  assign record_pop = record_valid && ((state_r == SCAN_RECORD && !error_r &&
+      record_r != header_r.records) || state_r == SCAN_DRAIN);
 
   dcf_fifo #(
       .WIDTH(RECORD_W),
@@ -499,6 +509,8 @@ module dcf_mount_scan
       scatter_index_r <= '0;
       retire_word_r <= '0;
       retire_bit_r <= '0;
+      retire_planes_r <= '0;
+      remark_r <= 1'b0;
       after_release_tail_r <= 1'b0;
       o_resume_sb <= '0;
       o_resume_written <= '0;
@@ -511,7 +523,7 @@ module dcf_mount_scan
       if (burst_take) begin
         ahead_r <= ahead_r + burst_len;
       end
-      if (i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) begin
+      if ((i_dram_b_valid && i_dram_b.resp != AXI_RESP_OKAY) || read_error) begin
         error_r <= 1'b1;
       end
       if (ar_take) begin
@@ -557,7 +569,15 @@ module dcf_mount_scan
         // every sort entry starts as a hole
         SCAN_CLEAR_ADDRESS: begin
           clear_beat_r <= '0;
-          if (clear_left_r == '0 && pending_r == '0) begin
+          // The load has put back the checkpoint's bad-block table, so the blocks of a mount pad
+          // that failed in an earlier mount are marked bad again before the scan reads the table.
+          if (clear_left_r == '0 && pending_r == '0 && i_retired_valid) begin
+            state_r <= SCAN_RETIRE_READ;
+            remark_r <= 1'b1;
+            retire_word_r <= AXI_ADDR_W'(retired_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
+            retire_bit_r <= retired_index[6:0];
+            retire_planes_r <= i_retired.planes & PLANES;
+          end else if (clear_left_r == '0 && pending_r == '0) begin
             state_r <= SCAN_STREAM;
           end else if (aw_take) begin
             state_r <= SCAN_CLEAR_DATA;
@@ -676,7 +696,7 @@ module dcf_mount_scan
             end
           end else if (response) begin
             fetch_sent_r <= 1'b0;
-            state_r <= SCAN_HEADER;
+            state_r <= read_error ? SCAN_DRAIN : SCAN_HEADER;
           end
         end
 
@@ -697,7 +717,9 @@ module dcf_mount_scan
         end
 
         SCAN_RECORD: begin
-          if (record_r == header_r.records) begin
+          if (error_r) begin
+            state_r <= SCAN_DRAIN;
+          end else if (record_r == header_r.records) begin
             state_r <= SCAN_SUMMARY_NEXT;
           end else if (record_valid) begin
             state_r <= SCAN_RECORD_TAKE;
@@ -730,6 +752,7 @@ module dcf_mount_scan
               state_r <= SCAN_RETIRE_READ;
               retire_word_r <= AXI_ADDR_W'(retire_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
               retire_bit_r <= retire_index[6:0];
+              retire_planes_r <= MAX_PLANES'(1'b1) << control_entry.plane;
             end
           end
         end
@@ -740,7 +763,7 @@ module dcf_mount_scan
             fetch_sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
-            state_r <= SCAN_RETIRE_WRITE;
+            state_r <= read_error ? SCAN_DRAIN : SCAN_RETIRE_WRITE;
           end
         end
 
@@ -750,7 +773,9 @@ module dcf_mount_scan
             fetch_sent_r <= 1'b0;
             aw_sent_r <= 1'b0;
             w_sent_r <= 1'b0;
-            if (!sort_entry.control && sort_entry.seq == map_entry.seq) begin
+            if (read_error) begin
+              state_r <= SCAN_DRAIN;
+            end else if (!sort_entry.control && sort_entry.seq == map_entry.seq) begin
               repeated_r <= 1'b1;
               error_r <= 1'b1;
               state_r <= SCAN_RECORD;
@@ -765,7 +790,8 @@ module dcf_mount_scan
           if ((aw_sent_r || aw_take) && (w_sent_r || w_take)) begin
             aw_sent_r <= 1'b0;
             w_sent_r  <= 1'b0;
-            state_r   <= SCAN_RECORD;
+            remark_r  <= 1'b0;
+            state_r   <= remark_r ? SCAN_STREAM : SCAN_RECORD;
           end
         end
 
@@ -836,13 +862,10 @@ module dcf_mount_scan
         SCAN_TAIL_TABLE: begin
           if (fetch_sent_r && response) begin
             table_high_r <= 1'b1;
-            if (i_dram_r.resp != AXI_RESP_OKAY) begin
-              error_r <= 1'b1;
-            end
             if (i_dram_r.last) begin
               fetch_sent_r <= 1'b0;
               die_r <= first_die[DIE_W-1:0];
-              state_r <= SCAN_TAIL_DIE;
+              state_r <= (error_r || read_error) ? SCAN_DRAIN : SCAN_TAIL_DIE;
             end
           end
         end
@@ -975,13 +998,10 @@ module dcf_mount_scan
             end else if (position_beat_r == 2'd2) begin
               members_r[MEMBER_MASK_W-1:AXI_DATA_W] <= i_dram_r.data;
             end
-            if (i_dram_r.resp != AXI_RESP_OKAY) begin
-              error_r <= 1'b1;
-            end
             if (i_dram_r.last) begin
               fetch_sent_r <= 1'b0;
               position_beat_r <= '0;
-              state_r <= SCAN_RESUME_TAKE;
+              state_r <= (error_r || read_error) ? SCAN_DRAIN : SCAN_RESUME_TAKE;
             end
           end
         end
@@ -1045,8 +1065,10 @@ module dcf_mount_scan
           end
         end
 
+        // after an error, record beats still due are taken and dropped
         SCAN_DRAIN: begin
-          if (pending_r == '0 && !i_dram_b_valid) begin
+          if (pending_r == '0 && !i_dram_b_valid && !burst_hold_r && burst_beats_r == '0 &&
+              !record_valid) begin
             state_r <= error_r ? SCAN_FAIL : SCAN_DONE;
           end
         end
@@ -1065,7 +1087,7 @@ module dcf_mount_scan
       entry_r <= record_data;
     end
     if (state_r == SCAN_RETIRE_READ && response) begin
-      entry_r <= i_dram_r.data | (RECORD_W'(1'b1) << retire_bit_r);
+      entry_r <= i_dram_r.data | (RECORD_W'(retire_planes_r) << retire_bit_r);
     end
     if (state_r == SCAN_TAIL_TABLE && response) begin
       if (!table_high_r) begin
