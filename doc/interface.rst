@@ -1575,8 +1575,7 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
      - A stream stopped on a fatal condition, see ``FATAL_CAUSE``
    * - 6
      - ``THROTTLED``
-     - Map changes held at admission because the span from the last committed S0, with the changes
-       admitted but not yet committed, reached ``SORT_SIZE`` x 256 - 65,536
+     - Map changes held by the span throttle (see Thresholds)
    * - 7
      - ``GC_ACTIVE``
      - GC or refresh is collecting a victim
@@ -1653,11 +1652,18 @@ Thresholds
 ----------
 
 Firmware keeps 2 <= ``RESERVE``, ``RESERVE`` + 2 <= ``GC_START`` < ``GC_STOP`` <= ``NUM_SBS`` - 2,
-``EPOCH_CLOSES`` >= 1, and ``SEQ_SPAN_MARK`` below ``SORT_SIZE`` x 256 - 65,536, the span at which map
-changes are throttled. A threshold may be written at any time and applies to decisions taken after the
+``EPOCH_CLOSES`` >= 1, and ``SEQ_SPAN_MARK`` below the throttle span, ``SORT_SIZE`` x 256 - 65,536.
+A threshold may be written at any time and applies to decisions taken after the
 write completes. The rules by which streams, the checkpoint and mount take superblocks from the free pool
 are given in the design specification (Opening and closing, Resume). The erase gate timeout is counted in
 cycles from the cycle a superblock enters the gate.
+
+The span throttle is set while ``NEXT_SEQ`` - ``CHECKPOINT_SEQ`` is at or above the throttle span, and
+``THROTTLED`` shows it. While it is set, host writes, trims, GC relocations and poisons wait before they
+take a slot or a sequence number. Lookups, re-drives and the changes admitted before it was set go on.
+Because ``SEQ_SPAN_MARK`` is below the throttle span, the span trigger of a checkpoint is active whenever
+the throttle is set, and the throttle clears once a checkpoint commits whose S0 brings the span below the
+throttle span.
 
 Counters
 --------

@@ -128,8 +128,7 @@ reports shown in ``QUARANTINED``.
      - in-flight command table, conflict check, splitting, read results, completions, flush
    * - map arbiter
      - ``dcf_map_arbiter``
-     - takes map operations from the three clients, keeps per-client order, applies the
-       journal throttle
+     - takes map operations from the three clients, keeps per-client order
    * - map cache
      - ``dcf_map_cache`` and submodules
      - 8-way cache of map lines with SECDED, 32 MSHRs, 8 write-back slots, the single commit stage
@@ -153,7 +152,7 @@ reports shown in ``QUARANTINED``.
      - bad-block table, read counts, retirement, re-drive, poisoning, refresh requests
    * - journal
      - ``dcf_journal``
-     - record staging, summary headers, durable sequence, barriers, throttle
+     - record staging, summary headers, durable sequence, barriers, span trigger
    * - checkpoint
      - ``dcf_checkpoint``
      - checkpoint image, roots
@@ -455,6 +454,9 @@ Front end
    * - ``mounted``, configuration
      - from mount and registers
      - mounted flag and settings
+   * - ``throttle``
+     - from top level
+     - a level, no trim operation is issued while it is set (see `Throttle`_)
 
 Write allocator
 ---------------
@@ -513,6 +515,9 @@ Write allocator
      - to journal
      - one per stream, set while the stream waits for an erased successor or, for a host
        stream, for a pacing grant
+   * - ``throttle``
+     - from top level
+     - a level, no write block or relocation is taken while it is set (see `Throttle`_)
    * - member mask
      - DRAM
      - read from the bad-block table as DRAM client allocator, ``id[4:2]`` = 6
@@ -1335,17 +1340,42 @@ the valid counts.
 Throttle
 --------
 
-The throttle acts at admission, never at the commit stage. The arbiter grants a host update or
-trim, a GC or refresh compare-and-swap, or a poison only while the next sequence number minus the
-last committed S0, plus the operations granted but not yet committed that can change an entry,
-is below SORT_ENTRIES - 65,536. Lookups and re-drive compare-and-swaps are never held, and the
-margin leaves room for the re-drives of a full holding table. The commit stage never waits for
-sequence space, because a checkpoint that would end the throttle may wait for a die word line
-that cannot be issued while one of its updates is held at commit.
+The top level keeps the throttle in a register, set while ``seq_next`` minus the last committed
+S0 has reached the throttle span of the interface specification (Thresholds), two cycles after
+``seq_next`` changes. No allowance is added for changes in flight, so SEQ_SPAN_MARK has always
+triggered a checkpoint when the throttle sets.
 
-The top level keeps the throttle in a register. It counts the operations granted but not yet
-committed as a fixed allowance of two requests of every client, each of at most one map line
-(LINE_ENTRIES operations), which is never below their true number.
+The throttle acts where a change enters its unit, before it takes a slot or a credit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - unit
+     - held while the throttle is set
+     - let through
+   * - write allocator
+     - host write blocks and relocations, before slot assignment
+     - re-drives, and the map operation of every slot already assigned
+   * - front end
+     - the issue of a trim operation
+     - lookups, and trim operations already issued
+   * - health manager
+     - the load of a poison or lost-slot compare-and-swap into its request register
+     - a request already loaded
+
+Neither the map arbiter nor the commit stage looks at the throttle. A checkpoint's barrier waits
+for every die word line that holds a record older than its target, and a die word line is
+programmed only after the map operations of all its slots have returned. The operation of a slot
+that has been assigned is therefore always let through, and so is a re-drive, whose copy the
+barrier also waits for.
+
+The margin of 65,536 records takes every change that can still commit once the throttle is set.
+The operations of assigned slots belong to die word lines that are filling or awaiting program,
+which the three slot tables hold, so there are at most 3 x 3,072 = 9,216 of them. Issued trims
+and poisons hold side-queue credits, which allows at most 64 of them and one poison loaded
+without a credit. The remaining 56,255 records cover the re-drives of more than 1,100 failed die
+word lines of 47 data slots each.
 
 
 Host commands

@@ -211,8 +211,6 @@ Map cache
    * - ``test_map_double_bit``
      - a double-bit error in a clean line refetches; in a dirty line poisons that entry and the
        orphan is cleared later by GC
-   * - ``test_throttle``
-     - a run that reaches the span limit holds changes but not lookups (DR-7)
    * - ``test_map_refetch_spare`` (not written)
      - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
        takes the spare MSHR with no stall and no hang
@@ -837,12 +835,13 @@ Cover points
        buffer, for no write-back slot and for every way reserved; fill waits
        for a write-back response; write-back retry; slot kept after a second write-back error
        and serving the next fill; tag word and W-to-E bypass taken; single-bit, clean, dirty,
-       replayed and victim-line double-bit errors; throttle engaged
+       replayed and victim-line double-bit errors
    * - allocator
      - in-flight hit in a slot table and in the holding table; die word line with 1 and with more
        than one summary slot; die word line padded by a barrier; stream waits on a die; stream
        passes over a die for a full holding table; host stream waits for the pool; GC stream
-       takes from the reserve for a re-drive; OPEN records journaled again
+       takes from the reserve for a re-drive; OPEN records journaled again; write blocks held by
+       the throttle
    * - journal
      - record falls back to the GC stream; barrier with nothing to pad; durable sequence held by
        a failed slot

@@ -96,7 +96,6 @@ module dcf_top
 
   // map update throttle
   localparam int THROTTLE_MARGIN = 65536;
-  localparam int THROTTLE_ALLOWANCE = 2 * MAP_CLIENTS * LINE_ENTRIES;
 
   // readers of the superblock table
   localparam int READER_REGS = 0;
@@ -606,6 +605,7 @@ module dcf_top
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_mounted           (mounted),
+      .i_throttle          (throttle_r),
       .i_cmd_valid         (i_cmd_valid),
       .o_cmd_ready         (o_cmd_ready),
       .i_cmd               (i_cmd),
@@ -671,8 +671,6 @@ module dcf_top
   dcf_map_arbiter u_map_arbiter (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      // journal throttle
-      .i_throttle      (throttle_r),
       .i_req_valid     (map_req_valid),
       .o_req_ready     (map_req_ready),
       .i_req           (map_req),
@@ -758,6 +756,7 @@ module dcf_top
       // checkpoint unit, not yet wired
       .o_stream_members     (stream_members),
       .o_successor_wait     (successor_wait),
+      .i_throttle           (throttle_r),
       .i_write_valid        (write_block_valid),
       .o_write_ready        (write_block_ready),
       .i_write              (write_block),
@@ -1281,9 +1280,8 @@ module dcf_top
     end
   end
 
-  // Map changes are held at admission before the span from the last committed S0 could pass the
-  // sort area. The allowance covers the operations that can be granted ahead of their commit, two
-  // requests of each client of at most one map line each.
+  // The span is compared with no allowance for changes in flight, so the throttle is never set
+  // without the span trigger of a checkpoint. The margin takes every change that can still commit.
   assign throttle_span = SEQ_W'({config_bits.sort_size, 8'h00}) - SEQ_W'(unsigned'(THROTTLE_MARGIN));
 
   always_ff @(posedge i_clk) begin
@@ -1291,7 +1289,7 @@ module dcf_top
       span_r <= '0;
       throttle_r <= 1'b0;
     end else begin
-      span_r <= seq_next - committed.s0 + SEQ_W'(unsigned'(THROTTLE_ALLOWANCE));
+      span_r <= seq_next - committed.s0;
       throttle_r <= mounted && span_r >= throttle_span;
     end
   end
@@ -1479,6 +1477,7 @@ module dcf_top
       .i_poison_credit        (poison_credit),
       .o_poison_credit_take   (poison_credit_take),
       .o_poison_credit_return (poison_credit_return),
+      .i_throttle             (throttle_r),
       .o_map_valid            (map_req_valid[MAP_CLIENT_HEALTH]),
       .i_map_ready            (map_req_ready[MAP_CLIENT_HEALTH]),
       .o_map                  (map_req[MAP_CLIENT_HEALTH]),

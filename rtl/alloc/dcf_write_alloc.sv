@@ -17,6 +17,7 @@ module dcf_write_alloc
     output logic             [     STREAMS-1:0][      SB_W-1:0] o_stream_sb,
     output member_mask_t     [     STREAMS-1:0]                 o_stream_members,
     output logic             [     STREAMS-1:0]                 o_successor_wait,
+    input  logic                                                i_throttle,
     input  logic                                                i_write_valid,
     output logic                                                o_write_ready,
     input  write_block_t                                        i_write,
@@ -330,13 +331,15 @@ module dcf_write_alloc
   assign gc_pad = i_gc_pad && gc_filled_r;
 
   // write blocks and relocations
-  assign assign_valid[STREAM_HOT] = i_write_valid && i_write.stream != STREAM_COLD;
-  assign assign_valid[STREAM_COLD] = i_write_valid && i_write.stream == STREAM_COLD;
-  // re-drives go ahead of relocations on the GC stream
-  assign assign_valid[STREAM_GC] = redrive_valid || i_reloc_valid;
-  assign o_write_ready = (i_write.stream == STREAM_COLD) ? assign_ready[STREAM_COLD] :
-      assign_ready[STREAM_HOT];
-  assign o_reloc_ready = assign_ready[STREAM_GC] && !redrive_valid;
+  // The throttle holds write blocks and relocations before they take a slot. The map operation of
+  // a slot already assigned is never held, because a barrier that pads its die word line waits for it.
+  assign assign_valid[STREAM_HOT] = i_write_valid && !i_throttle && i_write.stream != STREAM_COLD;
+  assign assign_valid[STREAM_COLD] = i_write_valid && !i_throttle && i_write.stream == STREAM_COLD;
+  // re-drives go ahead of relocations on the GC stream and are never throttled
+  assign assign_valid[STREAM_GC] = redrive_valid || (i_reloc_valid && !i_throttle);
+  assign o_write_ready = !i_throttle && ((i_write.stream == STREAM_COLD) ?
+      assign_ready[STREAM_COLD] : assign_ready[STREAM_HOT]);
+  assign o_reloc_ready = assign_ready[STREAM_GC] && !redrive_valid && !i_throttle;
   assign redrive_ready = assign_ready[STREAM_GC];
 
   // streams and their superblock openers

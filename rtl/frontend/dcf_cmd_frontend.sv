@@ -8,6 +8,7 @@ module dcf_cmd_frontend
     input logic i_clk,
     input logic i_rst_n,
     input logic i_mounted,
+    input logic i_throttle,
 
     input  logic      i_cmd_valid,
     output logic      o_cmd_ready,
@@ -312,7 +313,7 @@ module dcf_cmd_frontend
       finished[entry] = state[entry] == CMD_DONE;
       want_lookup[entry] = state[entry] == CMD_RUN && op[entry] == HOST_READ &&
           issued[entry] != nlb[entry];
-      want_trim[entry] = state[entry] == CMD_RUN && op[entry] == HOST_TRIM &&
+      want_trim[entry] = state[entry] == CMD_RUN && op[entry] == HOST_TRIM && !i_throttle &&
           issued[entry] != nlb[entry] && !(trim_op && map_tag_r == TAG_W'(unsigned'(entry))) &&
           trim_spare;
     end

@@ -21,6 +21,7 @@ module dcf_health
     input  logic            [    CREDIT_W-1:0] i_poison_credit,
     output logic                               o_poison_credit_take,
     output logic                               o_poison_credit_return,
+    input  logic                               i_throttle,
     output logic                               o_map_valid,
     input  logic                               i_map_ready,
     output map_req_t                           o_map,
@@ -121,6 +122,7 @@ module dcf_health
   logic                             request_valid_r;
   map_req_t                         request_r;
   logic                             request_load;
+  logic                             request_take;
   logic                             lost_cas_valid;
   poison_req_t                      lost_cas;
   logic                             lost_cas_ready;
@@ -396,16 +398,17 @@ module dcf_health
       .o_count()
   );
 
-  // one compare-and-swap at the map client, lost slots first
+  // one compare-and-swap at the map client, lost slots first, none taken while throttled
   assign request_load = !request_valid_r || (o_map_valid && i_map_ready);
-  assign lost_cas_ready = request_load;
-  assign poison_pop = request_load && !lost_cas_valid && poison_head_valid;
+  assign request_take = request_load && !i_throttle;
+  assign lost_cas_ready = request_take;
+  assign poison_pop = request_take && !lost_cas_valid && poison_head_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       request_valid_r <= 1'b0;
     end else if (request_load) begin
-      request_valid_r <= lost_cas_valid || poison_head_valid;
+      request_valid_r <= request_take && (lost_cas_valid || poison_head_valid);
     end
   end
 

@@ -761,7 +761,7 @@ module dcf_journal
 
   assign o_durable_seq = durable_r;
 
-  // span throttle, applied by the arbiter at admission
+  // span trigger of a checkpoint
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_r <= '0;

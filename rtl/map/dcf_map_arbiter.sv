@@ -4,7 +4,6 @@ module dcf_map_arbiter
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
-    input  logic                        i_throttle,
     input  logic     [ MAP_CLIENTS-1:0] i_req_valid,
     output logic     [ MAP_CLIENTS-1:0] o_req_ready,
     input  map_req_t [ MAP_CLIENTS-1:0] i_req,
@@ -74,7 +73,7 @@ module dcf_map_arbiter
     assign pop = accept && accept_last;
     assign issue = grant_taken && grant[client];
 
-    assign eligible[client] = issue_ahead_r < count_r && !(i_throttle && next.op != MAP_LOOKUP);
+    assign eligible[client] = issue_ahead_r < count_r;
 
     always_comb begin
       issue_op[client] = next;

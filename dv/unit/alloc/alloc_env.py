@@ -45,6 +45,7 @@ class Config:
     cold_rate: float = 0.3
     lba_range: int = 1 << 12
     ordered_map: bool = False
+    throttle_rate: float = 0.0
 
 
 @dataclass
@@ -149,7 +150,9 @@ class AllocEnv:
                       "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
                       "early_closes": 0, "gc_pads": 0, "open_sets": 0, "open_set_failures": 0,
                       "pool_requests": 0, "gate_named": 0,
-                      "reserve_redrives": 0, "passed_over": 0}
+                      "reserve_redrives": 0, "passed_over": 0, "throttled_cycles": 0,
+                      "throttled_redrives": 0, "throttled_map_ops": 0}
+        self.throttle = False
         self.traffic = True
         self.open_failed_sbs = set()
         self.blocked_dies = set()
@@ -235,6 +238,11 @@ class AllocEnv:
         dut.i_bbt_page.value = BBT_PAGE
         dut.i_seq_next.value = self.seq_next
         self.seq_driven = self.seq_next
+
+        # span throttle, a level that changes now and then
+        if cfg.throttle_rate and rng.random() < cfg.throttle_rate:
+            self.throttle = not self.throttle
+        dut.i_throttle.value = int(self.throttle)
 
         # host writes
         first_access = self.first_access
@@ -510,6 +518,11 @@ class AllocEnv:
             dwl.records += 1
             dwl.extras += 1
             self.stats["extras"] += 1
+        if self.throttle:
+            assert not value("o_write_ready") and not value("o_reloc_ready"), \
+                f"{where}: write block or relocation taken while throttled"
+            self.stats["throttled_cycles"] += 1
+            self.stats["throttled_redrives"] += int(dut.redrive_valid.value) and int(dut.redrive_ready.value)
         if self.write is not None and value("o_write_ready"):
             self.assign(self.write["stream"], self.write["lba"], self.write["handle"],
                         self.write["tag"], where)
@@ -670,6 +683,7 @@ class AllocEnv:
     def check_map_request(self, where):
         if not (self.value("o_map_valid") and int(self.dut.i_map_ready.value)):
             return
+        self.stats["throttled_map_ops"] += int(self.throttle)
         request = m.unpack(m.MAP_REQ, self.value("o_map"))
         stream = request["id"] >> 14
         if stream == 3:
@@ -1319,6 +1333,7 @@ async def start(dut, config, seed):
     for name in env.INPUT_VALIDS:
         getattr(dut, name).value = 0
     dut.i_gc_pad.value = 0
+    dut.i_throttle.value = 0
     # no mount in these tests, so no stream resumes
     dut.i_resume_load.value = 0
     Clock(dut.i_clk, 10, unit="ns").start()

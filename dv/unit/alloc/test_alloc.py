@@ -57,6 +57,23 @@ async def program_failures(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def throttle_holds_new_slots_only(dut):
+    # while throttled no write block or relocation takes a slot, and re-drives and the map
+    # operations of slots already assigned go on
+    config = Config(program_fail_rate=0.15, throttle_rate=0.01, write_rate=0.8, reloc_rate=0.3)
+    env = await start(dut, config, seed=28)
+    await env.run(10000)
+    env.throttle = False
+    env.cfg.throttle_rate = 0.0
+    await env.drain(8000)
+    env.check_end(failures_allowed=True)
+    stats = env.stats
+    dut._log.info(f"throttle: {stats}")
+    assert stats["throttled_cycles"] > 2000 and stats["writes"] > 100 and stats["relocs"] > 10, stats
+    assert stats["throttled_map_ops"] > 0 and stats["throttled_redrives"] > 0, stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def redrive_copy_fails_again(dut):
     # copies of re-driven slots can fail in turn and are re-driven again
     config = Config(program_fail_rate=0.2, write_rate=0.7, reloc_rate=0.05, stale_rate=0.0)
@@ -430,4 +447,4 @@ GEOMETRIES = {
 @pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
 def test_write_alloc(geometry):
     run_unit("dcf_write_alloc", "test_alloc", f"unit_alloc/{geometry}", ["alloc.f"], parameters=GEOMETRIES[geometry],
-             expected=21)
+             expected=22)

@@ -444,6 +444,7 @@ class FrontendEnv:
             getattr(dut, name).value = 0
         dut.i_seq_next.value = self.seq_next
         dut.i_mounted.value = int(self.mounted)
+        dut.i_throttle.value = 0
         dut.i_trim_credit.value = 0
         self.die_ready = 0
 

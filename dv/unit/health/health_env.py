@@ -232,6 +232,7 @@ class Bench:
         dut.i_corrected_limit.value = self.corrected_limit
         dut.i_seq_next.value = self.seq_next
         dut.i_poison_credit.value = 0
+        dut.i_throttle.value = 0
 
     def chance(self, rate=None):
         return self.rng.random() < (self.ready if rate is None else rate)

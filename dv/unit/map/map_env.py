@@ -332,7 +332,6 @@ class Harness:
         dut.req_valid.value = 0
         dut.req.value = 0
         dut.map_page.value = MAP_PAGE
-        dut.throttle.value = 0
         dut.record_ready.value = 0
         dut.valid_op_ready.value = 0
         dut.seq_load.value = 0

@@ -4,7 +4,6 @@ module tb_map_cache
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic [                 DRAM_PAGE_W-1:0] map_page,
-    input  logic                                    throttle,
     input  logic [                 MAP_CLIENTS-1:0] req_valid,
     output logic [                 MAP_CLIENTS-1:0] req_ready,
     input  logic [MAP_CLIENTS*$bits(map_req_t)-1:0] req,
@@ -99,7 +98,6 @@ module tb_map_cache
   dcf_map_arbiter u_arbiter (
       .i_clk           (clk),
       .i_rst_n         (design_rst_n),
-      .i_throttle      (throttle),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req           (requests),

@@ -455,24 +455,6 @@ async def test_drain_epoch(dut):
 
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
-async def test_throttle(dut):
-    """While throttled the arbiter grants lookups only."""
-    harness = await setup(dut)
-    line = line_in_set(2, 2)
-    harness.preload([line])
-    await warm(harness, [line])
-    dut.throttle.value = 1
-    harness.issue(0, UPDATE, lba_of(line, 1), desired=0x77)
-    harness.issue(1, LOOKUP, lba_of(line, 1))
-    await ClockCycles(dut.clk, 60)
-    assert harness.counts["records"] == 0, "a change passed the throttle"
-    assert harness.counts["responses"] == 2, "lookup held by the throttle"
-    dut.throttle.value = 0
-    await harness.wait_idle()
-    assert harness.counts["records"] == 1
-
-
-@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset in the middle of traffic, with a request in the first cycle after reset; the map is
     what DRAM held, and later traffic checks against it."""
@@ -615,4 +597,4 @@ def test_map_cache():
     run_unit("tb_map_cache", "test_map_cache", "unit_map", ["map.f"], [shell], seed=SEED, expected=EXPECTED_TESTS)
 
 
-EXPECTED_TESTS = 19
+EXPECTED_TESTS = 18
