@@ -180,6 +180,7 @@ class FrontendEnv:
         self.die_handle_ppa = {}
         self.hit_answers = set()
         self.scripted = deque()
+        self.throttle = False
         self.hold_handles = set()
         self.hooks = {}
         self.completed_at = {}
@@ -462,6 +463,7 @@ class FrontendEnv:
     def drive(self, allow_commands):
         dut, rng, knobs = self.dut, self.rng, self.knobs
         dut.i_mounted.value = int(self.mounted)
+        dut.i_throttle.value = int(self.throttle)
         hook = self.hooks.pop(self.cycle, None)
         if hook is not None:
             hook(self)

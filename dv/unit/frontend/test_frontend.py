@@ -169,6 +169,27 @@ async def unmapped_trim_returns_credits(dut):
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
+async def throttle_holds_trims_only(dut):
+    knobs = Knobs(cmd_rate=0.0)
+    env = await start(dut, seed=22, num_lbas=NUM_LBAS, knobs=knobs)
+    for lba in range(200, 232):
+        env.map[lba] = env.fresh_ppa()
+    env.resync_reference()
+
+    # while throttled the trim (order 0) issues nothing and a read of other LBAs (order 1) still
+    # completes
+    env.throttle = True
+    env.scripted.extend([(TRIM, 1, 200, 32, 0), (READ, 2, 400, 16, 0)])
+    stats = await env.run(800, drain=False)
+    assert stats["credits_taken"] == 0, dict(stats)
+    assert 1 in env.completed_at and 0 not in env.completed_at, env.completed_at
+
+    env.throttle = False
+    stats = await env.run(env.cycle + 800)
+    assert 0 in env.completed_at and stats["credits_taken"] == 32, (env.completed_at, dict(stats))
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def rejected_tag_reuse(dut):
     env = await start(dut, seed=19, num_lbas=NUM_LBAS, knobs=Knobs(cmd_rate=0.0, cpl_rate=0.0))
     rounds = [
@@ -313,4 +334,4 @@ async def stalled_retain_holds_result(dut):
 
 def test_frontend():
     run_unit("dcf_cmd_frontend", "test_frontend", "unit_frontend", ["frontend.f"], parameters={"NUM_LBAS": NUM_LBAS},
-             expected=12)
+             expected=13)

@@ -113,6 +113,7 @@ class Bench:
         self.fewest_credits = POISON_CREDITS
         self.credit_pops = []
         self.record_delay = (5, 60)
+        self.throttle = False
         self.retires = []
 
         # GC engine and valid tracker
@@ -284,6 +285,7 @@ class Bench:
         now = self.cycle_index
         dut.i_seq_next.value = self.seq_next
         self.seq_next = (self.seq_next + self.rng.randrange(0, 3)) & 0xFFFFFFFF
+        dut.i_throttle.value = int(self.throttle)
 
         # die command stream, one beat per cycle, at most the rate of the port
         dut.i_snoop_cmd_valid.value = 0

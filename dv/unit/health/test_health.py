@@ -30,7 +30,7 @@ from tb.runner import run_unit
 
 REDUCED = {"NUM_DIES": 8, "NUM_PLANES": 2}
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4}
-REDUCED_TESTS = ["host_poisons", "retirement", "read_counts", "read_count_rate", "read_count_errors",
+REDUCED_TESTS = ["host_poisons", "throttled_poisons", "retirement", "read_counts", "read_count_rate", "read_count_errors",
                  "corrected_bits", "lost_slots", "random_mix", "reset_in_traffic"]
 FULL_TESTS = ["retirement", "lost_slots", "read_counts"]
 
@@ -91,6 +91,23 @@ async def host_poisons(dut):
     assert bench.credits == POISON_CREDITS
     assert [(error["unit"], error["result"], error["ppa"]) for error in bench.media_errors] == [
         (UNIT_FRONTEND, UNCORRECTABLE, value) for _, value in poisons]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def throttled_poisons(dut):
+    """While the span throttle is set no poison reaches the map client, and once it clears every poison
+    is served as without it."""
+    bench = await start(dut, 4, ready=0.7)
+    bench.throttle = True
+    expected = queue_poisons(bench, 12)
+    poisons = list(bench.poison_in)
+    await bench.run(3000)
+    assert not bench.map_requests, f"{len(bench.map_requests)} poisons passed the throttle"
+    bench.throttle = False
+    await bench.settle()
+    assert bench.map == expected
+    assert [(request["lba"], request["expected"]) for request in bench.map_requests] == poisons
+    assert bench.credits == POISON_CREDITS
 
 
 # bad-block retirement
