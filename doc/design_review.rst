@@ -104,7 +104,7 @@ First review
      - Only changes take sequence numbers, so they are dense, and the trigger and throttle use
        the span from the last committed S0. (Sequence numbers, Throttle)
      - ``dv/top/test_top_cut.py`` ``unmapped_trim_span`` (NEXT_SEQ unchanged by the trim, then
-       cut and mount); ``test_throttle`` not yet written
+       cut and mount); ``dv/top/test_top_throttle.py`` ``throttle_below_span``
    * - DR-8
      - Reset cuts a program between its header and its slot beats. A mount read is taken as the
        next slot beat, and queued programs later fetch buffers that were forfeited and reused.

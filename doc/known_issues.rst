@@ -255,10 +255,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
        short case
-   * - ``dv/top/test_top_throttle.py`` ``throttle_below_span``
-     - with ``SORT_SIZE`` 260 (throttle span 1,024) and ``SEQ_SPAN_MARK`` 1,000, single-block
-       writes sent one at a time stop for good near ``NEXT_SEQ`` 929. The throttle holds them
-       below the span, and no checkpoint starts because the span has not reached the mark
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

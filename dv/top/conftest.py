@@ -46,9 +46,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
-    ("test_top_throttle", "throttle_below_span"):
-        "with SORT_SIZE 260 (span 1,024) and SEQ_SPAN_MARK 1,000, one write at a time stops for good near "
-        "NEXT_SEQ 929, held by the throttle before the mark is reached, so no checkpoint starts to end the hold",
     ("test_top_soak", "soak_cuts", 3):
         "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
         "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",
