@@ -159,6 +159,10 @@ Host port and front end
        rejection is held across format so that the reuse after mount is a duplicate). The tag
        presented again in the cycle after the rejection's completion transfers is accepted and
        executes.
+   * - ``surplus_handles_then_reuse``, ``surplus_handles_then_waiting_reuse`` (``dv/top/test_top_tag_reuse.py``)
+     - three surplus handles of a write rejected with ``LBA_RANGE`` transfer with the buffer port
+       held, then the tag is reused by a write, active or waiting on an older write; every surplus
+       handle is released and each write completes with its own handles
    * - ``test_top_retain``
      - one block written, so its slot stays unconfirmed, then read with ``i_buffer_ready`` held
        low. The retain of its handle waits at the buffer port, and the read result must not

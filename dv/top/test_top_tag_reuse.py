@@ -4,6 +4,7 @@ import cocotb
 from tb.env import Environment
 from tb.formats import (
     OP_READ,
+    OP_WRITE,
     STATUS_DUPLICATE_TAG,
     STATUS_LBA_RANGE,
     STATUS_NOT_READY,
@@ -21,6 +22,10 @@ COMPLETION_WAIT = 2_000
 
 # the second reuse comes this many cycles after the first, well after the rejection has been decided
 LATE_REUSE = 16
+
+SURPLUS = 3
+SURPLUS_HELD = 32
+SURPLUS_WAIT = 1_000
 
 
 async def accepted(env, command):
@@ -124,6 +129,98 @@ async def tag_reuse_not_ready(dut):
     assert unmounted.status == STATUS_NOT_READY
     assert mounted.status == STATUS_DUPLICATE_TAG, f"tag reused after mount completed with {mounted.status}"
     await env.finish(lbas=[16])
+
+
+async def send_surplus(env, tag, count):
+    """Handles on a tag that names no write expecting one, each sent once the last has transferred.
+
+    The buffer port stays held while the block takes them. A block that takes no surplus handle while
+    it cannot release one gets the port opened until that handle has gone, since the tag may not be
+    reused before every handle sent on it has transferred."""
+    host = env.host
+    handles = []
+    for _ in range(count):
+        host.send_stray_handle(tag)
+        handles.append(host.stray_handle[1])
+        waited = 0
+        while host.stray_handle is not None and waited < SURPLUS_HELD:
+            await env.cycles(1)
+            waited += 1
+        if host.stray_handle is not None:
+            held = host.buffer_probability
+            host.buffer_probability = 1.0
+            await env.wait_until(lambda: host.stray_handle is None, SURPLUS_WAIT, "surplus handle transfer")
+            host.buffer_probability = held
+    return handles
+
+
+def released(env, handles):
+    return [handle for handle in handles if handle not in env.buffers.live]
+
+
+async def rejected_write_with_surplus(env, tag, lba=GEOMETRY.lbas - 1, nlb=SURPLUS):
+    """A write past the last LBA, whose handles the host sends all the same, with the buffer port held."""
+    host = env.host
+    host.buffer_probability = 0.0
+    host.completion_probability = 0.0
+    rejected = host.submit(OP_WRITE, lba, nlb, tag=tag)
+    await accepted(env, rejected)
+    surplus = await send_surplus(env, tag, nlb)
+    host.completion_probability = 1.0
+    await completed(env, [rejected])
+    assert rejected.status == STATUS_LBA_RANGE
+    return surplus
+
+
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def surplus_handles_then_reuse(dut):
+    env = await formatted(dut)
+    host = env.host
+    tag = 129
+
+    surplus = await rejected_write_with_surplus(env, tag)
+    await env.cycles(7)
+
+    # the reuse's own handles are held back until the surplus ones are gone
+    host.handle_probability = 0.0
+    reuse = host.submit(OP_WRITE, 0x300, 2, tag=tag)
+    await accepted(env, reuse)
+    await env.cycles(20)
+    host.buffer_probability = 1.0
+    await env.wait_until(lambda: len(released(env, surplus)) == SURPLUS, COMPLETION_WAIT, "release of the surplus handles")
+    assert reuse.completed is None, f"{reuse.describe()} completed before any of its handles was sent"
+
+    host.handle_probability = 1.0
+    await completed(env, [reuse])
+    assert reuse.status == STATUS_OK
+    await env.finish(lbas=[0x300, 0x301, GEOMETRY.lbas - 1])
+
+
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def surplus_handles_then_waiting_reuse(dut):
+    env = await formatted(dut)
+    host = env.host
+    tag = 126
+
+    # an older write whose handles come after the surplus ones
+    host.handle_probability = 0.0
+    older = host.submit(OP_WRITE, 0x400, 1)
+    await accepted(env, older)
+
+    surplus = await rejected_write_with_surplus(env, tag)
+    await env.cycles(6)
+
+    # the reuse waits on the older write, so a surplus handle still queued must not wait with it
+    reuse = host.submit(OP_WRITE, 0x400, 1, tag=tag)
+    await accepted(env, reuse)
+    assert reuse.waited
+    host.handle_probability = 1.0
+    await env.cycles(20)
+    host.buffer_probability = 1.0
+    await completed(env, [older, reuse])
+    assert older.status == STATUS_OK and reuse.status == STATUS_OK
+    assert len(released(env, surplus)) == SURPLUS, f"{len(released(env, surplus))} of {SURPLUS} surplus handles released"
+    await env.finish(lbas=[0x400, GEOMETRY.lbas - 1])
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
