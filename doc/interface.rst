@@ -216,17 +216,22 @@ Write handle port
      - ``write_handle_t``: ``tag`` [23:16], ``handle`` [15:0]
 
 Each write takes exactly ``nlb`` handles carrying its tag, one per block in block order (offset 0 first).
-A handle must transfer after its write command. The block takes a handle only while its write is active,
-that is accepted and not waiting on a conflict, so ``o_handle_ready`` stays low while the handle at the
-port belongs to a waiting write. The NVMe controller must keep the write-handle order rule: every handle
-of a write that waited on a conflict when it was accepted follows every handle of every older write.
-Handles of writes that did not wait may interleave. The waiting chain can pass through a read or a trim
-(a write A, then a read overlapping A, then a write overlapping only the read), so a rule limited to
-overlapping writes would let the younger write's handle block the port ahead of A's. The controller
-cannot see conflicts, so it meets the rule by sending the handles of writes in acceptance order, and the
-block asserts the rule at the port. A handle whose tag names no write that still expects a handle (a write that
-completed with an error status, a duplicate, or a surplus handle) is accepted and released at once on the
-buffer port.
+A handle must transfer after its write command. It belongs to the command that its tag names in the
+cycle in which it transfers, and a later command on the same tag never takes it. A handle whose tag
+names no write that still expects a handle in that cycle (a write rejected with an error status, a
+duplicate, or a surplus handle) is released on the buffer port, and so is a handle whose write is
+rejected after the handle has transferred.
+
+The block holds up to two handles that have transferred and passes them on in port order. A handle of a
+write that is not yet active (accepted, but still being checked or waiting on a conflict) is held until
+its write becomes active, and the handles behind it wait with it, so ``o_handle_ready`` goes low once two
+handles are held. The NVMe controller must keep the write-handle order rule: every handle of a write that
+waited on a conflict when it was accepted follows every handle of every older write. Handles of writes
+that did not wait may interleave. The waiting chain can pass through a read or a trim (a write A, then a
+read overlapping A, then a write overlapping only the read), so a rule limited to overlapping writes would
+let the younger write's held handle stop A's handles behind it. The controller cannot see conflicts, so
+it meets the rule by sending the handles of writes in acceptance order, and the block asserts the rule on
+the held handle.
 
 From the transfer of a handle the block holds one reference to that buffer. It releases the reference
 only after the program of the slot holding that block has succeeded, even when the block was overwritten
@@ -1770,6 +1775,10 @@ the order is free, the testbench must accept every order.
    * - Handles of two writes
      - Handles of a write that waited on a conflict at acceptance follow every handle of every older
        write. Other handles may interleave (the block asserts this, see `Write handle port`_).
+   * - Write handle and a new command on its tag
+     - The handle belongs to the command its tag named when the handle transferred. A handle that no
+       write expected then, or whose write was rejected later, is released, and the new command takes
+       only handles that transfer after it.
    * - Read of a slot whose program is unconfirmed
      - The retain for its handle transfers before the read result that carries it, and the read takes no
        die read.

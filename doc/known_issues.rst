@@ -255,17 +255,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
        short case
-   * - ``dv/top/test_top_tag_reuse.py`` ``surplus_handles_then_reuse``
-     - three surplus handles of a write rejected with ``LBA_RANGE`` transfer while the buffer
-       port is held, and the tag is then reused by a write of two blocks. Only one surplus handle
-       is released, and the new write completes before any of its own handles is sent, with two
-       of the surplus handles as its data
-   * - ``dv/top/test_top_tag_reuse.py`` ``surplus_handles_then_waiting_reuse``
-     - as above, but the reuse waits on an older write whose handle has not been sent. A
-       surplus handle still queued then names the waiting write and holds the older write's
-       handle back, and the front end's assertion "write handle sent ahead of an older
-       overlapping write's handles" fires. Without assertions the handle port and every write
-       stall
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

@@ -1377,9 +1377,18 @@ of the front end is gated with ``i_rst_n``, so it is low in every cycle of reset
 Writes
 ------
 
-The front end takes a handle only while its command is active, so a handle of a waiting write
-holds the handle port. This is the reason for the handle order rule of the interface
-specification. Each block goes to the allocator on ``write_block`` with the hot stream, or the
+Write handles pass through a two-entry queue in port order. When a handle transfers, the front
+end reads the table entry of its tag. If the entry is a write under check, waiting or running,
+and fewer than ``nlb`` handles have been counted to it, the handle is counted to that write and
+queued with its block offset. Otherwise it is queued as unwanted. A rejection by the checks marks
+the queued handles of that write unwanted as well. A counted handle therefore keeps its write in
+the table until it leaves the queue, because the write cannot complete without it, and a later
+command on the same tag never takes a handle sent for an earlier one.
+
+An unwanted handle at the head is released on the buffer port. A counted handle at the head
+waits until its write runs, so a handle of a waiting write holds the queue, and the port once
+the queue is full. This is the reason for the handle order rule of the interface specification.
+Each block goes to the allocator on ``write_block`` with the hot stream, or the
 cold stream when the command's cold hint is set. The allocator assigns a slot, issues the update
 and returns ``block_done`` when the update has returned. The write completes when every block is
 done. Its data may still await its program, and the allocator holds its handles until then.

@@ -163,6 +163,10 @@ Host port and front end
      - three surplus handles of a write rejected with ``LBA_RANGE`` transfer with the buffer port
        held, then the tag is reused by a write, active or waiting on an older write; every surplus
        handle is released and each write completes with its own handles
+   * - ``surplus_handles_before_tag_reuse`` (``dv/unit/frontend/test_frontend.py``)
+     - two surplus handles of a write rejected with ``LBA_RANGE`` are queued with the buffer port
+       held when the tag is reused by a write of two blocks; both are released and the write's
+       blocks carry only its own handles
    * - ``test_top_retain``
      - one block written, so its slot stays unconfirmed, then read with ``i_buffer_ready`` held
        low. The retain of its handle waits at the buffer port, and the read result must not

@@ -46,12 +46,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
-    ("test_top_tag_reuse", "surplus_handles_then_reuse"):
-        "a write reusing the tag of a rejected write completes before any of its own handles is sent, with two of "
-        "the surplus handles that transferred on that tag before the reuse as its data",
-    ("test_top_tag_reuse", "surplus_handles_then_waiting_reuse"):
-        "a surplus handle still queued when its tag is reused by a waiting write blocks the older write's handle, "
-        "and the front end's assertion that a write handle was sent ahead of an older overlapping write's fires",
     ("test_top_soak", "soak_cuts", 3):
         "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
         "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",

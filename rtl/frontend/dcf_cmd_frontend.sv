@@ -178,13 +178,20 @@ module dcf_cmd_frontend
   host_op_e executed_op;
 
   // write handles
+  logic reject_valid;
+  logic handle_push;
+  logic handle_wanted;
+  handle_entry_t handle_in;
+  handle_entry_t handle_queue_r[2];
+  handle_entry_t handle_queue_nxt[2];
+  logic [1:0] handle_queue_valid_r;
+  logic [1:0] handle_queue_valid_nxt;
   logic handle_valid;
   logic handle_pop;
-  write_handle_t handle_head;
+  handle_entry_t handle_head;
   logic handle_take;
   logic handle_drop;
   logic [1:0] handle_count;
-  logic handle_unwanted;
   logic release_push_ready;
   buffer_msg_t release_push;
   logic release_valid_r;
@@ -265,7 +272,7 @@ module dcf_cmd_frontend
       .i_end_valid         (stage1_valid_r && !stage1_duplicate_r),
       .i_end_tag           (stage1_tag_r),
       .i_end               (stage1_sum[RANGE_W-1:0]),
-      .i_drop_valid        (stage2_valid_r && stage2_error && !stage2_duplicate_r),
+      .i_drop_valid        (reject_valid),
       .i_drop_tag          (stage2_tag_r),
       .i_block_valid       (stage2_valid_r && !stage2_error && stage2_op_r != HOST_FLUSH),
       .i_block_tag         (stage2_tag_r),
@@ -275,8 +282,8 @@ module dcf_cmd_frontend
       .i_release           (release_vector),
       .i_unblock_valid     (unblock_valid),
       .i_unblock_tag       (unblock_tag),
-      .i_handle_take_valid (handle_take),
-      .i_handle_take_tag   (handle_head.tag),
+      .i_handle_count_valid(handle_push && !handle_in.unwanted),
+      .i_handle_count_tag  (i_handle.tag),
       .i_lookup_issue      (lookup_issue ? issue_grant : '0),
       .i_trim_issue_valid  (trim_op),
       .i_trim_issue_tag    (map_tag_r),
@@ -372,6 +379,7 @@ module dcf_cmd_frontend
   end
 
   assign stage2_error = stage2_status != STATUS_OK;
+  assign reject_valid = stage2_valid_r && stage2_error && !stage2_duplicate_r;
 
   // A rejected command keeps its entry until its completion transfers, so that the tag stays in
   // flight until then. A duplicate owns no entry and frees nothing.
@@ -470,34 +478,65 @@ module dcf_cmd_frontend
   assign cpl_fire = o_cpl_valid && i_cpl_ready;
   assign retire_valid = cpl_fire && cpl_head.retire;
 
-  // write handles
-  dcf_fifo #(
-      .WIDTH($bits(write_handle_t)),
-      .DEPTH(2)
-  ) u_handle_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_handle_valid),
-      .o_ready(o_handle_ready),
-      .i_data (i_handle),
-      .o_valid(handle_valid),
-      .i_ready(handle_pop),
-      .o_data (handle_head),
-      .o_count(handle_count)
-  );
+  // The owner of a handle is the write its tag names when the handle transfers, and the queue
+  // keeps that decision. A handle that no write expects then is marked for release, as is a held
+  // handle whose write is rejected later, so a reuse of the tag never takes it.
+  assign handle_push = i_handle_valid && o_handle_ready;
+  assign handle_wanted = state[i_handle.tag] inside {CMD_CHECK, CMD_WAIT, CMD_RUN} &&
+      op[i_handle.tag] == HOST_WRITE && issued[i_handle.tag] != nlb[i_handle.tag];
 
-  // A handle waits at the head until its write runs, so a write held by a conflict stalls the
-  // port. The controller avoids a deadlock by sending handles in acceptance order.
-  assign handle_take = handle_valid && state[handle_head.tag] == CMD_RUN &&
-      op[handle_head.tag] == HOST_WRITE && issued[handle_head.tag] != nlb[handle_head.tag] &&
+  assign handle_in = '{
+          tag: i_handle.tag,
+          handle: i_handle.handle,
+          offset: issued[i_handle.tag],
+          unwanted: !handle_wanted || (reject_valid && stage2_tag_r == i_handle.tag)
+      };
+
+  // handle queue, head in place 0
+  always_comb begin
+    handle_queue_nxt = handle_queue_r;
+    handle_queue_valid_nxt = handle_queue_valid_r;
+    for (int place = 0; place < 2; place++) begin
+      if (reject_valid && stage2_tag_r == handle_queue_r[place].tag) begin
+        handle_queue_nxt[place].unwanted = 1'b1;
+      end
+    end
+    if (handle_pop) begin
+      handle_queue_nxt[0] = handle_queue_nxt[1];
+      handle_queue_valid_nxt = {1'b0, handle_queue_valid_r[1]};
+    end
+    if (handle_push) begin
+      if (handle_queue_valid_nxt[0]) begin
+        handle_queue_nxt[1] = handle_in;
+        handle_queue_valid_nxt[1] = 1'b1;
+      end else begin
+        handle_queue_nxt[0] = handle_in;
+        handle_queue_valid_nxt[0] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handle_queue_valid_r <= '0;
+    end else begin
+      handle_queue_valid_r <= handle_queue_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    handle_queue_r <= handle_queue_nxt;
+  end
+
+  assign o_handle_ready = !handle_queue_valid_r[1] && i_rst_n;
+  assign handle_valid = handle_queue_valid_r[0];
+  assign handle_head = handle_queue_r[0];
+  assign handle_count = 2'(handle_queue_valid_r[0]) + 2'(handle_queue_valid_r[1]);
+
+  // The head waits until its write runs, so a handle of a waiting write holds the queue.
+  assign handle_take = handle_valid && !handle_head.unwanted && state[handle_head.tag] == CMD_RUN &&
       (block_count + STAGE_COUNT_W'(block_valid_r)) <= STAGE_LIMIT;
-
-  // A handle that no write expects (error completion, duplicate, surplus) is released at once.
-  assign handle_unwanted = state[handle_head.tag] inside {CMD_FREE, CMD_ERROR} ||
-      op[handle_head.tag] != HOST_WRITE ||
-      (state[handle_head.tag] inside {CMD_RUN, CMD_DONE, CMD_CPL} &&
-       issued[handle_head.tag] == nlb[handle_head.tag]);
-  assign handle_drop = handle_valid && handle_unwanted && release_push_ready;
+  assign handle_drop = handle_valid && handle_head.unwanted && release_push_ready;
   assign handle_pop = handle_take || handle_drop;
   assign release_push = '{op: BUFFER_RELEASE, handle: handle_head.handle};
 
@@ -531,7 +570,7 @@ module dcf_cmd_frontend
 
   always_ff @(posedge i_clk) begin
     block_tag_r    <= handle_head.tag;
-    block_offset_r <= issued[handle_head.tag];
+    block_offset_r <= handle_head.offset;
     block_base_r   <= range_lba[handle_head.tag];
     block_handle_r <= handle_head.handle;
     block_cold_r   <= cold[handle_head.tag];
@@ -944,7 +983,7 @@ module dcf_cmd_frontend
 
   always_comb begin
     handle_order_error = 1'b0;
-    if (handle_valid && state[handle_head.tag] == CMD_WAIT) begin
+    if (handle_valid && !handle_head.unwanted && state[handle_head.tag] == CMD_WAIT) begin
       for (int other = 0; other < CMDS; other++) begin
         if (other != int'(handle_head.tag) && state[other] inside {CMD_WAIT, CMD_RUN} &&
             op[other] == HOST_WRITE && issued[other] != nlb[other] &&
@@ -961,9 +1000,23 @@ module dcf_cmd_frontend
   assert property (!handle_order_error)
   else $error("write handle sent ahead of an older overlapping write's handles");
 
-  assert property (handle_valid && state[handle_head.tag] == CMD_RUN &&
-                   op[handle_head.tag] == HOST_WRITE |-> issued[handle_head.tag] != nlb[handle_head.tag])
-  else $error("write handle beyond the write's block count");
+  // a held handle's write keeps its tag until the handle leaves
+  logic [1:0] owner_error;
+
+  always_comb begin
+    for (int place = 0; place < 2; place++) begin
+      owner_error[place] = handle_queue_valid_r[place] && !handle_queue_r[place].unwanted &&
+          !(state[handle_queue_r[place].tag] inside {CMD_CHECK, CMD_WAIT, CMD_RUN} &&
+            op[handle_queue_r[place].tag] == HOST_WRITE &&
+            handle_queue_r[place].offset < issued[handle_queue_r[place].tag]);
+    end
+  end
+
+  assert property (owner_error == '0)
+  else $error("held write handle outlived its write");
+
+  assert property (handle_queue_valid_r[1] |-> handle_queue_valid_r[0])
+  else $error("handle queue has a hole at its head");
 `endif
 
 endmodule

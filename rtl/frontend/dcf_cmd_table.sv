@@ -30,8 +30,8 @@ module dcf_cmd_table
     input logic             i_unblock_valid,
     input logic [TAG_W-1:0] i_unblock_tag,
 
-    input logic             i_handle_take_valid,
-    input logic [TAG_W-1:0] i_handle_take_tag,
+    input logic             i_handle_count_valid,
+    input logic [TAG_W-1:0] i_handle_count_tag,
     input logic [ CMDS-1:0] i_lookup_issue,
     input logic             i_trim_issue_valid,
     input logic [TAG_W-1:0] i_trim_issue_tag,
@@ -86,7 +86,7 @@ module dcf_cmd_table
   logic [CMDS-1:0] block;
   logic [CMDS-1:0] admit;
   logic [CMDS-1:0] unblock;
-  logic [CMDS-1:0] handle_take;
+  logic [CMDS-1:0] handle_counted;
   logic [CMDS-1:0] trim_issue;
   logic [CMDS-1:0] block_done;
   logic [CMDS-1:0] result_sent;
@@ -103,7 +103,7 @@ module dcf_cmd_table
     block = '0;
     admit = '0;
     unblock = '0;
-    handle_take = '0;
+    handle_counted = '0;
     trim_issue = '0;
     block_done = '0;
     result_sent = '0;
@@ -116,7 +116,7 @@ module dcf_cmd_table
     block[i_block_tag] = i_block_valid;
     admit[i_admit_tag] = i_admit_valid;
     unblock[i_unblock_tag] = i_unblock_valid;
-    handle_take[i_handle_take_tag] = i_handle_take_valid;
+    handle_counted[i_handle_count_tag] = i_handle_count_valid;
     trim_issue[i_trim_issue_tag] = i_trim_issue_valid;
     block_done[i_block_done_tag] = i_block_done_valid;
     result_sent[i_result_sent_tag] = i_result_sent_valid;
@@ -202,7 +202,7 @@ module dcf_cmd_table
         issued_nxt[entry] = '0;
         done_nxt[entry]   = '0;
       end else begin
-        if (handle_take[entry] || i_lookup_issue[entry]) begin
+        if (handle_counted[entry] || i_lookup_issue[entry]) begin
           issued_nxt[entry] = issued_r[entry] + 1'b1;
         end else if (trim_issue[entry]) begin
           issued_nxt[entry] = i_trim_issued;
@@ -286,11 +286,11 @@ module dcf_cmd_table
   assert property (i_unblock_valid |-> blocking_r[i_unblock_tag])
   else $error("unblock of a command that was not blocking");
 
-  assert property (i_handle_take_valid |-> state_of(
-      i_handle_take_tag
-  ) == CMD_RUN && op_r[i_handle_take_tag] == HOST_WRITE &&
-      issued_r[i_handle_take_tag] != nlb_r[i_handle_take_tag])
-  else $error("handle taken for a write that is not running or has every handle");
+  assert property (i_handle_count_valid |-> state_of(
+      i_handle_count_tag
+  ) inside {CMD_CHECK, CMD_WAIT, CMD_RUN} && op_r[i_handle_count_tag] == HOST_WRITE &&
+      issued_r[i_handle_count_tag] != nlb_r[i_handle_count_tag])
+  else $error("handle counted to a write that is finished or has every handle");
 
 
   assert property (i_trim_issue_valid |-> state_of(

@@ -52,4 +52,12 @@ package dcf_frontend_pkg;
     logic             retire;
   } cpl_entry_t;
 
+  // queued write handle, its block offset and fate fixed at transfer
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic [HANDLE_W-1:0] handle;
+    logic [NLB_W-1:0]    offset;
+    logic                unwanted;
+  } handle_entry_t;
+
 endpackage

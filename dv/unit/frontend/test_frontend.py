@@ -229,6 +229,44 @@ async def rejected_tag_reuse(dut):
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
+async def surplus_handles_before_tag_reuse(dut):
+    # the buffer port is held, so both surplus handles are still queued when the tag is reused
+    env = await start(dut, seed=23, num_lbas=NUM_LBAS,
+                      knobs=Knobs(cmd_rate=0.0, cpl_rate=1.0, buffer_rate=0.0))
+    tag = 9
+    surplus = [(tag, 0xE001), (tag, 0xE002)]
+    reused_at = []
+
+    def reuse(env):
+        env.hold_handles.add(tag)
+        env.scripted.append((WRITE, tag, 300, 2, 0))
+
+    def on_complete(env, done_tag, status):
+        if done_tag == tag and not reused_at:
+            reused_at.append(env.cycle)
+            env.hooks[env.cycle + 7] = reuse
+
+    def open_buffer(env):
+        assert env.stats["releases"] == 0 and env.stats["done_write"] == 0, dict(env.stats)
+        env.knobs.buffer_rate = 1.0
+
+    def send_own(env):
+        assert env.stats["releases"] == len(surplus), dict(env.stats)
+        env.release_handles(tag)
+
+    env.on_complete = on_complete
+    env.scripted.append((WRITE, tag, NUM_LBAS - 1, 3, 0))
+    env.hooks[4] = lambda env: env.extra_handles.extend(surplus)
+    env.hooks[60] = open_buffer
+    env.hooks[100] = send_own
+    stats = await env.run(300)
+    dut._log.info(dict(stats))
+    assert reused_at and reused_at[0] < 50, reused_at
+    assert stats["done_write"] == 1 and stats["write_blocks"] == 2, dict(stats)
+    assert stats["releases"] == len(surplus), dict(stats)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def busy_die_holds_up_no_other(dut):
     # fixed delays, so the two runs differ only in the held die
     knobs = Knobs(cmd_rate=0.0, die_busy_rate=0.0, die_rate=1.0, map_rate=1.0, map_miss_share=0.0,
@@ -313,4 +351,4 @@ async def stalled_retain_holds_result(dut):
 
 def test_frontend():
     run_unit("dcf_cmd_frontend", "test_frontend", "unit_frontend", ["frontend.f"], parameters={"NUM_LBAS": NUM_LBAS},
-             expected=12)
+             expected=13)
