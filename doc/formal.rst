@@ -115,16 +115,20 @@ is mapped, whatever the stalls of the two channels, and one that did not change 
 counts match the commit stage's own sent flags, which closes the induction at depth 3. The map cache's own assertion that accepted
 operations equal returned ones plus those in flight covers the steps before commit in simulation.
 
-The front end and allocator steps have no proof yet. The chain is checked end to end in
-simulation instead, by ``dcf_write_once_sva`` at the top level. It records each accepted write
-and the LBAs of its blocks, attributes each host-stream update committed by the map cache to the
-oldest write in flight on its LBA (conflicting writes execute in acceptance order), and checks at
-the write's completion that every block was updated exactly once. A lost update leaves its write
-without a completion, which the testbench's progress watchdog reports, while a duplicate or a
-stray update fires at its commit. The property counts updates, not their targets, so an update
-sent to another block of the same write is left to the reference model's read checks. Events of
-a clock edge are applied to its records at the falling edge, so the properties sample the history
-up to the previous edge.
+The front end and allocator steps have no proof yet. The chain is checked end to end in simulation
+instead, by ``dcf_write_once_sva`` at the top level. It records each write that the front end will
+run and the LBAs of its blocks, attributes each host-stream update committed by the map cache to
+the oldest write in flight on its LBA (conflicting writes execute in acceptance order), and checks
+at the write's completion that every block was updated exactly once. A write runs when it is
+accepted while the block is mounted, its tag is not in flight, its length is not zero and its range
+ends within ``NUM_LBAS``. A tag stays in flight until the completion of its own command transfers,
+so a command in the cycle of that completion is a duplicate. A rejection while unmounted cannot be
+told from a duplicate's by its status, and the model relies on such rejections completing in
+acceptance order. A lost update leaves its write without a completion, which the testbench's
+progress watchdog reports, while a duplicate or a stray update fires at its commit. The property
+counts updates, not their targets, so an update sent to another block of the same write is left to
+the reference model's read checks. Events of a clock edge are applied to its records at the falling
+edge, so the properties sample the history up to the previous edge.
 
 GC progress
 ===========
@@ -182,6 +186,10 @@ builds without a fault pass with it. The last fault below is caught only by the 
    * - ``dcf_stream``: map update request kept valid after it is taken
      - ``dcf_write_once_sva`` fires (block updated twice) in the top-level test
        ``write_read_trim_flush``
+     - none, the allocator has no proof
+   * - ``dcf_stream``: host map update sent as a lookup, so the map is not changed
+     - ``dcf_write_once_sva`` fires (write completed with 0 of 8 block updates) in the top-level
+       test ``write_read_trim_flush``
      - none, the allocator has no proof
    * - ``dcf_gc_move``: room for a relocation compared the wrong way, so none is ever loaded
      - ``dcf_gc_progress_sva`` fires in the GC engine unit test (``walk_quiet``) at 1.1 us, long
