@@ -167,6 +167,12 @@ Host port and front end
      - two surplus handles of a write rejected with ``LBA_RANGE`` are queued with the buffer port
        held when the tag is reused by a write of two blocks; both are released and the write's
        blocks carry only its own handles
+   * - ``range_errors_then_writes``, ``duplicate_in_completion_cycle`` (``dv/top/test_top_tag_reuse.py``)
+     - writes rejected with ``LBA_RANGE`` (one whose lba + nlb overflows 32 bits, one past the last
+       LBA while a write of its first LBA is in flight), then writes of the same LBAs; a command
+       accepted in the cycle in which its tag's completion transfers completes with
+       ``DUPLICATE_TAG`` and a write on the tag then executes. Every check passes, the
+       write-once assertion included
    * - ``test_top_retain``
      - one block written, so its slot stays unconfirmed, then read with ``i_buffer_ready`` held
        low. The retain of its handle waits at the buffer port, and the read result must not

@@ -98,6 +98,7 @@ class NvmeHost:
         self.stray_tag = None
         self.in_flight = {}
         self.error_pending = {}
+        self.freed = {}
         self.handle_order = []
         self.handle_script = deque()
         self.mounted = False
@@ -196,8 +197,9 @@ class NvmeHost:
     def immediate_status(self, command):
         if self.mounted is False:
             return STATUS_NOT_READY
-        # a command rejected at once keeps its tag in flight until its completion transfers
-        if command.tag in self.in_flight or self.error_pending.get(command.tag):
+        # a command rejected at once keeps its tag in flight until its completion transfers, and a
+        # tag stays in flight in the cycle its completion transfers
+        if command.tag in self.in_flight or self.error_pending.get(command.tag) or self.freed.get(command.tag) == self.cycle:
             return STATUS_DUPLICATE_TAG
         if command.op != OP_FLUSH:
             if command.nlb == 0:
@@ -337,6 +339,7 @@ class NvmeHost:
         return " (its commands await the completions " + ", ".join(str(command.expected_status) for command in pending) + ")"
 
     def finish(self, command, status):
+        self.freed[command.tag] = self.cycle
         command.completed = self.cycle
         command.status = status
         if status not in (STATUS_NOT_READY, STATUS_DUPLICATE_TAG, STATUS_ZERO_LENGTH, STATUS_LBA_RANGE):
@@ -383,6 +386,7 @@ class NvmeHost:
             self.handle_presenting = None
         self.in_flight.clear()
         self.error_pending.clear()
+        self.freed.clear()
         self.handle_order.clear()
         self.handle_script.clear()
         self.mounted = False

@@ -223,6 +223,57 @@ async def surplus_handles_then_waiting_reuse(dut):
     await env.finish(lbas=[0x400, GEOMETRY.lbas - 1])
 
 
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def range_errors_then_writes(dut):
+    env = await formatted(dut)
+    host = env.host
+
+    # lba + nlb overflows 32 bits and names LBAs 0 to 65,520 if wrapped
+    wrapped = host.submit(OP_WRITE, 0xFFFF_FFFD, 65_524)
+    await completed(env, [wrapped])
+    assert wrapped.status == STATUS_LBA_RANGE
+    low = host.submit(OP_WRITE, 0, 8)
+    await completed(env, [low])
+
+    # a write past the last LBA accepted while a write of its first LBA is in flight
+    host.handle_probability = 0.0
+    first = host.submit(OP_WRITE, 0x100, 1)
+    await accepted(env, first)
+    past = host.submit(OP_WRITE, 0x100, GEOMETRY.lbas)
+    await completed(env, [past])
+    assert past.status == STATUS_LBA_RANGE
+    host.handle_probability = 1.0
+    await completed(env, [first])
+    again = host.submit(OP_WRITE, 0x100, 4)
+    await completed(env, [again])
+    assert [command.status for command in (low, first, again)] == [STATUS_OK] * 3
+    await env.finish(lbas=range(0x100, 0x104))
+
+
+@cocotb.test(timeout_time=2_000, timeout_unit="us")
+async def duplicate_in_completion_cycle(dut):
+    env = await formatted(dut)
+    host = env.host
+    tag = 77
+
+    # the read's completion waits at the port, then transfers in the cycle the second command does
+    host.completion_probability = 0.0
+    read = host.submit(OP_READ, 0x200, 1, tag=tag)
+    await env.wait_until(lambda: env.value("o_cpl_valid") and read.results, COMPLETION_WAIT, "completion of the read")
+    duplicate = host.submit(OP_READ, 0x200, 1, tag=tag)
+    host.completion_probability = 1.0
+    await completed(env, [read, duplicate])
+    assert duplicate.accepted == read.completed, (
+        f"second command accepted at cycle {duplicate.accepted}, the completion transferred at {read.completed}"
+    )
+    assert duplicate.status == STATUS_DUPLICATE_TAG
+
+    write = host.submit(OP_WRITE, 0x200, 2, tag=tag)
+    await completed(env, [write])
+    assert write.status == STATUS_OK
+    await env.finish(lbas=[0x200, 0x201])
+
+
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
 def test_top_tag_reuse(case):
     run_top("test_top_tag_reuse", "tag_reuse", GEOMETRY, testcase=case)
