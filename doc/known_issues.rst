@@ -255,16 +255,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
        short case
-   * - ``dv/top/test_top_tag_reuse.py`` ``range_errors_then_writes``
-     - the write-once assertion of the top-level build fires on legal traffic. A write past the
-       last LBA, rejected with ``LBA_RANGE`` while a write of its first LBA is in flight, is
-       charged with the updates of a later write of that LBA, which is reported as completed with
-       3 of 4 block updates. Every read and check of the model passes up to that point
-   * - ``dv/top/test_top_tag_reuse.py`` ``duplicate_in_completion_cycle``
-     - the write-once assertion takes a command accepted in the cycle in which its tag's
-       completion transfers for a new command, though the block rightly completes it with
-       ``DUPLICATE_TAG``. The next write on the tag fails the assertion "map update for a block
-       that no write in flight holds"
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

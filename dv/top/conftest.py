@@ -46,12 +46,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
-    ("test_top_tag_reuse", "range_errors_then_writes"):
-        "the write-once assertion fires on legal traffic after writes rejected with LBA_RANGE: a write of 4 blocks "
-        "at the first LBA of a rejected write is reported as completed with 3 of 4 block updates",
-    ("test_top_tag_reuse", "duplicate_in_completion_cycle"):
-        "the write-once assertion takes a duplicate accepted in the cycle of its tag's completion for a new command "
-        "and fires with a map update for a block that no write in flight holds at the next write on that tag",
     ("test_top_soak", "soak_cuts", 3):
         "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
         "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",

@@ -247,7 +247,7 @@ async def range_errors_then_writes(dut):
     again = host.submit(OP_WRITE, 0x100, 4)
     await completed(env, [again])
     assert [command.status for command in (low, first, again)] == [STATUS_OK] * 3
-    await env.finish(lbas=range(0x100, 0x104))
+    await env.finish(lbas=[*range(8), *range(0x100, 0x104)])
 
 
 @cocotb.test(timeout_time=2_000, timeout_unit="us")
