@@ -226,9 +226,9 @@ Map cache
      - a double-bit error in a clean line refetches; in a dirty line poisons that entry and the
        orphan is cleared later by GC
    * - ``throttle_during_checkpoint``, ``throttle_below_span`` (``dv/top/test_top_throttle.py``)
-     - ``SORT_SIZE`` 260 and ``CHECKPOINT_OPENS`` 0, with ``SEQ_SPAN_MARK`` 828 and 16 writes in
-       flight, or 1,000 and one write at a time; the writes go on past the span and a checkpoint
-       commits
+     - ``SORT_SIZE`` 260 and ``CHECKPOINT_OPENS`` 0, with ``SEQ_SPAN_MARK`` 828, NAND timings five
+       times shorter than the scaled ones and 16 writes in flight, or 1,000 and one write at a
+       time; the writes go on past the span and a checkpoint commits
    * - ``test_map_refetch_spare`` (not written)
      - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
        takes the spare MSHR with no stall and no hang

@@ -4,6 +4,7 @@ import cocotb
 from tb.env import Environment, plan_layout
 from tb.formats import OP_WRITE
 from tb.model import Geometry
+from tb.nand import SCALED, Timing
 from tb.regs import status_bit
 from tb.runner import cocotb_cases, run_top
 
@@ -13,12 +14,15 @@ GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 SORT_SIZE = 260
 SPAN = SORT_SIZE * 256 - 65_536
 
+# programs and erases five times faster than the scaled timings
+SHORT = Timing(read=50, program=300, erase=600, suspend=10, transfer=4)
+
 # A held write may wait for a whole checkpoint, which at this size is far shorter than this.
 STALL_LIMIT = 40_000
 
 
-async def formatted(dut, span_mark):
-    env = Environment(dut)
+async def formatted(dut, span_mark, timing=SCALED):
+    env = Environment(dut, timing=timing)
     env.layout = plan_layout(GEOMETRY, sort_size=SORT_SIZE)
     await env.start()
     await env.reset()
@@ -43,16 +47,28 @@ async def stalled(env, error, written):
     )
 
 
+async def show_throttle(env, shown):
+    """Logs the checkpoint and throttle flags when they change."""
+    status, next_seq, checkpoint_seq = await registers(env)
+    flags = status & (status_bit("CHECKPOINTING") | status_bit("THROTTLED"))
+    if (flags, checkpoint_seq) != shown:
+        env.log.info(f"cycle {env.cycle}: STATUS {status:#x}, NEXT_SEQ {next_seq}, CHECKPOINT_SEQ {checkpoint_seq}")
+    return flags, checkpoint_seq
+
+
 async def write_run(env, count, in_flight):
     """Single-block writes to consecutive LBAs, each failing the case if no write completes for STALL_LIMIT cycles."""
     host = env.host
     written = 0
     last_done = 0
     done_cycle = env.cycle
+    shown = None
     try:
         for lba in range(count):
             while len(host.in_flight) + len(host.queue) >= in_flight:
                 await env.cycles(1)
+                if env.cycle % 256 == 0:
+                    shown = await show_throttle(env, shown)
                 done = host.tally["writes"]
                 if done != last_done:
                     last_done, done_cycle = done, env.cycle
@@ -77,7 +93,7 @@ async def checkpoint_went_on(env, first_seq):
 async def throttle_during_checkpoint(dut):
     # The span mark leaves 196 changes to the span, fewer than commit while the checkpoint programs
     # its image, so the throttle engages inside the checkpoint, which must still commit.
-    env = await formatted(dut, span_mark=828)
+    env = await formatted(dut, span_mark=828, timing=SHORT)
     first_seq = await env.regs.read("CHECKPOINT_SEQ")
     await write_run(env, 2_000, in_flight=16)
     await checkpoint_went_on(env, first_seq)
