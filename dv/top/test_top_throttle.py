@@ -38,7 +38,7 @@ async def registers(env):
 
 
 async def stalled(env, error, written):
-    """Adds the throttle's registers to a stall, which the watchdog may have ended first."""
+    """Adds the throttle's registers to the report of a stall."""
     status, next_seq, checkpoint_seq = await registers(env)
     throttled = bool(status & status_bit("THROTTLED"))
     return AssertionError(
@@ -57,9 +57,8 @@ async def show_throttle(env, shown):
 
 
 async def write_run(env, count, in_flight):
-    """Single-block writes to consecutive LBAs, each failing the case if no write completes for STALL_LIMIT cycles."""
+    """Single-block writes to consecutive LBAs. The case fails if no write completes for STALL_LIMIT cycles."""
     host = env.host
-    written = 0
     last_done = 0
     done_cycle = env.cycle
     shown = None
@@ -75,7 +74,6 @@ async def write_run(env, count, in_flight):
                 elif env.cycle - done_cycle >= STALL_LIMIT:
                     raise AssertionError(f"no write completed for {STALL_LIMIT} cycles")
             host.submit(OP_WRITE, lba % GEOMETRY.lbas, 1)
-            written += 1
         await env.drain(timeout=STALL_LIMIT)
     except AssertionError as error:
         raise await stalled(env, error, host.tally["writes"]) from error
