@@ -229,6 +229,10 @@ Map cache
      - ``SORT_SIZE`` 260 and ``CHECKPOINT_OPENS`` 0, with ``SEQ_SPAN_MARK`` 828, NAND timings five
        times shorter than the scaled ones and 16 writes in flight, or 1,000 and one write at a
        time; the writes go on past the span and a checkpoint commits
+   * - ``refused_slots_written_again`` (``dv/top/test_top_map_errors.py``)
+     - the first 16 map write-backs refused, with single-block writes to every line of two sets
+       and 24 in flight; every write completes within 15,000 cycles with no checkpoint, and
+       ``ERR_DRAM_WRITE`` reads 16
    * - ``test_map_refetch_spare`` (not written)
      - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
        takes the spare MSHR with no stall and no hang
