@@ -271,6 +271,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        every write-back slot. The slots are not written again once DRAM answers ``OKAY``, and the
        8 writes whose misses need a slot for a dirty victim do not complete within 15,000 cycles
        (``STATUS`` 0x101). Only a checkpoint's drain frees the slots
+   * - ``dv/top/test_top_stats.py`` ``stream_next_word_line``
+     - the next word line field of the stream registers reads 0 whatever the stream has
+       programmed. After rounds of six cold writes and a flush, with the dies idle,
+       ``STREAM_COLD`` names superblock 4 and word line 0 once the cold stream's newest program
+       was word line 0 of die 3, where the next die word line is on word line 1
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
@@ -451,10 +456,6 @@ Weaknesses found and not yet fixed
      - Such a failure stopped the stream at its successor when the soak was written. The OPEN
        records are now journaled again after a failure, and the soak has not been extended to
        them. It counts the programs it passed over.
-   * - The next word line field of ``STREAM_HOT`` may not follow the stream.
-     - In one run of ``buffered_set_drain`` it read 0 on every poll while the hot stream's first
-       superblock filled through all six word lines. No test checks the field, and the cause has
-       not been looked for.
    * - ``RELOCATIONS`` and ``CAS_FAILED`` are checked exactly only where no host change raced the
        relocation.
      - A relocation whose LBA was written or trimmed between the GC read and the program of its
