@@ -773,8 +773,12 @@ A response of ``SLVERR`` or ``DECERR`` is an error, and both are treated alike. 
 error poisons the four entries of the failing beat, marks the line dirty so that the poison reaches DRAM,
 returns poisoned results to the waiting operations, and raises ``DRAM_ERROR``. A map cache write-back with
 an error is retried once. A second error raises ``DRAM_ERROR`` and fails any checkpoint in progress, and
-the block keeps the line's data and writes it again later (design specification, Victims and
-write-back). Error handling for the other clients is given in the design specification. Every
+the block keeps the line's data. It writes every kept line again once in every 1,024 cycles, the first time
+at most 1,024 cycles after the error response that made it kept, or later while the write channel is busy
+with other bursts. A checkpoint drain also writes kept lines again when it starts. Each of these writes is
+a single attempt. An ``OKAY`` response ends the keeping of that line, and an error response raises
+``DRAM_ERROR`` again. A miss on a kept line that is not being written takes the line back into the cache
+without reading DRAM. Error handling for the other clients is given in the design specification. Every
 error response is counted in ``ERR_DRAM_READ`` (each failing read beat) or ``ERR_DRAM_WRITE``, and
 raises ``DRAM_ERROR``. ``ERR_DRAM_ADDR`` and ``ERR_DRAM_INFO`` hold the ID and the start address of
 the burst of the last error response. When a read and a write error reach their clients in the same

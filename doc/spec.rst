@@ -1287,10 +1287,19 @@ reserved, the miss is rejected until one MSHR of the set is freed.
 There are 8 write-back slots, each holding the 16 decoded entries of a dirty victim and writing
 them in one four-beat burst with the ID {0, slot}. A miss with a dirty victim and no free slot is
 rejected. The fill of a line that sits in a write-back slot is issued only after that slot's
-write response has arrived. A slot whose write is refused twice keeps the line and its data, and
-a later miss on that line takes its fill from the slot instead of DRAM, marks the line dirty and
-frees the slot. A checkpoint drain writes such a slot again as well, because DRAM must hold every
-change up to S0, and an error response there fails the checkpoint.
+write response has arrived. A slot whose write is refused twice keeps the line and its data and
+is marked failed. A later miss on that line takes its fill from the slot instead of DRAM, marks
+the line dirty and frees the slot.
+
+A failed slot is written again, one attempt at a time, at the times that the interface
+specification gives for the DRAM port. One retry timer of WB_RETRY_W bits serves all slots. It
+counts while any slot is failed and restarts from 0 when none is. It fires three counts before it
+wraps, because a slot's state change and the burst start take three cycles to reach the write
+address. When it fires, every failed slot whose line is not being filled into the cache goes back
+to sending, and no local fill starts in that cycle. An ``OKAY`` response frees the slot, and an
+error response makes it failed again. A miss rejected for want of a free slot is therefore accepted
+again once DRAM takes the lines. A checkpoint drain writes failed slots again as well, because DRAM
+must hold every change up to S0, and an error response there fails the checkpoint.
 
 The drain writes every failed slot again when it starts, except one whose line is being filled
 into the cache, and then walks every set and writes back its dirty lines. No line is filled from
@@ -3086,8 +3095,9 @@ cores. The model leaves out:
 - sequence numbers as 32-bit values and their wrap. Density is checked through acceptance
   tickets and the number of changes at idle.
 - result routing, request IDs, the journal and valid-tracker outputs, interrupts and counters
-- single-bit errors, read bursts of different IDs interleaved beat by beat, and the resend of a
-  failed write-back, a second error taking the slot straight to failed
+- single-bit errors, read bursts of different IDs interleaved beat by beat, and the resends of a
+  failed write-back by a drain or the retry timer, a second error taking the slot straight to
+  failed
 - starvation of clients by the replay engine, because liveness is checked only as a reachable
   drain
 - the spare MSHR and waiting-list entry under a double-bit error with two misses outstanding,

@@ -235,6 +235,11 @@ Map cache
      - two error responses to one write-back, then a miss on that line; the interrupt is
        raised, no AR is sent for the line, its entries come from the failed slot and the line
        is dirty again
+   * - ``test_map_writeback_retry`` (``dv/unit/map/test_map_cache.py``)
+     - five error responses to one line's write-backs and no drain or miss after the second;
+       the line is written again within the retry interval of each refusal and never twice in
+       one interval, each refused retry is reported, DRAM holds the line after the first
+       ``OKAY``, and a later miss on the line reads DRAM
    * - ``test_map_trim_line`` (not written)
      - trim of a whole line with one entry unmapped; one sequence number per mapped entry and
        none for the unmapped one

@@ -166,6 +166,7 @@ module dcf_map_cache
   entry_t    [LINE_ENTRIES-1:0]                    victim_entries;
   logic                                            write_failed;
   logic                                            slots_idle;
+  logic                                            slots_retry;
 
   // data macros
   logic      [LINE_ENTRIES-1:0]                    d_read;
@@ -452,6 +453,7 @@ module dcf_map_cache
       .i_local_done   (local_done),
       .i_resend       (i_clean_start),
       .i_resend_skip  (local_slots),
+      .o_retry        (slots_retry),
       .o_dram_aw_valid(o_dram_aw_valid),
       .i_dram_aw_ready(i_dram_aw_ready),
       .o_dram_aw      (o_dram_aw),
@@ -628,8 +630,9 @@ module dcf_map_cache
 
   // clean walk over every set
   // No local fill starts during a walk, and the walk waits for those under way, because a line
-  // filled from a failed slot reaches the cache dirty and could land in a set already walked.
-  assign local_hold   = i_clean_start || clean_active_r || clean_drain_r;
+  // filled from a failed slot reaches the cache dirty and could land in a set already walked. No
+  // local fill starts either in the cycle in which failed slots are sent again.
+  assign local_hold   = i_clean_start || slots_retry || clean_active_r || clean_drain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -13,6 +13,7 @@ package dcf_map_pkg;
   // write-back slots
   localparam int WRITE_BACKS = 8;
   localparam int WB_SLOT_W = $clog2(WRITE_BACKS);
+  localparam int WB_RETRY_W = 10;
 
   // four-beat line transfers
   localparam int BEATS = 4;

@@ -21,6 +21,7 @@ module dcf_map_writeback
     input  logic                           i_local_done,
     input  logic                           i_resend,
     input  logic        [ WRITE_BACKS-1:0] i_resend_skip,
+    output logic                           o_retry,
     output logic                           o_dram_aw_valid,
     input  logic                           i_dram_aw_ready,
     output dram_cmd_t                      o_dram_aw,
@@ -35,6 +36,8 @@ module dcf_map_writeback
     input  logic        [      LINE_W-1:0] i_read_line,
     output logic                           o_idle
 );
+
+  localparam logic [WB_RETRY_W-1:0] RETRY_FIRE = WB_RETRY_W'((1 << WB_RETRY_W) - 3);
 
   typedef enum logic [2:0] {
     SLOT_FREE   = 3'd0,
@@ -62,6 +65,9 @@ module dcf_map_writeback
   logic        [  WB_SLOT_W-1:0]             b_slot;
   logic                                      b_error;
   logic                                      free_any;
+  logic        [ WB_RETRY_W-1:0]             retry_count_r;
+  logic                                      retry;
+  logic                                      resend;
 
   // slot lists
   always_comb begin
@@ -120,13 +126,31 @@ module dcf_map_writeback
   end
 
   assign o_dram_aw_valid = sending_r && !aw_done_r && i_rst_n;
-  assign o_dram_aw.tag = DRAM_TAG_W'(send_slot_r);
-  assign o_dram_aw.addr = line_address(i_map_page, line_r[send_slot_r]);
-  assign o_dram_aw.len = LINE_LEN;
-  assign o_dram_w_valid = sending_r && !w_done_r && i_rst_n;
-  assign o_dram_w.data = data_r[send_slot_r][w_beat_r];
-  assign o_dram_w.strb = '1;
-  assign o_dram_w.last = w_beat_r == LAST_BEAT;
+  assign o_dram_aw.tag   = DRAM_TAG_W'(send_slot_r);
+  assign o_dram_aw.addr  = line_address(i_map_page, line_r[send_slot_r]);
+  assign o_dram_aw.len   = LINE_LEN;
+  assign o_dram_w_valid  = sending_r && !w_done_r && i_rst_n;
+  assign o_dram_w.data   = data_r[send_slot_r][w_beat_r];
+  assign o_dram_w.strb   = '1;
+  assign o_dram_w.last   = w_beat_r == LAST_BEAT;
+
+  // retry timer
+  // The timer fires three counts before it wraps, because the slot state and the burst start take
+  // three cycles from a refusal to the next write address. A refused line is then offered again
+  // at most 2^WB_RETRY_W cycles after its error response, and then once in every 2^WB_RETRY_W.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retry_count_r <= '0;
+    end else if (o_slot_failed == '0) begin
+      retry_count_r <= '0;
+    end else begin
+      retry_count_r <= retry_count_r + 1'b1;
+    end
+  end
+
+  assign retry = o_slot_failed != '0 && retry_count_r == RETRY_FIRE;
+  assign resend = i_resend || retry;
+  assign o_retry = retry && i_rst_n;
 
   // responses
   assign o_dram_b_ready = i_rst_n;
@@ -146,9 +170,9 @@ module dcf_map_writeback
         state_r[i_load_slot] <= SLOT_SEND;
       end
 
-      // A failed slot is written once more for a checkpoint drain, so that DRAM holds its line. An
-      // error there fails the checkpoint and leaves the slot failed again.
-      if (i_resend) begin
+      // A failed slot is written once more for a checkpoint drain or a retry. An error there
+      // leaves the slot failed again, and during a drain it fails the checkpoint.
+      if (resend) begin
         for (int slot = 0; slot < WRITE_BACKS; slot++) begin
           if (state_r[slot] == SLOT_FAILED && !i_resend_skip[slot]) begin
             state_r[slot]   <= SLOT_SEND;
@@ -217,7 +241,7 @@ module dcf_map_writeback
   assert property (i_local_done |-> state_r[i_local_slot] == SLOT_FAILED)
   else $error("local fill from a slot that has not failed");
 
-  assert property (i_resend |-> !i_local_done || i_resend_skip[i_local_slot])
+  assert property (resend |-> !i_local_done || i_resend_skip[i_local_slot])
   else $error("failed slot written again while a local fill reads it");
 
   assert property (o_dram_aw_valid && !i_dram_aw_ready |=> o_dram_aw_valid && $stable(o_dram_aw))

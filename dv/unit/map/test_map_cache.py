@@ -241,6 +241,65 @@ async def test_map_writeback_error(dut):
     harness.check_dram()
 
 
+# interface specification, DRAM port
+RETRY_CYCLES = 1024
+
+
+async def watch_line_writes(harness, address, log):
+    """Cycle of every write address and write response of one line, with the response's error."""
+    dut = harness.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.axi_awvalid.value) and int(dut.axi_awready.value) and int(dut.axi_awaddr.value) == address:
+            log.append(("aw", harness.dram.cycle, None))
+        if int(dut.axi_bvalid.value) and int(dut.axi_bready.value) and log and log[-1][0] == "aw":
+            log.append(("b", harness.dram.cycle, int(dut.axi_bresp.value) != 0))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_map_writeback_retry(dut):
+    """A line refused twice is written again with no clean and no miss on it, at most once per
+    retry interval while DRAM keeps refusing, until DRAM takes it."""
+    harness = await setup(dut)
+    line = line_in_set(6, 52)
+    harness.preload([line])
+    harness.issue(0, UPDATE, lba_of(line, 4), desired=0x333)
+    await harness.wait_idle()
+
+    refusals = 5
+    address = harness.dram.line_address(line)
+    log = []
+    watcher = cocotb.start_soon(watch_line_writes(harness, address, log))
+    harness.dram.fail_write(line, refusals)
+    await harness.clean()
+    assert harness.counts["writeback_fail"] == 1, "second write-back error not reported"
+    reads = harness.dram.reads
+
+    for _ in range((refusals + 1) * (RETRY_CYCLES + 100)):
+        await RisingEdge(dut.clk)
+        if harness.dram.entry(lba_of(line, 4)) == 0x333:
+            break
+    await harness.wait_idle()
+    watcher.cancel()
+
+    responses = [entry for entry in log if entry[0] == "b"]
+    writes = [entry[1] for entry in log if entry[0] == "aw"]
+    assert [entry[2] for entry in responses] == [True] * refusals + [False], f"write-backs of the line: {log}"
+    assert harness.counts["writeback_fail"] == refusals - 1, "a refused retry was not reported"
+    for refused, retry in zip(responses[1:refusals], writes[2:]):
+        assert retry - refused[1] <= RETRY_CYCLES, f"line written again {retry - refused[1]} cycles after its refusal"
+    for first, second in zip(writes[2:], writes[3:]):
+        assert second - first >= RETRY_CYCLES, f"line written again after {second - first} cycles"
+    assert harness.dram.reads == reads, "retry read the map"
+    harness.check_dram()
+
+    # the slot no longer keeps the line, so a miss on it reads DRAM
+    harness.issue(1, LOOKUP, lba_of(line, 4))
+    await harness.wait_idle()
+    assert harness.dram.reads == reads + 1, "line still kept after DRAM took it"
+
+
 @cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_map_single_bit(dut):
     """A single-bit error is corrected, counted and written back."""
@@ -615,4 +674,4 @@ def test_map_cache():
     run_unit("tb_map_cache", "test_map_cache", "unit_map", ["map.f"], [shell], seed=SEED, expected=EXPECTED_TESTS)
 
 
-EXPECTED_TESTS = 19
+EXPECTED_TESTS = 20
