@@ -268,10 +268,10 @@ checks, in which the model accounts for every orphan and finds it still set.
      - a trim over one mapped and two poisoned entries takes three sequence numbers and leaves
        all three unwritten
    * - ``write_back_error_retried``
-     - one error response to a write-back is followed by exactly one retry that lands. Two
-       error responses lead to no third attempt and no change in DRAM, a later miss on the line
-       sends no AR and reads every entry from the kept slot, and the line's next eviction writes
-       it back
+     - one error response to a write-back is followed by exactly one retry that lands. After
+       two error responses DRAM is unchanged, a miss on the line sends no AR and reads every
+       entry from the kept slot, and the line's next eviction writes it back. A line refused
+       twice with no miss on it is written a third time, with no checkpoint, and DRAM then holds it
    * - ``single_bit_corrected_and_scrubbed``
      - single-bit errors in three entries of a clean line read back correctly with no refetch.
        A second flip in an entry already corrected is again corrected, which shows that the

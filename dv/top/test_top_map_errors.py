@@ -289,9 +289,9 @@ async def trim_of_poisoned_entries(dut):
 @cocotb.test(timeout_time=20_000, timeout_unit="us")
 async def write_back_error_retried(dut):
     env, watch = await formatted(dut)
-    once, twice = line_base(2, 0x31), line_base(2, 0x32)
+    once, twice, kept = line_base(2, 0x31), line_base(2, 0x32), line_base(2, 0x33)
     writes = {}
-    for base in (once, twice):
+    for base in (once, twice, kept):
         writes[base] = await run(env, OP_WRITE, base, LINE)
     await env.flush()
 
@@ -305,23 +305,32 @@ async def write_back_error_retried(dut):
     )
     expect_line(env, watch, once, writes[once].data_tags)
 
-    # two refusals: no third attempt, and the slot keeps the line
+    # two refusals: the slot keeps the line, and a miss on it before the first rewrite fills from the
+    # slot and leaves the line dirty
     env.dram.inject_error(True, *watch.span(twice), count=2)
     await evict(env, twice)
     await env.wait_until(lambda: watch.write_backs(twice) >= 2, WAIT, "retry of a refused write-back")
-    await env.cycles(QUIET)
-    assert (watch.write_backs(twice), watch.refused(twice)) == (2, 2), (
-        f"{watch.write_backs(twice)} write-backs of a line refused twice, {watch.refused(twice)} refused"
-    )
-    assert watch.entries(twice) == [0] * LINE, "DRAM took data from a refused write"
-
-    # a miss on the kept line fills from the slot and leaves the line dirty
     fills = watch.fills(twice)
     read = await run(env, OP_READ, twice, LINE)
     assert results(read) == good(writes[twice].data_tags), f"{read.describe()} read {results(read)}"
     assert watch.fills(twice) == fills, "the line kept after two refusals was fetched from DRAM"
+    assert (watch.write_backs(twice), watch.refused(twice)) == (2, 2), (
+        f"{watch.write_backs(twice)} write-backs of a line refused twice, {watch.refused(twice)} refused"
+    )
+    assert watch.entries(twice) == [0] * LINE, "DRAM took data from a refused write"
     await write_back(env, watch, twice)
     expect_line(env, watch, twice, writes[twice].data_tags)
+
+    # two refusals and no miss: the kept line is written again once, with no checkpoint
+    env.dram.inject_error(True, *watch.span(kept), count=2)
+    await evict(env, kept)
+    await env.wait_until(lambda: watch.refused(kept) >= 2, WAIT, "second refusal of a write-back")
+    await env.wait_until(lambda: watch.write_backs(kept) >= 3, WAIT, "write of a kept line")
+    await env.cycles(QUIET)
+    assert (watch.write_backs(kept), watch.refused(kept)) == (3, 2), (
+        f"{watch.write_backs(kept)} write-backs of a line refused twice and kept, {watch.refused(kept)} refused"
+    )
+    expect_line(env, watch, kept, writes[kept].data_tags)
     await finish(env, orphans=0)
 
 
