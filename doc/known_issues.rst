@@ -296,10 +296,11 @@ Weaknesses found and not yet fixed
        read and its update would be marked and walked. The window is a few cycles against a gate
        that waits for durable records and a drained read epoch, and no test reaches it. The
        tracker should take ``COLLECTING`` only from ``CLOSED``.
-   * - Read counting holds the front end, GC engine and allocator off the die port while the
-       count event queue is nearly full.
-     - Programs and erases wait as well as reads, because an erase makes a count event too. The
-       hold starts only above one new count word per 25 cycles.
+   * - Read counting holds the front end, GC engine, allocator, checkpoint unit and mount
+       sequencer off the die port while the count event queue is nearly full.
+     - Programs and uncounted reads wait as well as counted reads and erases, because the hold
+       takes every ready bit of those units. The hold starts only above one new count word per
+       25 cycles.
    * - Every mount writes the whole sort area as holes before its scan.
      - That is ``SORT_SIZE`` x 256 beats, 2,097,152 with the 8,192 pages that the testbench sets
        to stay above the reset value of ``SEQ_SPAN_MARK``, so each mount at the top level is a

@@ -2394,8 +2394,9 @@ over one superblock falls into at most 32 words.
 
 No event is dropped. ``count_hold`` is set in the cycle after the event queue holds, with the
 event entering it, EVENT_DEPTH - 3 events or more. While it is high the top level shows no ready
-die to the front end, the GC engine and the allocator, whose commands are the only counted ones,
-so they offer no command beat. An event enters the queue the cycle after its beat, so at most two
+die to every unit whose commands are counted, so none of them offers a first command beat. These
+are the front end and the GC engine, which read, and the allocator, the checkpoint unit and the
+mount sequencer, which erase. An event enters the queue the cycle after its beat, so at most two
 events arrive after the hold is decided, and the queue never overflows. Faster read streams are
 slowed to the rate at which the coalescing buffer frees entries.
 

@@ -596,7 +596,8 @@ module dcf_top
   end
 
   // The die clients whose commands the health manager counts see no ready die while its count
-  // queue is nearly full, so no read count event is lost.
+  // queue is nearly full, so no read count event is lost. These are the readers (front end and GC)
+  // and every unit that erases (allocator, checkpoint unit and mount sequencer).
   assign counted_dies_ready = count_hold ? '0 : i_die_ready;
 
   dcf_cmd_frontend #(
@@ -1369,7 +1370,7 @@ module dcf_top
       .o_media_fail_valid      (checkpoint_failure_valid),
       .o_media_fail_erase      (checkpoint_failure_erase),
       .o_media_fail            (checkpoint_failure),
-      .i_dies_ready            (i_die_ready),
+      .i_dies_ready            (counted_dies_ready),
       .i_dies_open             (die_open),
       .o_die_valid             (die_cmd_valid[DIE_UNIT_CKPT]),
       .i_die_ready             (die_cmd_ready[DIE_UNIT_CKPT]),
@@ -1414,7 +1415,7 @@ module dcf_top
       .o_die_valid             (die_cmd_valid[DIE_UNIT_MOUNT]),
       .i_die_ready             (die_cmd_ready[DIE_UNIT_MOUNT]),
       .o_die                   (die_cmd[DIE_UNIT_MOUNT]),
-      .i_die_ready_bits        (i_die_ready),
+      .i_die_ready_bits        (counted_dies_ready),
       .i_die_open              (die_open),
       .i_status_valid          (die_status_valid[DIE_UNIT_MOUNT]),
       .o_status_ready          (die_status_ready[DIE_UNIT_MOUNT]),
