@@ -1591,6 +1591,13 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
      - ``ROOT_SB``
      - Root superblock that takes the next root
 
+``STREAM_HOT``, ``STREAM_COLD`` and ``STREAM_GC`` show where each stream writes. The superblock is the
+stream's current one, and the next word line is the word line of the die word line that the stream
+fills now or starts next. When the stream seals a die word line, full or padded, it moves on to the next
+good die of that word line, and after the last good die to the first good die of the next word line. After
+the last word line the register keeps its value until the stream takes its successor. It reads 0 while
+``open`` is 0.
+
 .. list-table:: ``FATAL_CAUSE``
    :header-rows: 1
    :widths: 10 90

@@ -421,10 +421,6 @@ Weaknesses found and not yet fixed
      - Such a failure stopped the stream at its successor when the soak was written. The OPEN
        records are now journaled again after a failure, and the soak has not been extended to
        them. It counts the programs it passed over.
-   * - The next word line field of ``STREAM_HOT`` may not follow the stream.
-     - In one run of ``buffered_set_drain`` it read 0 on every poll while the hot stream's first
-       superblock filled through all six word lines. No test checks the field, and the cause has
-       not been looked for.
    * - ``RELOCATIONS`` and ``CAS_FAILED`` are checked exactly only where no host change raced the
        relocation.
      - A relocation whose LBA was written or trimmed between the GC read and the program of its

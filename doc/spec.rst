@@ -519,6 +519,9 @@ Write allocator
    * - ``stream_sb``, ``stream_members``
      - to registers and checkpoint unit
      - levels, the current superblock of each stream and the member mask it was opened with
+   * - ``stream_wl``
+     - to registers
+     - levels, the word line of each stream's current die word line
    * - ``dwl_open``
      - to journal
      - {stream, die, sb, wl} when a die word line is started, with ``records`` set when the die

@@ -207,6 +207,7 @@ module dcf_top
   logic             [                          SEQ_W-1:0]                 seq_start;
   logic                                                                   alloc_running;
   logic             [                        STREAMS-1:0][      SB_W-1:0] stream_sb;
+  logic             [                        STREAMS-1:0][      WL_W-1:0] stream_wl;
   member_mask_t     [                        STREAMS-1:0]                 stream_members;
   logic             [                        STREAMS-1:0]                 successor_wait;
 
@@ -483,6 +484,7 @@ module dcf_top
     for (int stream = 0; stream < STREAMS; stream++) begin
       status_bits.streams[stream].open = alloc_running;
       status_bits.streams[stream].sb   = stream_sb[stream];
+      status_bits.streams[stream].wl   = stream_wl[stream];
     end
   end
 
@@ -756,6 +758,7 @@ module dcf_top
       .i_seq_next           (seq_next),
       .o_running            (alloc_running),
       .o_stream_sb          (stream_sb),
+      .o_stream_wl          (stream_wl),
       // checkpoint unit, not yet wired
       .o_stream_members     (stream_members),
       .o_successor_wait     (successor_wait),

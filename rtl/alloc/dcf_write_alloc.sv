@@ -15,6 +15,7 @@ module dcf_write_alloc
     input  logic             [       SEQ_W-1:0]                 i_seq_next,
     output logic                                                o_running,
     output logic             [     STREAMS-1:0][      SB_W-1:0] o_stream_sb,
+    output logic             [     STREAMS-1:0][      WL_W-1:0] o_stream_wl,
     output member_mask_t     [     STREAMS-1:0]                 o_stream_members,
     output logic             [     STREAMS-1:0]                 o_successor_wait,
     input  logic                                                i_write_valid,
@@ -351,7 +352,6 @@ module dcf_write_alloc
     /* verilator lint_off UNUSEDSIGNAL */
     // only the GC stream's assignments are re-drive destinations
     ppa_t                      assign_ppa;
-    logic      [     WL_W-1:0] assign_wl;
     /* verilator lint_on UNUSEDSIGNAL */
 
     if (STREAM == STREAM_GC) begin : g_gc
@@ -463,7 +463,7 @@ module dcf_write_alloc
         .o_failed_record(failed_slot[stream].record),
         .o_failing(failing[stream]),
         .o_assign_ppa(assign_ppa),
-        .o_assign_wl(assign_wl),
+        .o_assign_wl(o_stream_wl[stream]),
         .i_pad_now((STREAM == STREAM_GC) && (hold_pad || gc_pad)),
         .i_hold_room(failed_merge_ready),
         .i_close_valid(i_close_valid),
@@ -503,7 +503,7 @@ module dcf_write_alloc
     if (STREAM == STREAM_GC) begin : g_gc_assign
       assign gc_assign_die = assign_ppa.die;
       assign gc_assign_sb  = assign_ppa.block;
-      assign gc_assign_wl  = assign_wl;
+      assign gc_assign_wl  = o_stream_wl[stream];
     end
 
     assign beat_valid[stream] = beat_out_valid;
