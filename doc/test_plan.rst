@@ -213,6 +213,10 @@ Map cache
        orphan is cleared later by GC
    * - ``test_throttle``
      - a run that reaches the span limit holds changes but not lookups (DR-7)
+   * - ``refused_slots_written_again`` (``dv/top/test_top_map_errors.py``)
+     - the first 16 map write-backs refused, with single-block writes to every line of two sets
+       and 24 in flight; every write completes within 15,000 cycles with no checkpoint, and
+       ``ERR_DRAM_WRITE`` reads 16
    * - ``test_map_refetch_spare`` (not written)
      - 31 misses outstanding, then a hit on a clean line with a double-bit error; the refetch
        takes the spare MSHR with no stall and no hang

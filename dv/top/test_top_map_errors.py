@@ -30,6 +30,8 @@ WAYS = 8
 TAG_FIELD = 21
 QUIET = 2_000
 WAIT = 50_000
+# a write-back takes a few hundred cycles, so the writes need far less than this once DRAM answers OKAY
+REFUSED_WAIT = 15_000
 
 
 def line_base(tag, set_index):
@@ -598,6 +600,35 @@ async def orphans_cleared_by_gc(dut):
     await env.regs.write("GC_START", 8)
     await env.regs.write("GC_STOP", 12)
     await env.finish(lbas=sorted(env.model.history))
+
+
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
+async def refused_slots_written_again(dut):
+    env, watch = await formatted(dut)
+    host = env.host
+    slots = 8
+    env.dram.inject_error(True, watch.low, watch.high, count=2 * slots)
+
+    # the second half of each set evicts the dirty first half, and every eviction of the first set
+    # is refused twice, so its write-backs fill every slot
+    writes = []
+    for set_index in (0x40, 0x41):
+        for tag in range(LINES_PER_SET):
+            while len(host.in_flight) + len(host.queue) >= 24:
+                await env.cycles(1)
+            writes.append(host.submit(OP_WRITE, line_base(tag, set_index), 1))
+    root = await env.regs.read("CHECKPOINT_SEQ")
+    try:
+        await env.wait_until(lambda: all(write.completed is not None for write in writes), REFUSED_WAIT, "the writes")
+    except AssertionError as error:
+        done = sum(write.completed is not None for write in writes)
+        refused = await env.regs.read("ERR_DRAM_WRITE")
+        status = await env.regs.read("STATUS")
+        raise AssertionError(f"{error}: {done} of {len(writes)} writes completed, ERR_DRAM_WRITE {refused}, "
+                             f"STATUS {status:#x}") from error
+    assert await env.regs.read("ERR_DRAM_WRITE") == 2 * slots
+    assert await env.regs.read("CHECKPOINT_SEQ") == root, "a checkpoint ran, so its drain may have freed the slots"
+    await finish(env, orphans=0)
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
