@@ -640,6 +640,9 @@ before ``MOUNTED`` fails, and so does ``o_irq`` seen high before an enabled bit 
        ``o_irq`` follows INT_ENABLE and the W1C, and the block stays unmounted, so a host read
        completes with ``NOT_READY``. A format then ends with ``MOUNT_DONE``, and 100 random
        commands and the end checks follow
+   * - ``stream_next_word_line``
+     - rounds of six cold writes, a flush and idle dies; after each round ``STREAM_COLD`` gives
+       the word line of the die word line that follows the cold stream's newest program
    * - ``relocation_statistics``
      - 640 writes close the first host superblock, and reads of one LBA take it past
        ``READ_DISTURB`` 64. At the first GC read of the victim the eight live LBAs last in its

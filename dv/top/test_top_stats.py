@@ -30,7 +30,7 @@ from tb.formats import (
     UNIT_GC,
     Ppa,
 )
-from tb.model import Geometry
+from tb.model import Geometry, stream_order
 from tb.regs import CONTROL_MOUNT, status_bit, stream_fields
 from tb.runner import cocotb_cases, run_top
 
@@ -682,6 +682,39 @@ async def mount_fail_interrupt(dut):
     await write(env, "INT_ENABLE", 0)
     await env.random_traffic(100, lbas=512)
     await env.finish()
+
+
+@cocotb.test(timeout_time=10_000, timeout_unit="us")
+async def stream_next_word_line(dut):
+    env, _ = await formatted(dut)
+    host = env.host
+    members = {die: 1 for die in range(env.geometry.dies)}
+    order = stream_order(members, env.geometry.wls)
+    lba = 0
+
+    # each round fills part of one die word line of the cold stream, and the flush pads it
+    for round_index in range(env.geometry.dies + 2):
+        for _ in range(6):
+            host.submit(OP_WRITE, lba, 1, cold=True)
+            lba += 1
+        await env.drain()
+        await env.flush()
+        await env.wait_until(env.channels.all_idle, WAIT, "every die idle", step=64)
+
+        fields = stream_fields(await read(env, "STREAM_COLD"))
+        programmed = [
+            order.index((program.wl, program.die))
+            for program in env.channels.programs
+            if program.unit == UNIT_ALLOC and program.block == fields["sb"]
+        ]
+        assert fields["open"] and programmed, f"round {round_index}: STREAM_COLD {fields} names no programmed superblock"
+        newest = order[max(programmed)]
+        expected = order[max(programmed) + 1][0]
+        assert fields["wl"] == expected, (
+            f"round {round_index}: STREAM_COLD next word line {fields['wl']} in superblock {fields['sb']}, expected "
+            f"{expected} after the program of word line {newest[0]}, die {newest[1]}"
+        )
+    await env.finish(lbas=range(lba))
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
