@@ -378,6 +378,9 @@ Streams, GC and the erase gate
      - uniform random reads below READ_DISTURB trigger no refresh (DR-10)
    * - ``read_disturb_hot_block`` (``dv/top/test_top_health.py``)
      - one hot block triggers exactly one refresh (DR-10)
+   * - ``format_fast_erases_slow_dram`` (``dv/top/test_top_full.py``)
+     - format with ``PRECLEARED`` at ``full``, erases of 100 cycles and a DRAM read latency of 200
+       cycles; no read-count event meets a full queue, and a write then reads back
 
 Media errors
 ------------

@@ -5,7 +5,7 @@ from tb.env import Environment
 from tb.formats import OP_READ, OP_TRIM, OP_WRITE, STATUS_OK, STATUS_UNWRITTEN, UNIT_FRONTEND
 from tb.ideal import IdealFtl, load_nand, placement, rate_workload
 from tb.model import Geometry
-from tb.nand import CAPACITY, NOMINAL, SCALED, NandArray
+from tb.nand import CAPACITY, NOMINAL, SCALED, NandArray, Timing
 from tb.runner import cocotb_cases, run_top
 
 GEOMETRY = Geometry.full()
@@ -16,6 +16,10 @@ LINE = 16
 READ_RATE_TARGET = 3.4e6
 CAPACITY_FLOOR = 4.5e6
 NOMINAL_SHARE = 0.95
+
+# Erases of 100 cycles end far sooner than the read counts of their blocks can be cleared through a
+# DRAM of 200-cycle latency, so the read-count events queue up during format.
+FAST_ERASE = Timing(read=100, program=1_500, erase=100, suspend=20, transfer=8)
 
 
 async def formatted(dut, read_latency=20):
@@ -314,6 +318,18 @@ async def read_rate_capacity(dut):
     assert ideal.per_second > CAPACITY_FLOOR, f"the NAND model alone reaches {ideal}, the capacity timings must exceed 4.5 M"
     assert block.per_second >= READ_RATE_TARGET, f"block {block}, target {READ_RATE_TARGET / 1e6:.1f} M reads/s"
     await env.finish(lbas=lbas)
+
+
+@cocotb.test(timeout_time=5_000, timeout_unit="us")
+async def format_fast_erases_slow_dram(dut):
+    env = Environment(dut, timing=FAST_ERASE, read_latency=DRAM_LATENCY)
+    await env.start()
+    await env.reset()
+    await env.format(precleared=True)
+    write = env.host.submit(OP_WRITE, 777, 1)
+    await env.drain()
+    assert write.status == STATUS_OK
+    await env.finish(lbas=[777])
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
