@@ -778,8 +778,12 @@ A response of ``SLVERR`` or ``DECERR`` is an error, and both are treated alike. 
 error poisons the four entries of the failing beat, marks the line dirty so that the poison reaches DRAM,
 returns poisoned results to the waiting operations, and raises ``DRAM_ERROR``. A map cache write-back with
 an error is retried once. A second error raises ``DRAM_ERROR`` and fails any checkpoint in progress, and
-the block keeps the line's data and writes it again later (design specification, Victims and
-write-back). Error handling for the other clients is given in the design specification. Every
+the block keeps the line's data. It writes every kept line again once in every 1,024 cycles, the first time
+at most 1,024 cycles after the error response that made it kept, or later while the write channel is busy
+with other bursts. A checkpoint drain also writes kept lines again when it starts. Each of these writes is
+a single attempt. An ``OKAY`` response ends the keeping of that line, and an error response raises
+``DRAM_ERROR`` again. A miss on a kept line that is not being written takes the line back into the cache
+without reading DRAM. Error handling for the other clients is given in the design specification. Every
 error response is counted in ``ERR_DRAM_READ`` (each failing read beat) or ``ERR_DRAM_WRITE``, and
 raises ``DRAM_ERROR``. ``ERR_DRAM_ADDR`` and ``ERR_DRAM_INFO`` hold the ID and the start address of
 the burst of the last error response. When a read and a write error reach their clients in the same
@@ -1590,6 +1594,13 @@ with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case t
    * - 9
      - ``ROOT_SB``
      - Root superblock that takes the next root
+
+``STREAM_HOT``, ``STREAM_COLD`` and ``STREAM_GC`` show where each stream writes. The superblock is the
+stream's current one, and the next word line is the word line of the die word line that the stream
+fills now or starts next. When the stream seals a die word line, full or padded, it moves on to the next
+good die of that word line, and after the last good die to the first good die of the next word line. After
+the last word line the register keeps its value until the stream takes its successor. It reads 0 while
+``open`` is 0.
 
 .. list-table:: ``FATAL_CAUSE``
    :header-rows: 1

@@ -255,6 +255,11 @@ Map cache
      - two error responses to one write-back, then a miss on that line; the interrupt is
        raised, no AR is sent for the line, its entries come from the failed slot and the line
        is dirty again
+   * - ``test_map_writeback_retry`` (``dv/unit/map/test_map_cache.py``)
+     - five error responses to one line's write-backs and no drain or miss after the second;
+       the line is written again within the retry interval of each refusal and never twice in
+       one interval, each refused retry is reported, DRAM holds the line after the first
+       ``OKAY``, and a later miss on the line reads DRAM
    * - ``test_map_trim_line`` (not written)
      - trim of a whole line with one entry unmapped; one sequence number per mapped entry and
        none for the unmapped one
@@ -283,10 +288,10 @@ checks, in which the model accounts for every orphan and finds it still set.
      - a trim over one mapped and two poisoned entries takes three sequence numbers and leaves
        all three unwritten
    * - ``write_back_error_retried``
-     - one error response to a write-back is followed by exactly one retry that lands. Two
-       error responses lead to no third attempt and no change in DRAM, a later miss on the line
-       sends no AR and reads every entry from the kept slot, and the line's next eviction writes
-       it back
+     - one error response to a write-back is followed by exactly one retry that lands. After
+       two error responses DRAM is unchanged, a miss on the line sends no AR and reads every
+       entry from the kept slot, and the line's next eviction writes it back. A line refused
+       twice with no miss on it is written a third time, with no checkpoint, and DRAM then holds it
    * - ``single_bit_corrected_and_scrubbed``
      - single-bit errors in three entries of a clean line read back correctly with no refetch.
        A second flip in an entry already corrected is again corrected, which shows that the
@@ -389,9 +394,9 @@ Streams, GC and the erase gate
      - uniform random reads below READ_DISTURB trigger no refresh (DR-10)
    * - ``read_disturb_hot_block`` (``dv/top/test_top_health.py``)
      - one hot block triggers exactly one refresh (DR-10)
-   * - ``format_fast_erases`` (``dv/top/test_top_full.py``)
-     - ``full`` geometry, DRAM latency 200 cycles, 200-cycle erases, ``FORMAT`` with
-       ``PRECLEARED``; format ends with no read count event lost, then one write reads back
+   * - ``format_fast_erases_slow_dram`` (``dv/top/test_top_full.py``)
+     - format with ``PRECLEARED`` at ``full``, erases of 100 cycles and a DRAM read latency of 200
+       cycles; no read-count event meets a full queue, and a write then reads back
 
 Media errors
 ------------

@@ -206,6 +206,7 @@ module dcf_top
   logic             [                          SEQ_W-1:0]                 seq_start;
   logic                                                                   alloc_running;
   logic             [                        STREAMS-1:0][      SB_W-1:0] stream_sb;
+  logic             [                        STREAMS-1:0][      WL_W-1:0] stream_wl;
   member_mask_t     [                        STREAMS-1:0]                 stream_members;
   logic             [                        STREAMS-1:0]                 successor_wait;
 
@@ -484,6 +485,7 @@ module dcf_top
     for (int stream = 0; stream < STREAMS; stream++) begin
       status_bits.streams[stream].open = alloc_running;
       status_bits.streams[stream].sb   = stream_sb[stream];
+      status_bits.streams[stream].wl   = stream_wl[stream];
     end
   end
 
@@ -597,7 +599,8 @@ module dcf_top
   end
 
   // The die clients whose commands the health manager counts see no ready die while its count
-  // queue is nearly full, so no read count event is lost.
+  // queue is nearly full, so no read count event is lost. These are the readers (front end and GC)
+  // and every unit that erases (allocator, checkpoint unit and mount sequencer).
   assign counted_dies_ready = count_hold ? '0 : i_die_ready;
 
   dcf_cmd_frontend #(
@@ -755,6 +758,7 @@ module dcf_top
       .i_seq_next           (seq_next),
       .o_running            (alloc_running),
       .o_stream_sb          (stream_sb),
+      .o_stream_wl          (stream_wl),
       // checkpoint unit, not yet wired
       .o_stream_members     (stream_members),
       .o_successor_wait     (successor_wait),
@@ -1369,7 +1373,7 @@ module dcf_top
       .o_media_fail_valid      (checkpoint_failure_valid),
       .o_media_fail_erase      (checkpoint_failure_erase),
       .o_media_fail            (checkpoint_failure),
-      .i_dies_ready            (i_die_ready),
+      .i_dies_ready            (counted_dies_ready),
       .i_dies_open             (die_open),
       .o_die_valid             (die_cmd_valid[DIE_UNIT_CKPT]),
       .i_die_ready             (die_cmd_ready[DIE_UNIT_CKPT]),
@@ -1414,7 +1418,7 @@ module dcf_top
       .o_die_valid             (die_cmd_valid[DIE_UNIT_MOUNT]),
       .i_die_ready             (die_cmd_ready[DIE_UNIT_MOUNT]),
       .o_die                   (die_cmd[DIE_UNIT_MOUNT]),
-      .i_die_ready_bits        (i_die_ready),
+      .i_die_ready_bits        (counted_dies_ready),
       .i_die_open              (die_open),
       .i_status_valid          (die_status_valid[DIE_UNIT_MOUNT]),
       .o_status_ready          (die_status_ready[DIE_UNIT_MOUNT]),
