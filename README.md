@@ -104,9 +104,10 @@ measured.
 `make lint`, `make elab` and `make test` run `JOBS` builds or test processes at a time, by default
 the machine's core count.
 
-CI runs `.ci/run`, which installs rumur from Debian and the Python packages the tests use (cocotb
-2.1.0, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist) and runs
-`make lint` and then `make test`, with `make elab formal mutants` beside it at four jobs. Verilator,
+CI runs `.ci/run`, which installs rumur and lcov from Debian and the Python packages the tests use
+(cocotb 2.1.0, cocotbext-axi 0.1.28, cocotbext-apb 1.1.0, pytest, pytest-xdist) and runs
+`make lint`, then `make test` and `make coverage`, with `make elab formal mutants` beside them at
+four jobs. Verilator,
 slang, Yosys and SymbiYosys come from the machine image.
 
 ## Measured results
