@@ -617,6 +617,9 @@ Checkpoint unit
    * - ``i_span_ok``
      - from journal
      - low while the span from the last committed S0 has reached ``SEQ_SPAN_MARK``
+   * - ``i_pool_low``, ``i_no_victim``
+     - from valid tracker, victim selector
+     - the free pool is at or below the low-water mark, and the selector has no eligible superblock
    * - ``i_seq_next``
      - from map cache
      - S0 at the start and the barrier target after the image
@@ -639,8 +642,8 @@ Checkpoint unit
      - superblock record reads for the superblock table, one outstanding at a time
    * - ``o_pool_req_valid``, ``i_pool_req_ready``, ``i_pool_grant_valid``, ``i_pool_grant_sb``
      - valid tracker
-     - one superblock per request, taken from any superblock in the pool and ahead of a stream request in
-       the same cycle. The grant opens the superblock straight into ``CHECKPOINT``, unprotected,
+     - one superblock per request, taken while the pool holds more than ``RESERVE`` and ahead of a
+       stream request in the same cycle. The grant opens the superblock straight into ``CHECKPOINT``, unprotected,
        and comes one cycle after the handshake.
    * - ``o_sb_update_valid``, ``i_sb_update_ready``, ``o_sb_update``
      - to valid tracker
@@ -736,6 +739,9 @@ Valid tracker
      - checkpoint unit
      - request, ready and the grant pulse one cycle after the handshake, with the superblock on
        the pool's grant output
+   * - ``pool_low``
+     - to GC engine and checkpoint unit
+     - high while the free pool holds RESERVE + A + 1 or fewer (see `Opening and closing`_)
    * - bitmap
      - DRAM client valid
      - read-modify-write through the coalescing buffer
@@ -786,6 +792,9 @@ GC engine
    * - victim request
      - victim selector
      - request, and the answer {found, sb} a fixed number of cycles later, with ``no_victim``
+   * - free pool
+     - from valid tracker
+     - the count of ``FREE`` superblocks and ``pool_low``
    * - ``refresh``
      - from health manager
      - ``refresh_req_t`` {sb, erase generation}
@@ -1483,14 +1492,26 @@ A stream opens a superblock by taking one from the free pool, reading its member
 bad-block table, erasing every member block and dropping from the members any block whose erase
 fails (see `Erase failure`_). The per-block read counts of the superblock restart at 0.
 
-Host streams take a superblock only while the free pool holds more than RESERVE + 1. The GC
-stream takes one while the pool holds more than RESERVE, and takes one from the reserve only for
-a re-drive destination or for records that have no other place (see `Record routing`_). The
-checkpoint takes superblocks while the pool holds any, the reserve included, because superblocks
-opened since the last committed checkpoint are protected, and at the reserve only a checkpoint can
-make them victims again. A GC request is for a re-drive destination
-while a re-drive waits for a GC-stream slot, and the tracker then grants it while the pool holds
-any superblock.
+Above the reserve the pool keeps a checkpoint allowance of A superblocks, the number that a
+checkpoint image (not that of format) fills at nominal capacity:
+
+   A = min(4, ceil(I / (12 x P x D x W)))
+
+where I is the image size in slots (interface specification, Checkpoint image). A is 1 at full
+size and in the reduced build of 4 dies, 2 planes, 32 superblocks, 6 word lines and 8,192 LBAs,
+and 4 in the write-amplification build of 2 dies, 2 planes, 512 superblocks and 4 word lines.
+
+Host streams take a superblock only while the free pool holds more than RESERVE + A + 1, the
+low-water mark. The GC stream takes one while the pool holds more than RESERVE + A, and takes one
+below that only for a re-drive destination or for records that have no other place (see `Record
+routing`_). The checkpoint takes superblocks while the pool holds more than RESERVE, and its
+request goes ahead of a stream's. Superblocks opened since the last committed checkpoint are
+protected, so when every closed superblock is protected only a checkpoint can make victims again,
+and the allowance leaves it the room to do so without touching the reserve. An image whose
+superblocks have so many bad blocks that it needs more than A of them waits at the reserve until
+the gate frees one. A GC request is for a re-drive destination while a re-drive waits for a
+GC-stream slot, and the tracker then grants it while the pool holds any superblock, also while a
+checkpoint waits at the reserve.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2.
 It asks the free pool for T only once its cursor has reached the last member die of word line
@@ -1711,7 +1732,9 @@ is ``CLOSED`` or ``GATED`` (a mount scan). When a checkpoint starts, the unit ma
 entries in the queue. After its root commits and the previous checkpoint's superblocks have been
 sent to the gate, the unit unprotects that many entries from the head, in queue order. Entries
 added after the start wait for the next checkpoint, and an abandoned checkpoint ends no
-protection. Checkpoint superblocks are opened unprotected and are never protected.
+protection. Checkpoint superblocks are opened unprotected and are never protected. The streams
+leave the checkpoint allowance in the pool (see `Opening and closing`_), so a checkpoint can take
+its image and end protections even when every closed superblock is protected.
 
 
 Erase gate
@@ -1907,8 +1930,9 @@ of a victim are in flight together.
 Start and stop
 --------------
 
-Let F be the number of ``FREE`` superblocks. GC becomes active when F <= GC_START and stays active
-until F >= GC_STOP with no victim in progress. It also stops with no victim in progress while
+Let F be the number of ``FREE`` superblocks. GC becomes active when F <= GC_START, or when F is at
+or below the low-water mark RESERVE + A + 1 where host streams stop opening (see `Opening and
+closing`_), and stays active until F >= GC_STOP with no victim in progress. It also stops with no victim in progress while
 F > GC_START when the last victim walked had no stale slot (see `Pacing`_), because walks of such
 victims free no room and would otherwise go on for as long as F stays below GC_STOP. It then
 becomes active again only by the start rule. While active it selects a victim whenever none is
@@ -2091,8 +2115,9 @@ while the counter covers S_d and the other host stream's take of the same cycle 
 2^26 - 1. Should the takes of one cycle ever exceed it, it is held at zero rather than wrapping
 below it, and an assertion reports the case.
 
-Together with the opening rules, this keeps F at or above RESERVE except while a re-drive takes a
-destination from the reserve.
+Together with the opening rules, this keeps F at or above RESERVE + A except while a checkpoint
+takes its image superblocks, and at or above RESERVE except while a re-drive takes a destination
+from the reserve.
 
 Engine sizes
 ------------
@@ -2543,7 +2568,12 @@ Checkpoint triggers
 
 A checkpoint starts when CHECKPOINT_OPENS stream superblocks have opened since the last one
 started, on request from a register, when GC finds no eligible victim, and when the span from the
-last committed S0 to the next sequence number reaches SEQ_SPAN_MARK. One checkpoint runs at a time.
+last committed S0 to the next sequence number reaches SEQ_SPAN_MARK. It also starts while
+protections hold up reclaim, that is while the free pool is at or below the low-water mark, the
+victim selector has no eligible superblock and the protection queue (see `Protection`_) holds a
+superblock. Unlike the request of GC, which is made once each time the lists run empty, this
+condition is a level and starts a further checkpoint for superblocks that closed during the last
+one. One checkpoint runs at a time.
 The count of opens restarts with every checkpoint, the fresh one of format included, so the
 first superblocks that format opens do not count.
 

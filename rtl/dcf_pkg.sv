@@ -730,6 +730,22 @@ package dcf_pkg;
 
   localparam logic [15:0] ROOT_MAGIC = 16'hd5f2;
   localparam int CHECKPOINT_SBS = 4;
+
+  // Superblocks that a checkpoint image fills at nominal capacity. The streams leave this many in
+  // the pool above the reserve, so that a checkpoint can always take its image.
+  function automatic int checkpoint_allowance(input int dies, input int planes, input int sbs,
+                                              input int wls, input int lbas);
+    int     bitmap;
+    int     tables;
+    longint image;
+    longint capacity;
+    bitmap = (3 * wls + 31) / 32;
+    tables = (sbs + 127) / 128 + (sbs + 7) / 8 + (sbs + 511) / 512;
+    image = (longint'(lbas) + 1023) / 1024 + longint'(sbs) * longint'(bitmap) + longint'(tables);
+    capacity = longint'(LEVELS * SLOTS_PER_PAGE * planes) * longint'(dies) * longint'(wls);
+    return (image >= capacity * CHECKPOINT_SBS) ? CHECKPOINT_SBS :
+        int'((image + capacity - 1) / capacity);
+  endfunction
   localparam int RESUME_POSITIONS = 8;
   localparam int MEMBER_MASK_W = MAX_DIES * MAX_PLANES;
   typedef logic [MEMBER_MASK_W-1:0] member_mask_t;

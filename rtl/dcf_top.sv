@@ -225,6 +225,7 @@ module dcf_top
   logic                                                                   pool_grant_valid;
   logic             [                           SB_W-1:0]                 pool_grant_sb;
   logic             [                             SB_W:0]                 pool_count;
+  logic                                                                   pool_low;
   logic                                                                   sb_closed_valid;
   logic                                                                   sb_closed_ready;
   logic             [                           SB_W-1:0]                 sb_closed_sb;
@@ -993,6 +994,7 @@ module dcf_top
       .i_gc_start          (config_bits.gc_start),
       .i_gc_stop           (config_bits.gc_stop),
       .i_pool_count        (pool_count),
+      .i_pool_low          (pool_low),
       .i_bitmap_page       (config_bits.bitmap_base),
       .i_bbt_page          (config_bits.bad_block_base),
       .o_victim_req_valid  (victim_req_valid),
@@ -1062,9 +1064,10 @@ module dcf_top
   );
 
   dcf_valid_tracker #(
-      .NUM_DIES  (NUM_DIES),
-      .NUM_PLANES(NUM_PLANES),
-      .NUM_SBS   (NUM_SBS)
+      .NUM_DIES            (NUM_DIES),
+      .NUM_PLANES          (NUM_PLANES),
+      .NUM_SBS             (NUM_SBS),
+      .CHECKPOINT_ALLOWANCE(checkpoint_allowance(NUM_DIES, NUM_PLANES, NUM_SBS, NUM_WLS, NUM_LBAS))
   ) u_valid (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
@@ -1092,6 +1095,7 @@ module dcf_top
       .o_pool_grant_valid      (pool_grant_valid),
       .o_pool_grant_sb         (pool_grant_sb),
       .o_pool_count            (pool_count),
+      .o_pool_low              (pool_low),
       .i_checkpoint_pool_valid (checkpoint_pool_valid),
       .o_checkpoint_pool_ready (checkpoint_pool_ready),
       .o_checkpoint_grant_valid(checkpoint_grant_valid),
@@ -1316,6 +1320,8 @@ module dcf_top
       .i_gc_request            (checkpoint_gc_request),
       .i_stream_open           (pool_grant_valid),
       .i_span_ok               (span_ok),
+      .i_pool_low              (pool_low),
+      .i_no_victim             (no_victim),
       .i_seq_next              (seq_next),
       .i_stream_sb             (stream_sb),
       .i_stream_members        (stream_members),

@@ -21,6 +21,7 @@ module dcf_gc_engine
     input  logic             [          SB_W:0]                 i_gc_start,
     input  logic             [          SB_W:0]                 i_gc_stop,
     input  logic             [          SB_W:0]                 i_pool_count,
+    input  logic                                                i_pool_low,
     input  logic             [ DRAM_PAGE_W-1:0]                 i_bitmap_page,
     input  logic             [ DRAM_PAGE_W-1:0]                 i_bbt_page,
     output logic                                                o_victim_req_valid,
@@ -202,7 +203,9 @@ module dcf_gc_engine
     if (!i_enable) begin
       active_nxt = 1'b0;
     end else if (!active_r) begin
-      active_nxt = i_pool_count <= i_gc_start;
+      // host streams stop at the low-water mark, which can lie above GC_START when the
+      // checkpoint allowance is more than one superblock
+      active_nxt = i_pool_count <= i_gc_start || i_pool_low;
     end else if (state_r == VICTIM_IDLE && (i_pool_count >= i_gc_stop ||
                                              (full_victim_r && i_pool_count > i_gc_start))) begin
       // A walk of a victim with no stale slot frees no room, so GC above GC_START stops after

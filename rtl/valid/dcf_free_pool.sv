@@ -1,7 +1,8 @@
 module dcf_free_pool
   import dcf_pkg::*;
 #(
-    parameter int NUM_SBS = MAX_SBS
+    parameter int NUM_SBS   = MAX_SBS,
+    parameter int ALLOWANCE = 1
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -14,9 +15,11 @@ module dcf_free_pool
     output logic               o_req_ready,
     input  stream_e            i_req_stream,
     input  logic               i_req_redrive,
+    input  logic               i_req_checkpoint,
     output logic               o_grant_valid,
     output logic    [SB_W-1:0] o_grant_sb,
-    output logic    [  SB_W:0] o_count
+    output logic    [  SB_W:0] o_count,
+    output logic               o_low
 );
 
   localparam int ADDR_W = (NUM_SBS > 1) ? $clog2(NUM_SBS) : 1;
@@ -28,16 +31,27 @@ module dcf_free_pool
   logic [    SB_W:0] count_r;
   logic [    SB_W:0] count_nxt;
   logic              grant_valid_r;
+  logic [    SB_W:0] gc_floor;
   logic [    SB_W:0] host_floor;
   logic              allowed;
   logic              pop;
   logic [  SB_W-1:0] ram_rdata;
 
-  // reserve rule
-  assign host_floor = i_reserve + 1'b1;
+  // reserve rules
+  assign gc_floor = i_reserve + (SB_W + 1)'(unsigned'(ALLOWANCE));
+  assign host_floor = gc_floor + 1'b1;
+  assign o_low = count_r <= host_floor;
+
   // a GC request for a re-drive destination may empty the reserve
-  assign allowed = (i_req_stream == STREAM_GC) ?
-      (count_r > i_reserve || (i_req_redrive && count_r != '0)) : (count_r > host_floor);
+  always_comb begin
+    if (i_req_checkpoint) begin
+      allowed = count_r > i_reserve;
+    end else if (i_req_stream == STREAM_GC) begin
+      allowed = count_r > gc_floor || (i_req_redrive && count_r != '0);
+    end else begin
+      allowed = count_r > host_floor;
+    end
+  end
   assign o_req_ready = i_rst_n && !i_clear && !i_hold && allowed;
   assign pop = i_req_valid && o_req_ready;
 
@@ -103,8 +117,12 @@ module dcf_free_pool
   else $error("pool request from an unknown stream");
 
   assert property (pop |-> count_r != '0 && (count_r > i_reserve || i_req_redrive) &&
-                   (i_req_stream == STREAM_GC || count_r > host_floor))
+                   (i_req_checkpoint || i_req_redrive || count_r > gc_floor) &&
+                   (i_req_checkpoint || i_req_stream == STREAM_GC || count_r > host_floor))
   else $error("grant breaks the reserve rule");
+
+  assert property (i_req_checkpoint |-> !i_req_redrive)
+  else $error("checkpoint request marked as a re-drive");
 
   assert property (count_r <= CAPACITY)
   else $error("free pool count above capacity");
@@ -116,7 +134,8 @@ module dcf_free_pool
   else $error("pool request taken in reset");
 
   cover property (i_req_valid && !o_req_ready && i_req_stream != STREAM_GC && count_r > i_reserve);
-  cover property (pop && i_req_stream == STREAM_GC && count_r == host_floor);
+  cover property (pop && i_req_stream == STREAM_GC && !i_req_checkpoint && count_r == host_floor);
+  cover property (pop && i_req_checkpoint && count_r <= gc_floor);
 `endif
 
 endmodule

@@ -131,10 +131,10 @@ module dcf_sb_state
       SB_OP_UNPROTECT: begin
         updated.is_protected = 1'b0;
       end
-      // An open does not protect yet. With protection at open, a pool at the reserve can be left
-      // with no unprotected victim and no room for the checkpoint that would end the protections.
+      // a checkpoint superblock opens unprotected
       SB_OP_OPEN: begin
         updated.state = lookup_op_r.state;
+        updated.is_protected = lookup_op_r.state == SB_OPEN;
         updated.generation = current.generation + 1'b1;
       end
       SB_OP_FORMAT: begin

@@ -4,7 +4,10 @@ module dcf_valid_tracker
     parameter int NUM_DIES = MAX_DIES,
     parameter int NUM_PLANES = MAX_PLANES,
     parameter int NUM_SBS = MAX_SBS,
-    parameter int WORDS = 8
+    parameter int WORDS = 8,
+    parameter int CHECKPOINT_ALLOWANCE = checkpoint_allowance(
+        MAX_DIES, MAX_PLANES, MAX_SBS, MAX_WLS, MAX_LBAS
+    )
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -32,6 +35,7 @@ module dcf_valid_tracker
     output logic                                    o_pool_grant_valid,
     output logic        [       SB_W-1:0]           o_pool_grant_sb,
     output logic        [         SB_W:0]           o_pool_count,
+    output logic                                    o_pool_low,
     input  logic                                    i_checkpoint_pool_valid,
     output logic                                    o_checkpoint_pool_ready,
     output logic                                    o_checkpoint_grant_valid,
@@ -146,7 +150,6 @@ module dcf_valid_tracker
   logic                              pool_hold;
   logic                              pool_req_valid;
   logic                              pool_req_ready;
-  stream_e                           pool_req_stream;
   logic                              checkpoint_pick;
   logic                              checkpoint_grant_r;
 
@@ -353,31 +356,31 @@ module dcf_valid_tracker
   assign pool_push_sb = result.sb;
 
   dcf_free_pool #(
-      .NUM_SBS(NUM_SBS)
+      .NUM_SBS  (NUM_SBS),
+      .ALLOWANCE(CHECKPOINT_ALLOWANCE)
   ) u_pool (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (table_clear),
-      .i_push_valid (pool_push),
-      .i_push_sb    (pool_push_sb),
-      .i_reserve    (i_reserve),
-      .i_hold       (pool_hold),
-      .i_req_valid  (pool_req_valid),
-      .o_req_ready  (pool_req_ready),
-      .i_req_stream (pool_req_stream),
-      .i_req_redrive(checkpoint_pick || i_pool_req_redrive),
-      .o_grant_valid(pool_grant_valid),
-      .o_grant_sb   (pool_grant_sb),
-      .o_count      (o_pool_count)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (table_clear),
+      .i_push_valid    (pool_push),
+      .i_push_sb       (pool_push_sb),
+      .i_reserve       (i_reserve),
+      .i_hold          (pool_hold),
+      .i_req_valid     (pool_req_valid),
+      .o_req_ready     (pool_req_ready),
+      .i_req_stream    (i_pool_req_stream),
+      .i_req_redrive   (!checkpoint_pick && i_pool_req_redrive),
+      .i_req_checkpoint(checkpoint_pick),
+      .o_grant_valid   (pool_grant_valid),
+      .o_grant_sb      (pool_grant_sb),
+      .o_count         (o_pool_count),
+      .o_low           (o_pool_low)
   );
 
-  // The checkpoint unit's request goes ahead of a stream's when the host rule lets it through,
-  // and otherwise waits so that a GC request is never held behind it.
-  assign checkpoint_pick = i_checkpoint_pool_valid;
-  assign pool_req_valid = i_pool_req_valid || i_checkpoint_pool_valid;
-  // A checkpoint may take from the reserve. Superblocks opened since the last committed checkpoint
-  // are protected, so at the reserve only a checkpoint can give GC a victim again.
-  assign pool_req_stream = checkpoint_pick ? STREAM_GC : i_pool_req_stream;
+  // The checkpoint takes the allowance above the reserve and goes ahead of a stream's request.
+  // At the reserve it waits for the gate and lets a re-drive through.
+  assign checkpoint_pick = i_checkpoint_pool_valid && o_pool_count > i_reserve;
+  assign pool_req_valid = i_pool_req_valid || checkpoint_pick;
   assign o_checkpoint_pool_ready = pool_req_ready && checkpoint_pick;
   assign o_pool_req_ready = pool_req_ready && !checkpoint_pick;
 

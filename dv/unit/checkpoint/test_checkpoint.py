@@ -131,7 +131,7 @@ class Bench:
             "sb_event_previous", "sb_event", "barrier_done", "cursor_load", "cursor_in", "committed_load",
             "committed_in", "mount_root_valid", "mount_checkpoint_valid", "mount_positions", "format_valid", "status_valid", "status", "read_error",
             "write_error", "seq_next", "enable", "pool_req_ready", "stream_sb", "table_read_ready",
-            "table_report_valid", "table_report",
+            "table_report_valid", "table_report", "pool_low", "no_victim",
         )
         for name in zero:
             getattr(dut, name).value = 0
@@ -962,9 +962,58 @@ async def triggers(dut):
     assert not await started()
 
 
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def protections_blocking_reclaim_start_a_checkpoint(dut):
+    bench = await formatted(dut)
+    bench.reset_log()
+    bench.fill_image_sources(fresh=False)
+    dut.enable.value = 1
+
+    async def started():
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            if "clean_start" in bench.names():
+                return True
+        return False
+
+    async def close(sb):
+        await FallingEdge(dut.clk)
+        dut.sb_event_valid.value = 1
+        dut.sb_event_op.value = SB_OP_CLOSE << (len(dut.sb_event_op) - 3)
+        dut.sb_event_previous.value = (SB_OPEN << 17) | (1 << 16)
+        dut.sb_event.value = (sb << 42) | (SB_CLOSED << 17) | (1 << 16)
+        await FallingEdge(dut.clk)
+        dut.sb_event_valid.value = 0
+
+    # nothing protected, or a pool above the low-water mark, or a victim left: no start
+    dut.pool_low.value = 1
+    dut.no_victim.value = 1
+    assert not await started(), "a checkpoint started with no protection to end"
+    await close(9)
+    dut.pool_low.value = 0
+    assert not await started(), "a checkpoint started above the low-water mark"
+    dut.pool_low.value = 1
+    dut.no_victim.value = 0
+    assert not await started(), "a checkpoint started while a victim was eligible"
+
+    # all three hold
+    dut.no_victim.value = 1
+    assert await started(), "protections blocking reclaim did not start a checkpoint"
+    bench.pool = [7, 8, 9, 10]
+    assert await bench.wait_event(("done", "fail")) == "done"
+    await bench.idle()
+    assert (SB_UPDATE_UNPROTECT, 9, SB_CLOSED) in bench.updates, f"state updates {bench.updates}"
+
+    # the queue is empty again, so no further checkpoint follows
+    bench.reset_log()
+    assert not await started(), "a checkpoint started after the protections had ended"
+    dut.pool_low.value = 0
+    dut.no_victim.value = 0
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_checkpoint(name):
     parameters = GEOMETRIES[name]
     shell = Path(__file__).with_name("tb_checkpoint.sv")
     run_unit("tb_checkpoint", "test_checkpoint", f"unit_checkpoint/{name}", ["port.f", "checkpoint.f"], [shell],
-             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=11)
+             parameters, seed=SEED, extra_env={key: str(value) for key, value in parameters.items()}, expected=12)

@@ -94,6 +94,7 @@ class Bench:
         self.gc_start = 8
         self.gc_stop = 12
         self.free = 20
+        self.pool_low = 0
 
         # shared state
         self.map = {}
@@ -292,6 +293,7 @@ class Bench:
         dut.i_gc_start.value = self.gc_start
         dut.i_gc_stop.value = self.gc_stop
         dut.i_pool_count.value = self.free
+        dut.i_pool_low.value = self.pool_low
         dut.i_bitmap_page.value = BITMAP_PAGE
         dut.i_bbt_page.value = BBT_PAGE
 

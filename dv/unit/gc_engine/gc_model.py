@@ -102,12 +102,13 @@ class Pacing:
     active: bool = False
     counter: int = 0
 
-    def step(self, enable, free, gc_start, gc_stop, walking, full_walked=False):
-        """full_walked: the last victim, walked and done, had no stale slot."""
+    def step(self, enable, free, gc_start, gc_stop, walking, full_walked=False, low=False):
+        """full_walked: the last victim, walked and done, had no stale slot. low: the pool is at
+        the low-water mark where host streams stop."""
         if not enable:
             self.active = False
         elif not self.active:
-            self.active = free <= gc_start
+            self.active = free <= gc_start or low
         elif not walking and (free >= gc_stop or (full_walked and free > gc_start)):
             self.active = False
         if not self.active:

@@ -79,7 +79,7 @@ def refresh_order(requests, states):
 
 
 def check_pacing(bench, model):
-    model.step(bench.enable, bench.free, bench.gc_start, bench.gc_stop, walking=False)
+    model.step(bench.enable, bench.free, bench.gc_start, bench.gc_stop, walking=False, low=bench.pool_low)
     expected = model.active and not bench.victim_drought
     assert int(bench.dut.o_pacing.value) == int(expected), f"pacing at free pool {bench.free}"
 
@@ -365,6 +365,21 @@ async def pacing_thresholds(dut):
     await bench.run(3)
     check_pacing(bench, model)
     assert model.active
+
+    # the low-water mark starts GC above GC_START
+    bench.free = 12
+    await bench.run(20)
+    check_pacing(bench, model)
+    assert not model.active
+    bench.free = 10
+    await bench.run(20)
+    check_pacing(bench, model)
+    assert not model.active
+    bench.pool_low = 1
+    await bench.run(3)
+    check_pacing(bench, model)
+    assert model.active
+    bench.pool_low = 0
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")

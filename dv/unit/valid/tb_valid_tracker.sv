@@ -6,7 +6,8 @@ module tb_valid_tracker
     parameter int NUM_DIES = 4,
     parameter int NUM_PLANES = 4,
     parameter int NUM_SBS = 32,
-    parameter int WORDS = 8
+    parameter int WORDS = 8,
+    parameter int CHECKPOINT_ALLOWANCE = 2
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -29,6 +30,10 @@ module tb_valid_tracker
     output logic                       pool_grant_valid,
     output logic [           SB_W-1:0] pool_grant_sb,
     output logic [             SB_W:0] pool_count,
+    output logic                       pool_low,
+    input  logic                       checkpoint_pool_valid,
+    output logic                       checkpoint_pool_ready,
+    output logic                       checkpoint_grant_valid,
     input  logic                       closed_valid,
     output logic                       closed_ready,
     input  logic [           SB_W-1:0] closed_sb,
@@ -107,8 +112,9 @@ module tb_valid_tracker
   dcf_valid_tracker #(
       .NUM_DIES  (NUM_DIES),
       .NUM_PLANES(NUM_PLANES),
-      .NUM_SBS   (NUM_SBS),
-      .WORDS     (WORDS)
+      .NUM_SBS             (NUM_SBS),
+      .WORDS               (WORDS),
+      .CHECKPOINT_ALLOWANCE(CHECKPOINT_ALLOWANCE)
   ) u_dut (
       .i_clk                (clk),
       .i_rst_n              (rst_n),
@@ -136,9 +142,10 @@ module tb_valid_tracker
       .o_pool_grant_valid   (pool_grant_valid),
       .o_pool_grant_sb      (pool_grant_sb),
       .o_pool_count         (pool_count),
-      .i_checkpoint_pool_valid (1'b0),
-      .o_checkpoint_pool_ready (),
-      .o_checkpoint_grant_valid(),
+      .o_pool_low           (pool_low),
+      .i_checkpoint_pool_valid (checkpoint_pool_valid),
+      .o_checkpoint_pool_ready (checkpoint_pool_ready),
+      .o_checkpoint_grant_valid(checkpoint_grant_valid),
       .i_sb_closed_valid    (closed_valid),
       .o_sb_closed_ready    (closed_ready),
       .i_sb_closed_sb       (closed_sb),

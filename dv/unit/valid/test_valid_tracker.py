@@ -14,6 +14,7 @@ NUM_DIES = 4
 NUM_PLANES = 4
 NUM_SBS = 32
 WORDS = 8
+CHECKPOINT_ALLOWANCE = 2
 ROOT_SBS = 2
 BITMAP_PAGE = 0x140
 WORD_BITS = 128
@@ -176,6 +177,7 @@ class Harness:
         self.ram.write_if.log.setLevel("WARNING")
         self.ram.read_if.log.setLevel("WARNING")
         self.grants = []
+        self.checkpoint_grants = []
         self.reports = {reader: [] for reader in range(3)}
         self.pool_low = None
         self.reserve = 2
@@ -207,6 +209,7 @@ class Harness:
             "victim_valid",
             "pool_req_valid",
             "pool_req_redrive",
+            "checkpoint_pool_valid",
             "gate_held",
             "closed_valid",
             "update_valid",
@@ -261,6 +264,8 @@ class Harness:
                 continue
             if int(dut.pool_grant_valid.value):
                 self.grants.append(int(dut.pool_grant_sb.value))
+            if int(dut.checkpoint_grant_valid.value):
+                self.checkpoint_grants.append(int(dut.pool_grant_sb.value))
             valid = int(dut.report_valid.value)
             assert valid & (valid - 1) == 0, "report sent to two readers"
             for reader in range(3):
@@ -376,16 +381,15 @@ class Harness:
         before = len(self.grants)
         for _ in range(count):
 
+            # a re-drive request may empty the pool, past the checkpoint allowance
             def drive():
                 dut.pool_req_stream.value = STREAM_GC
+                dut.pool_req_redrive.value = 1
 
             await self.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+            dut.pool_req_redrive.value = 0
         await ClockCycles(dut.clk, 4)
-        # an open does not protect yet, so protect as the checkpoint unit will
-        granted = self.grants[before : before + count]
-        for sb in granted:
-            await self.update(UPDATE_PROTECT, sb)
-        return granted
+        return self.grants[before : before + count]
 
     async def open_gate(self):
         """Everything so far durable and the read epoch drained, as an idle block would have it."""
@@ -557,8 +561,10 @@ async def format_clears_state(dut):
 
         def drive():
             dut.pool_req_stream.value = STREAM_GC
+            dut.pool_req_redrive.value = 1
 
         await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+    dut.pool_req_redrive.value = 0
     await ClockCycles(dut.clk, 3)
     assert harness.grants == harness.format_order
     assert int(dut.pool_count.value) == 0
@@ -692,26 +698,48 @@ async def pool_grants_and_reserve(dut):
 
         await harness.handshake(dut.update_valid, dut.update_ready, drive)
 
-    # host streams stop at reserve + 1
+    async def checkpoint_refused(cycles=10):
+        await FallingEdge(dut.clk)
+        dut.checkpoint_pool_valid.value = 1
+        refused = True
+        for _ in range(cycles):
+            await ReadOnly()
+            refused &= int(dut.checkpoint_pool_ready.value) == 0
+            await FallingEdge(dut.clk)
+        return refused
+
+    # host streams stop at the low-water mark, the reserve plus the allowance plus one
     granted = []
-    while len(pool) > reserve + 1:
+    while len(pool) > reserve + CHECKPOINT_ALLOWANCE + 1:
+        assert int(dut.pool_low.value) == 0, f"low-water mark shown with {len(pool)} free"
         await request(random.choice((STREAM_HOT, STREAM_COLD)))
         granted.append(pool.pop(0))
-    assert await blocked(STREAM_HOT), "host stream granted at reserve + 1"
-    assert await blocked(STREAM_COLD), "host stream granted at reserve + 1"
+    assert await blocked(STREAM_HOT), "host stream granted at the low-water mark"
+    assert await blocked(STREAM_COLD), "host stream granted at the low-water mark"
+    assert int(dut.pool_low.value) == 1, "low-water mark not shown"
 
-    # the GC stream goes down to the reserve
+    # the GC stream goes down to the allowance
     await request(STREAM_GC)
     granted.append(pool.pop(0))
-    assert await blocked(STREAM_GC), "GC stream granted at the reserve"
+    assert await blocked(STREAM_GC), "GC stream granted at the checkpoint allowance"
+
+    # the checkpoint takes the allowance, down to the reserve
+    taken = []
+    for _ in range(CHECKPOINT_ALLOWANCE):
+        await harness.handshake(dut.checkpoint_pool_valid, dut.checkpoint_pool_ready, lambda: None)
+        taken.append(pool.pop(0))
     await ClockCycles(dut.clk, 3)
     assert harness.grants == granted, f"grants {harness.grants}, expected {granted}"
+    assert harness.checkpoint_grants == taken, f"checkpoint grants {harness.checkpoint_grants}, expected {taken}"
     assert int(dut.pool_count.value) == reserve
 
     for sb in granted[:3]:
         report = await harness.read_sb(sb, reader=1)
         assert report["state"] == SB_OPEN and report["generation"] == 1, report
-        assert report["protected"] == 0, "an open protected a superblock"
+        assert report["protected"] == 1, "a stream's open left its superblock unprotected"
+    for sb in taken:
+        report = await harness.read_sb(sb, reader=1)
+        assert report["state"] == SB_CHECKPOINT and report["protected"] == 0, report
 
     # Close, protect, collect and free one superblock. Closed with a count of zero, it goes to
     # the gate at once, and only the gate's own leave takes it out of GATED.
@@ -745,15 +773,17 @@ async def pool_grants_and_reserve(dut):
     pool += granted[1:4]
     harness.grants.clear()
     expected = []
-    while len(pool) > reserve + 1:
+    while len(pool) > reserve + CHECKPOINT_ALLOWANCE + 1:
         await request(STREAM_HOT)
         expected.append(pool.pop(0))
     await request(STREAM_GC)
     expected.append(pool.pop(0))
     await ClockCycles(dut.clk, 3)
     assert harness.grants == expected, f"grants {harness.grants}, expected {expected}"
-    report = await harness.read_sb(granted[0])
-    assert report["state"] == SB_OPEN and report["generation"] == 2, report
+    for sb in expected:
+        report = await harness.read_sb(sb)
+        assert report["state"] == SB_OPEN and report["protected"] == 1, report
+        assert report["generation"] == (2 if sb in granted else 1), report
 
     # the rule follows the reserve register
     mark = len(harness.gate.freed)
@@ -763,12 +793,14 @@ async def pool_grants_and_reserve(dut):
     await harness.wait_freed(expected, len(expected) * GATE_OPEN_LIMIT, since=mark)
     await ClockCycles(dut.clk, 2)
     count = int(dut.pool_count.value)
-    assert count == len(expected) + reserve
-    dut.reserve.value = count - 1
-    assert await blocked(STREAM_HOT), "host stream granted at reserve + 1"
-    assert not await blocked(STREAM_GC, cycles=2), "GC stream refused above the reserve"
+    assert count == len(expected) + reserve + CHECKPOINT_ALLOWANCE
+    dut.reserve.value = count - CHECKPOINT_ALLOWANCE - 1
+    assert await blocked(STREAM_HOT), "host stream granted at the low-water mark"
+    assert not await blocked(STREAM_GC, cycles=2), "GC stream refused above the allowance"
+    dut.reserve.value = count - CHECKPOINT_ALLOWANCE
+    assert await blocked(STREAM_GC), "GC stream granted at the allowance"
     dut.reserve.value = count
-    assert await blocked(STREAM_GC), "GC stream granted at the reserve"
+    assert await checkpoint_refused(), "checkpoint granted at the reserve"
     assert harness.pool_low == reserve, f"pool fell to {harness.pool_low}"
 
 
@@ -800,11 +832,20 @@ async def redrive_takes_reserve(dut):
         return result
 
     granted = []
-    while len(pool) > reserve:
+    while len(pool) > reserve + CHECKPOINT_ALLOWANCE:
         await request(STREAM_GC)
         granted.append(pool.pop(0))
-    assert await refused(STREAM_GC, 0), "GC stream granted at the reserve without a re-drive"
-    assert await refused(STREAM_HOT, 1), "host stream granted at the reserve"
+    assert await refused(STREAM_GC, 0), "GC stream granted at the allowance without a re-drive"
+    assert await refused(STREAM_HOT, 1), "host stream granted at the allowance"
+    await request(STREAM_GC, redrive=1)
+    granted.append(pool.pop(0))
+
+    # a checkpoint waiting at the reserve lets a re-drive through
+    for _ in range(CHECKPOINT_ALLOWANCE - 1):
+        await harness.handshake(dut.checkpoint_pool_valid, dut.checkpoint_pool_ready, lambda: None)
+        pool.pop(0)
+    await FallingEdge(dut.clk)
+    dut.checkpoint_pool_valid.value = 1
     while pool:
         await request(STREAM_GC, redrive=1)
         granted.append(pool.pop(0))
@@ -953,6 +994,7 @@ class RecordModel:
                 protected = 1
             elif kind == OP_OPEN:
                 state = SB_OPEN
+                protected = 1
             elif kind == OP_STATE:
                 requested = accepted[2]
                 if requested is None:
@@ -1044,6 +1086,7 @@ async def close_epochs(dut):
 
         def drive_stream():
             dut.pool_req_stream.value = STREAM_GC
+            dut.pool_req_redrive.value = 1
 
         await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive_stream)
     await ClockCycles(dut.clk, 4)
@@ -1087,8 +1130,10 @@ async def event_room_burst(dut):
     pool = NUM_SBS - ROOT_SBS
     opened = harness.grants
 
+    # re-drive requests, which may empty the pool
     def drive_stream():
         dut.pool_req_stream.value = STREAM_GC
+        dut.pool_req_redrive.value = 1
 
     # open and close half the superblocks, so the checkpoint has work
     for _ in range(pool // 2):
@@ -1573,6 +1618,7 @@ async def gate_random(dut):
 
 
 def test_valid_tracker():
-    parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS}
+    parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS,
+                  "CHECKPOINT_ALLOWANCE": CHECKPOINT_ALLOWANCE}
     shell = Path(__file__).with_name("tb_valid_tracker.sv")
     run_unit("tb_valid_tracker", "test_valid_tracker", "unit_valid", ["valid.f"], [shell], parameters, seed=7, expected=14)
