@@ -240,6 +240,10 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
      - a superblock is not protected when a stream opens it (see the deviations), so GC collects
        and the erase gate erases a superblock holding records newer than the last committed S0
+   * - ``dv/top/test_top_cut.py`` ``torn_root_middle_page``
+     - the cut leaves the torn root's slot erased and its middle page programmed. Mount takes that
+       die word line for empty and programs its own root there (root superblock 0, word line 0,
+       die 1) instead of on the next die word line
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

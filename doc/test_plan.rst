@@ -605,6 +605,10 @@ does a wait of a case for its cut point after 200,000 cycles.
        block is checked against the newest root on the media: a block holding data recorded at or
        after that root's S0 is protected and must not be erased. Then a flush, a cut and a mount
        (DR-1)
+   * - ``torn_root_middle_page``
+     - CHECKPOINT_OPENS 0, 200 writes and a flush, then a cut in the array time of the next root
+       program, leaving plane 0's lower and upper pages erased and its middle page good. Mount
+       must put its root on the next die word line and program nothing on the torn one
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

@@ -84,6 +84,7 @@ class NandArray:
         self.corrected = {}
         self.program_failures = []
         self.erase_failures = []
+        self.tear_choices = {}
         self.loss_listeners = []
 
     # injection
@@ -95,6 +96,12 @@ class NandArray:
 
     def fail_erase(self, die, planes, block=None, count=1):
         self.erase_failures.append({"die": die, "planes": planes, "block": block, "count": count})
+
+    def choose_tear(self, die, plane, block, page, result):
+        """Fixes what one page reads after the next cut that tears it: DIE_OK, DIE_UNCORRECTABLE or DIE_ERASED."""
+        if result not in (DIE_OK, DIE_UNCORRECTABLE, DIE_ERASED):
+            raise ValueError(f"a torn page reads good, uncorrectable or erased, not result {result}")
+        self.tear_choices[(die, plane, block, page)] = result
 
     def inject_uncorrectable(self, ppa, sticky=True):
         (self.sticky_uncorrectable if sticky else self.transient_uncorrectable).add(ppa.pack())
@@ -217,7 +224,9 @@ class NandArray:
 
     def tear_page(self, key, new_page, rng):
         """Power cut during a program: the page reads good, uncorrectable or erased."""
+        # drawn even when the outcome was chosen, so that the other pages keep their draws
         draw = rng.randrange(3)
+        draw = {DIE_OK: 0, DIE_UNCORRECTABLE: 1, DIE_ERASED: 2}.get(self.tear_choices.pop(key, None), draw)
         if draw == 0 and new_page is not None:
             self.pages[key] = new_page
         elif draw == 1:

@@ -39,6 +39,9 @@ KNOWN_FAILURES = {
     ("test_top_cut", "gc_empties_new_superblock"):
         "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
         "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
+    ("test_top_cut", "torn_root_middle_page"):
+        "the cut leaves the torn root's slot erased and its middle page programmed, and mount programs its own root "
+        "on that die word line (root superblock 0, word line 0, die 1) instead of the next one",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "

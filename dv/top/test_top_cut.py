@@ -6,6 +6,7 @@ from tb.env import Environment
 from tb.formats import (
     CONTROL_RECORD,
     DIE_ERASE,
+    DIE_ERASED,
     DIE_OK,
     DIE_PROGRAM,
     DIE_PROGRAM_FAIL,
@@ -28,10 +29,12 @@ from tb.regs import CONTROL_CHECKPOINT, CONTROL_MOUNT, int_bit, status_bit, stre
 from tb.roots import (
     checkpoint_programs,
     committed_root,
+    expected_location,
     good_members,
     newest_root,
     note_request,
     read_roots,
+    root_ppa,
     run_checkpoint,
     stream_dwls,
 )
@@ -894,6 +897,54 @@ async def gc_empties_new_superblock(dut):
     report(env, violations, "writes with GC running")
     await env.power_cut()
     await mount_and_check(env, thresholds)
+    await env.finish()
+
+
+@cocotb.test()
+async def torn_root_middle_page(dut):
+    thresholds = {"CHECKPOINT_OPENS": 0}
+    env = await formatted(dut, thresholds)
+    await write_blocks(env, range(0, 200))
+    await env.drain()
+    await env.flush()
+    root_seq = await env.regs.read("ROOT_SEQ")
+    target = expected_location(env.geometry, root_seq + 1)
+    block, wl, die = target
+
+    # the root program runs its array time, and the cut leaves only the middle page of plane 0
+    since = env.cycle
+    await env.regs.write("CONTROL", CONTROL_CHECKPOINT)
+    await wait_for(env, lambda: checkpoint_programs(env, since, image=False), "the root program", timeout=CHECKPOINT_CYCLES)
+    program = checkpoint_programs(env, since, image=False)[0]
+    assert (program.header["block"], program.header["page"] // 3, program.die) == target, (
+        f"root {root_seq + 1} went to root superblock {program.header['block']} word line {program.header['page'] // 3} "
+        f"die {program.die}, not to {target}"
+    )
+    state = env.channels.die_state[die]
+    await wait_for(env, lambda: state.long is not None and state.long.command is program and state.long.phase == "array", "the root program's array time")
+    await env.cycles(PROGRAM_CYCLES // 4)
+    assert not program.applied, "the root program finished before the cut meant for it"
+    for level, result in enumerate((DIE_ERASED, DIE_OK, DIE_ERASED)):
+        env.nand.choose_tear(die, 0, block, 3 * wl + level, result)
+    await env.power_cut()
+    assert env.nand.peek(root_ppa(block, wl, die)).result == DIE_ERASED, "the torn root slot does not read erased"
+    assert newest_seq(env) == root_seq, f"newest readable root is {newest_seq(env)} after a cut in root {root_seq + 1}"
+
+    # any program of the torn die word line would meet a programmed middle page
+    def torn_word_line(command, cycle):
+        header = command.header
+        if command.kind == DIE_PROGRAM and (header["block"], header["page"] // 3, command.die) == target:
+            raise AssertionError(
+                f"cycle {cycle}: program of root superblock {block} word line {wl} die {die}, whose middle page on plane 0 "
+                f"holds a torn root's padding"
+            )
+
+    env.channels.listeners["command"].append(torn_word_line)
+    await mount_and_check(env, thresholds)
+    env.channels.listeners["command"].remove(torn_word_line)
+    root = newest_root(read_roots(env.nand, env.geometry))
+    following = expected_location(env.geometry, root_seq + 2)
+    assert root.location == following, f"mount {root.describe()}, expected at the die word line after the torn one {following}"
     await env.finish()
 
 
