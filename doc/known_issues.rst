@@ -244,6 +244,15 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - the cut leaves the torn root's slot erased and its middle page programmed. Mount takes that
        die word line for empty and programs its own root there (root superblock 0, word line 0,
        die 1) instead of on the next die word line
+   * - ``dv/top/test_top_cut.py`` ``mount_sort_read_error``
+     - an ``SLVERR`` with random data on mount's one-beat read of a sort entry is used as data.
+       Mount ends ``MOUNTED`` with ``FATAL_CAUSE`` 0 and no ``MOUNT_FAIL``, where ``FATAL_CAUSE`` 5
+       is expected
+   * - ``dv/top/test_top_cut.py`` ``mount_summary_read_error``
+     - an ``SLVERR`` with random data on one beat of a summary record burst is used as records.
+       The mount has not ended 400,000 cycles after its request. Under a longer bound it ended
+       ``MOUNTED`` with ``FATAL_CAUSE`` 0 after about 628,000 cycles, where ``MOUNT_FAIL`` with
+       ``FATAL_CAUSE`` 5 is expected
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

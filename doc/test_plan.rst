@@ -609,6 +609,12 @@ does a wait of a case for its cut point after 200,000 cycles.
      - CHECKPOINT_OPENS 0, 200 writes and a flush, then a cut in the array time of the next root
        program, leaving plane 0's lower and upper pages erased and its middle page good. Mount
        must put its root on the next die word line and program nothing on the torn one
+   * - ``mount_sort_read_error``
+     - random traffic, a flush and a cut, then ``SLVERR`` with random data on mount's first one-beat
+       read of a sort entry. Mount must end with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` 5
+   * - ``mount_summary_read_error``
+     - the same with the error on the last beat of mount's first record burst from the summary
+       working page
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

@@ -13,8 +13,9 @@ ADDRESS_SPACE = 1 << 34
 BEAT_BYTES = 16
 BEAT_SIZE = 4
 
-# AXI ID {1, client, sub} of the GC engine's reads (DRAM client 5)
+# AXI ID {1, client} of the GC engine's reads (DRAM client 5) and of the mount sequencer (client 4)
 GC_READ_ID_PREFIX = 0b1101
+MOUNT_ID_PREFIX = 0b1100
 
 
 class DramError(AssertionError):
@@ -29,6 +30,7 @@ class ErrorRule:
     resp: int
     count: int
     beats: int | None = None
+    noise: bool = False
 
 
 @dataclass
@@ -103,14 +105,15 @@ class DramModel:
         self.mem = SparseMemory(ADDRESS_SPACE)
 
     # injection
-    def inject_error(self, write, low, high, resp=AxiResp.SLVERR, count=1, beats=None):
+    def inject_error(self, write, low, high, resp=AxiResp.SLVERR, count=1, beats=None, noise=False):
         """The next count bursts touching [low, high) get resp on every beat (reads) or the response (writes).
 
-        beats, a mask of beat numbers within the burst, limits a read error to those beats.
+        beats, a mask of beat numbers within the burst, limits a read error to those beats. With noise
+        the failing read beats carry random data instead of the memory's.
         """
-        if write and beats is not None:
-            raise ValueError("a write burst has one response, so a beat mask applies to reads only")
-        self.rules.append(ErrorRule(write, low, high, int(resp), count, beats))
+        if write and (beats is not None or noise):
+            raise ValueError("a write burst has one response and no read data, so a beat mask and noise apply to reads only")
+        self.rules.append(ErrorRule(write, low, high, int(resp), count, beats, noise))
 
     def _error_for(self, write, low, high):
         return self._rule_for(write, low, high)[0]
@@ -119,8 +122,8 @@ class DramModel:
         for rule in self.rules:
             if rule.write == write and rule.count and rule.low < high and low < rule.high:
                 rule.count -= 1
-                return rule.resp, rule.beats
-        return int(AxiResp.OKAY), None
+                return rule.resp, rule.beats, rule.noise
+        return int(AxiResp.OKAY), None, False
 
     def set_backpressure(self, ready_probability, valid_probability):
         def gate(probability):
@@ -220,7 +223,7 @@ class DramModel:
                 await ClockCycles(self.clock, wait)
                 continue
             burst = self.read_queue.popleft()
-            resp, mask = self._rule_for(False, burst.address, burst.address + burst.beats * BEAT_BYTES)
+            resp, mask, noise = self._rule_for(False, burst.address, burst.address + burst.beats * BEAT_BYTES)
             failing = []
             if resp != AxiResp.OKAY:
                 failing = [beat for beat in range(burst.beats) if mask is None or mask >> beat & 1]
@@ -234,7 +237,10 @@ class DramModel:
                 r.rid = burst.arid
                 r.rresp = resp if beat in failing else int(AxiResp.OKAY)
                 r.rlast = int(beat == burst.beats - 1)
-                r.rdata = self.read_word(burst.address + BEAT_BYTES * beat)
+                if noise and beat in failing:
+                    r.rdata = self.rng.getrandbits(8 * BEAT_BYTES)
+                else:
+                    r.rdata = self.read_word(burst.address + BEAT_BYTES * beat)
                 self.read_beats += 1
                 await self.r.send(r)
 

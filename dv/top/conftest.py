@@ -42,6 +42,13 @@ KNOWN_FAILURES = {
     ("test_top_cut", "torn_root_middle_page"):
         "the cut leaves the torn root's slot erased and its middle page programmed, and mount programs its own root "
         "on that die word line (root superblock 0, word line 0, die 1) instead of the next one",
+    ("test_top_cut", "mount_sort_read_error"):
+        "an SLVERR with noise on mount's one-beat read of a sort entry is used as data: mount ends MOUNTED with "
+        "FATAL_CAUSE 0 and no MOUNT_FAIL, where FATAL_CAUSE 5 is expected",
+    ("test_top_cut", "mount_summary_read_error"):
+        "an SLVERR with noise on one beat of a summary record burst is used as records: the mount has not ended "
+        "400,000 cycles after its request, and under a longer bound it ended MOUNTED with FATAL_CAUSE 0 after about "
+        "628,000 cycles, where MOUNT_FAIL with FATAL_CAUSE 5 is expected",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "

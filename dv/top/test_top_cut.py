@@ -2,6 +2,7 @@ import pytest
 import cocotb
 from cocotbext.axi import AxiResp
 
+from tb.dram import BEAT_BYTES, MOUNT_ID_PREFIX
 from tb.env import Environment
 from tb.formats import (
     CONTROL_RECORD,
@@ -57,6 +58,9 @@ CUT_ROUNDS = 3
 # beats), which the simulation cannot reach, so the bound only keeps the expected failure short
 # and does not grow with the pages and records of the mount.
 FULL_MOUNT_CYCLES = 50_000
+
+SCRATCH_MOUNT_SUMMARY = 0x1F_D000
+FATAL_CHECKPOINT_READ = 5
 
 
 async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=()):
@@ -946,6 +950,73 @@ async def torn_root_middle_page(dut):
     following = expected_location(env.geometry, root_seq + 2)
     assert root.location == following, f"mount {root.describe()}, expected at the die word line after the torn one {following}"
     await env.finish()
+
+
+async def mount_failed(env, thresholds=None, timeout=MOUNT_CYCLES):
+    """Requests a mount that is expected to fail. Returns whether the request ended within timeout
+    cycles, then STATUS, INT_STATUS and FATAL_CAUSE."""
+    await env.program_layout(thresholds)
+    await env.regs.write("INT_STATUS", 0xFFFF)
+    await env.regs.write("CONTROL", CONTROL_MOUNT)
+    start = env.cycle
+    while await env.regs.read("CONTROL") & CONTROL_MOUNT and env.cycle - start < timeout:
+        await env.cycles(64)
+    ended = not await env.regs.read("CONTROL") & CONTROL_MOUNT
+    return ended, await env.regs.read("STATUS"), await env.regs.read("INT_STATUS"), await env.regs.read("FATAL_CAUSE")
+
+
+async def mount_read_error(dut, target):
+    env = await formatted(dut, needs_checkpoint=False)
+    traffic = Traffic(env)
+    await env.cycles(10_000)
+    await traffic.stop()
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    # the first mount read of the target gets SLVERR and noise on one beat
+    sort_low = env.layout.SORT_BASE
+    sort_high = sort_low + 4096 * env.layout.SORT_SIZE
+    summary = env.layout.SCRATCH_BASE + SCRATCH_MOUNT_SUMMARY
+    failed = []
+
+    def inject(address, beats, arid):
+        if failed or arid >> 2 != MOUNT_ID_PREFIX:
+            return
+        if target == "sort entry" and beats == 1 and sort_low <= address < sort_high:
+            beat = address
+        elif target == "summary records" and summary < address < summary + 4096:
+            beat = address + BEAT_BYTES * (beats - 1)
+        else:
+            return
+        env.dram.inject_error(False, beat, beat + BEAT_BYTES, AxiResp.SLVERR, noise=True)
+        failed.append(beat)
+        env.log.info(f"{target} beat at {beat:#x} (ID {arid:#04x}, burst of {beats} at {address:#x}) gets SLVERR at cycle {env.cycle}")
+
+    env.dram.read_listeners.append(inject)
+    ended, status, interrupts, cause = await mount_failed(env)
+    env.dram.read_listeners.remove(inject)
+    assert failed, f"mount made no read of a {target}"
+    problems = []
+    if not ended:
+        problems.append(f"mount still running {MOUNT_CYCLES} cycles after its request, past an error response on a {target} read")
+    elif status & status_bit("MOUNTED"):
+        problems.append(f"mount reported mounted after an error response on a {target} read")
+    if not interrupts & int_bit("MOUNT_FAIL"):
+        problems.append(f"INT_STATUS {interrupts:#06x} lacks MOUNT_FAIL")
+    if cause != FATAL_CHECKPOINT_READ:
+        problems.append(f"FATAL_CAUSE reads {cause}, not {FATAL_CHECKPOINT_READ} (checkpoint read)")
+    report(env, problems, f"a mount with a failed {target} read")
+
+
+@cocotb.test()
+async def mount_sort_read_error(dut):
+    await mount_read_error(dut, "sort entry")
+
+
+@cocotb.test()
+async def mount_summary_read_error(dut):
+    await mount_read_error(dut, "summary records")
 
 
 # full size
