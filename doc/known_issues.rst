@@ -253,6 +253,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        The mount has not ended 400,000 cycles after its request. Under a longer bound it ended
        ``MOUNTED`` with ``FATAL_CAUSE`` 0 after about 628,000 cycles, where ``MOUNT_FAIL`` with
        ``FATAL_CAUSE`` 5 is expected
+   * - ``dv/top/test_top_cut.py`` ``mount_pad_bad_planes``
+     - the assertion "mount pad slot beat outside the member planes" stops the simulation in the
+       mount after the cut (cycle 236,832), although the input is legal
+   * - ``dv/top/test_top_cut.py`` ``mount_pad_program_fail``
+     - the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired,
+       and the next mount programs word line 2 of it
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

@@ -615,6 +615,14 @@ does a wait of a case for its cut point after 200,000 cycles.
    * - ``mount_summary_read_error``
      - the same with the error on the last beat of mount's first record burst from the summary
        working page
+   * - ``mount_pad_bad_planes``
+     - factory bad blocks at die 0 plane 0 of superblocks 2 to 4 and die 1 plane 1 of superblocks 5
+       to 13, cold writes up to word line W-3, 16 hot writes, a flush and a cut. Mount gives the
+       cold stream a fresh superblock and pads the others, and every LBA must read back
+   * - ``mount_pad_program_fail``
+     - 64 writes, a flush and a cut, then the first mount pad fails on its lowest plane. Mount
+       must fail with ``FATAL_CAUSE`` 1, and no later program may reach the failed block through a
+       second mount and the end checks
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

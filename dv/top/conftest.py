@@ -49,6 +49,12 @@ KNOWN_FAILURES = {
         "an SLVERR with noise on one beat of a summary record burst is used as records: the mount has not ended "
         "400,000 cycles after its request, and under a longer bound it ended MOUNTED with FATAL_CAUSE 0 after about "
         "628,000 cycles, where MOUNT_FAIL with FATAL_CAUSE 5 is expected",
+    ("test_top_cut", "mount_pad_bad_planes"):
+        "the assertion 'mount pad slot beat outside the member planes' stops the simulation in the mount after the cut "
+        "(cycle 236,832), on legal input",
+    ("test_top_cut", "mount_pad_program_fail"):
+        "the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired, and the next mount "
+        "programs word line 2 of it",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "

@@ -23,6 +23,7 @@ from tb.formats import (
     UNIT_ALLOC,
     UNIT_CKPT,
     UNIT_GC,
+    UNIT_MOUNT,
     position_ppa,
 )
 from tb.model import CONTROL_OPEN, RESUME_POSITIONS, Geometry, checkpoint_pages, die_planes, member_positions, seq_newer, slot_entries
@@ -60,17 +61,21 @@ CUT_ROUNDS = 3
 FULL_MOUNT_CYCLES = 50_000
 
 SCRATCH_MOUNT_SUMMARY = 0x1F_D000
+FATAL_NO_OPEN_PLACE = 1
 FATAL_CHECKPOINT_READ = 5
 
 
-async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=()):
+async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=(), bad_blocks=()):
     """Format. A case that takes checkpoints before its cut stops here if format left no root, because
-    none of them could commit; the others go on to the cut and stop at the mount."""
+    none of them could commit; the others go on to the cut and stop at the mount. bad_blocks holds
+    (die, plane, block) of further factory bad blocks."""
     env = Environment(dut)
     for block in bad_superblocks:
         for die in range(env.geometry.dies):
             for plane in range(env.geometry.planes):
                 env.nand.add_factory_bad(die, plane, block)
+    for die, plane, block in bad_blocks:
+        env.nand.add_factory_bad(die, plane, block)
     await env.start()
     await env.reset()
     await env.format(thresholds, timeout)
@@ -1017,6 +1022,82 @@ async def mount_sort_read_error(dut):
 @cocotb.test()
 async def mount_summary_read_error(dut):
     await mount_read_error(dut, "summary records")
+
+
+@cocotb.test()
+async def mount_pad_bad_planes(dut):
+    bad = [(0, 0, block) for block in range(2, 5)] + [(1, 1, block) for block in range(5, 14)]
+    env = await formatted(dut, bad_blocks=bad)
+    wls = env.geometry.wls
+    cold = newest_root(read_roots(env.nand, env.geometry)).streams[1].sb
+    started = []
+
+    def cold_word_lines(command, cycle):
+        if command.kind == DIE_PROGRAM and command.header["unit"] == UNIT_ALLOC and command.header["block"] == cold:
+            started.append(command.header["page"] // 3)
+
+    # cold writes up to word line W-3, so the cold stream has no room for a pad
+    env.channels.listeners["command"].append(cold_word_lines)
+    lba = 0
+    while max(started, default=-1) < wls - 3:
+        assert lba < 2 * env.geometry.capacity, f"no program reached word line {wls - 3} of superblock {cold} in {lba} writes"
+        await submit(env, OP_WRITE, lba, 1, cold=True)
+        lba += 1
+    env.channels.listeners["command"].remove(cold_word_lines)
+    await write_blocks(env, range(lba, lba + 8), cold=True)
+    await write_blocks(env, range(4096, 4112))
+    await env.drain()
+    await env.flush()
+    written = highest_written(env, cold)
+    assert written == wls - 3, f"the cold stream wrote up to word line {written} of superblock {cold}, not {wls - 3}"
+    env.log.info(f"cold stream at word line {written} of superblock {cold} after {lba + 8} writes, cut at {env.cycle}")
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def mount_pad_program_fail(dut):
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 64))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    # the first mount pad fails on its lowest plane
+    failed = []
+
+    def fail_pad(command, cycle):
+        header = command.header
+        if failed or command.kind != DIE_PROGRAM or header["unit"] != UNIT_MOUNT:
+            return
+        plane = (header["planes"] & -header["planes"]).bit_length() - 1
+        env.nand.fail_program(command.die, 1 << plane, block=header["block"], wl=header["page"] // 3)
+        failed.append((command.die, plane, header["block"], header["page"] // 3))
+
+    env.channels.listeners["command"].append(fail_pad)
+    ended, status, interrupts, cause = await mount_failed(env)
+    env.channels.listeners["command"].remove(fail_pad)
+    assert failed, "mount programmed no pad"
+    die, plane, block, wl = failed[0]
+    assert ended and not status & status_bit("MOUNTED") and cause == FATAL_NO_OPEN_PLACE, (
+        f"a mount whose pad failed ended with STATUS {status:#x} and FATAL_CAUSE {cause}, not unmounted with {FATAL_NO_OPEN_PLACE}"
+    )
+    env.log.info(f"mount pad at die {die} plane {plane} block {block} word line {wl} failed")
+
+    # the failed block is retired, so no later program may reach it
+    def retired_block(command, cycle):
+        header = command.header
+        if command.kind == DIE_PROGRAM and command.die == die and header["block"] == block and header["planes"] >> plane & 1:
+            raise AssertionError(
+                f"cycle {cycle}: program of die {die} plane {plane} block {block} word line {header['page'] // 3}, "
+                f"whose mount pad failed at word line {wl}"
+            )
+
+    env.channels.listeners["command"].append(retired_block)
+    await mount_and_check(env)
+    await env.finish()
+    env.channels.listeners["command"].remove(retired_block)
 
 
 # full size
