@@ -259,6 +259,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_cut.py`` ``mount_pad_program_fail``
      - the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired,
        and the next mount programs word line 2 of it
+   * - ``dv/top/test_top_cut.py`` ``reused_superblock_after_trim``
+     - superblock B (6) is freed unprotected once trimmed and is erased as the cold stream's
+       successor with no checkpoint since format. Mount reports mounted without reaching the hot
+       stream's superblock C (7), whose OPEN records were in B, and LBA 0x218, flushed in C, reads
+       unwritten
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

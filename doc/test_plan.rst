@@ -623,6 +623,12 @@ does a wait of a case for its cut point after 200,000 cycles.
      - 64 writes, a flush and a cut, then the first mount pad fails on its lowest plane. Mount
        must fail with ``FATAL_CAUSE`` 1, and no later program may reach the failed block through a
        second mount and the end checks
+   * - ``reused_superblock_after_trim``
+     - superblocks 2 to 14 with die 0 alone and 15 to 31 bad, CHECKPOINT_OPENS 0,
+       ERASE_GATE_TIMEOUT 2,000, then GC_START 4 and GC_STOP 5. Hot writes fill superblocks A and B
+       and put 32 LBAs in C, B is trimmed whole, then cold writes fill superblocks, each trimmed
+       once full, until the cold stream erases B or has filled eight. A flush, a cut, and every
+       flushed LBA must read back after mount
    * - ``full_size_cut``
      - at ``full``: 3,008 writes and a flush, 1,472 more writes and a cut at a random cycle of
        the first program among them, then mount and a read of every LBA written

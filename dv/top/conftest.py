@@ -55,6 +55,10 @@ KNOWN_FAILURES = {
     ("test_top_cut", "mount_pad_program_fail"):
         "the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired, and the next mount "
         "programs word line 2 of it",
+    ("test_top_cut", "reused_superblock_after_trim"):
+        "B (superblock 6) is freed unprotected after its trim and erased as the cold stream's successor with no "
+        "checkpoint since format, so mount reports mounted without reaching C (7), and LBA 0x218, flushed in C, reads "
+        "unwritten",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "

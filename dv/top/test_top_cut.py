@@ -63,6 +63,8 @@ FULL_MOUNT_CYCLES = 50_000
 SCRATCH_MOUNT_SUMMARY = 0x1F_D000
 FATAL_NO_OPEN_PLACE = 1
 FATAL_CHECKPOINT_READ = 5
+# cold superblocks a case fills before it stops waiting for an emptied one to be reused
+COLD_SUPERBLOCKS = 8
 
 
 async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=(), bad_blocks=()):
@@ -1098,6 +1100,92 @@ async def mount_pad_program_fail(dut):
     await mount_and_check(env)
     await env.finish()
     env.channels.listeners["command"].remove(retired_block)
+
+
+def lbas_held(env, sb):
+    """LBAs whose data a superblock holds, in order."""
+    lbas = set()
+    for (die, plane, block, page), content in env.nand.pages.items():
+        if block != sb or content.uncorrectable:
+            continue
+        for slot in content.slots:
+            if slot is not None and slot[0] is not None and slot[0].tag is not None and slot[1] != OOB_NONE:
+                lbas.add(slot[1])
+    return sorted(lbas)
+
+
+async def trim_all(env, lbas):
+    runs = []
+    for lba in lbas:
+        if runs and runs[-1][0] + runs[-1][1] == lba:
+            runs[-1][1] += 1
+        else:
+            runs.append([lba, 1])
+    for lba, count in runs:
+        await submit(env, OP_TRIM, lba, count)
+
+
+@cocotb.test()
+async def reused_superblock_after_trim(dut):
+    # superblocks 2 to 14 keep die 0 alone and the rest are bad, so every data superblock has one member die
+    geometry = GEOMETRY
+    bad = [(die, plane, block) for block in range(2, 15) for die in range(1, geometry.dies) for plane in range(geometry.planes)]
+    thresholds = {"CHECKPOINT_OPENS": 0, "ERASE_GATE_TIMEOUT": 2_000}
+    env = await formatted(dut, thresholds, bad_superblocks=range(15, geometry.sbs), bad_blocks=bad)
+    thresholds.update(GC_START=4, GC_STOP=5)
+    await env.regs.write("GC_START", thresholds["GC_START"])
+    await env.regs.write("GC_STOP", thresholds["GC_STOP"])
+    streams = newest_root(read_roots(env.nand, env.geometry)).streams
+
+    # hot writes through superblocks A and B into C, then 32 LBAs more. One write at a time, so that
+    # the stream registers follow the writes closely.
+    hot = [streams[0].sb]
+    lba = 0x100
+    while len(hot) < 3:
+        assert lba < 0x100 + 2 * env.geometry.capacity, f"the hot stream kept superblocks {hot} through {lba - 0x100} LBAs"
+        await submit(env, OP_WRITE, lba, 4, limit=1)
+        lba += 4
+        fields = stream_fields(await env.regs.read("STREAM_HOT"))
+        if fields["open"] and fields["sb"] != hot[-1]:
+            hot.append(fields["sb"])
+    for offset in range(0, 32, 4):
+        await submit(env, OP_WRITE, lba + offset, 4, limit=1)
+    await env.drain()
+    await env.flush()
+    middle, last = hot[1:]
+    held = lbas_held(env, last)
+    assert held, f"superblock {last}, where the hot stream went after {middle}, holds no data"
+    env.log.info(f"hot stream through superblocks {hot}, LBAs {held[0]:#x} to {held[-1]:#x} in superblock {last}")
+
+    # B empties and, unprotected, may go back to the pool
+    trimmed = lbas_held(env, middle)
+    await trim_all(env, trimmed)
+    await env.drain()
+    await env.flush()
+    since = env.cycle
+
+    # cold writes, each full superblock trimmed, until the cold stream erases B as its successor
+    cold = [streams[1].sb]
+    lba = 0x1000
+    while not arrivals(env, since, UNIT_ALLOC, DIE_ERASE, block=middle) and len(cold) <= COLD_SUPERBLOCKS:
+        await submit(env, OP_WRITE, lba, 4, cold=True, limit=1)
+        lba += 4
+        fields = stream_fields(await env.regs.read("STREAM_COLD"))
+        if fields["open"] and fields["sb"] != cold[-1]:
+            cold.append(fields["sb"])
+            await env.drain()
+            await env.flush()
+            await trim_all(env, lbas_held(env, cold[-2]))
+    await env.drain()
+    await env.flush()
+    reopened = bool(arrivals(env, since, UNIT_ALLOC, DIE_ERASE, block=middle))
+    env.log.info(
+        f"{len(trimmed)} LBAs of superblock {middle} trimmed, cold stream through superblocks {cold}, superblock {middle} "
+        f"{'reopened' if reopened else 'not reopened'}, CHECKPOINT_SEQ {await env.regs.read('CHECKPOINT_SEQ')}, cut at {env.cycle}"
+    )
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
+    await env.finish()
 
 
 # full size
