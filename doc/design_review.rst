@@ -34,8 +34,8 @@ First review
      - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch`` (zero-count superblock through the
        gate, host reads held at a die that is not ready across its erase);
        ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock`` (every erase under GC checked
-       against the newest root's S0, then a cut and mount), an expected failure until protection
-       at open is restored; the cut case ``test_gate_zero_count_cut`` not yet written
+       against the newest root's S0, then a cut and mount, whose torn root is a known issue); the
+       cut case ``test_gate_zero_count_cut`` not yet written
    * - DR-2
      - A refresh of V queued while V is being collected survives V's erase and reuse. It then
        starts when V closes with programs and bitmap sets still in flight, misses slots, and V is
@@ -79,12 +79,12 @@ First review
        mount.
      - hang or loss of flushed data
      - A stream takes its successor and journals the OPEN records in its own superblock before
-       its last word line. Host streams open only above RESERVE + 1, a trim or poison is accepted
-       only with a record place reserved, and such records fall back to the GC stream while the
-       hot stream waits. (Opening and closing, Record routing)
+       its last word line. Host streams open only above RESERVE + A + 1, a trim or poison is
+       accepted only with a record place reserved, and such records fall back to the GC stream
+       while the hot stream waits. (Opening and closing, Record routing)
      - unit level: ``dv/unit/alloc/test_alloc.py`` checks the successor and its OPEN records
        before the last word line, and ``dv/unit/valid/test_valid_tracker.py``
-       ``pool_grants_and_reserve`` checks the reserve-plus-one rule; top level:
+       ``pool_grants_and_reserve`` checks the low-water rule; top level:
        ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``; the cut: ``dv/top/test_top_cut.py``
        ``cut_after_open``
    * - DR-6

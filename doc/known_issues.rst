@@ -32,12 +32,13 @@ Deviations
        uncorrectable page looks the same as a torn one, and the flushed LBAs of the other slots
        then read unwritten after mount. No test makes such a page.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
-       that belong to no slot have no other place, when mount opens a fresh superblock for a
-       stream that cannot resume in its old one, or when a checkpoint takes its superblocks.
-     - Each needs a superblock to make progress. A checkpoint takes any superblock in the pool
-       and goes ahead of a waiting stream, so that a checkpoint requested at the reserve ends.
-       ``reserve_trim_flush`` passes with it (pool never below 2). The write amplification run,
-       which checks the pool against RESERVE and takes checkpoints, has not been repeated since.
+       that belong to no slot have no other place, or when mount opens a fresh superblock for a
+       stream that cannot resume in its old one.
+     - Each needs a superblock to make progress.
+   * - A checkpoint whose image superblocks have so many bad blocks that the image needs more
+       than the checkpoint allowance waits at the reserve for the gate.
+     - The allowance is counted at nominal capacity. If every closed superblock is protected
+       then, nothing leaves the gate and the block hangs. No test makes such an image.
    * - The reference model journals one set of OPEN records per successor, not two.
      - The model was written before the second set. It counts four records fewer in the die word
        line of the second set, which can change the summary slots there and so its write
@@ -129,15 +130,6 @@ Deviations
    * - The full-size read-rate runs measure one trace of 2,048 reads each.
      - Verilator evaluates the full-size design at a few hundred to a few thousand cycles per
        second, so a longer trace would not fit the CI time.
-   * - A superblock is not protected when a stream opens it.
-     - With protection at open, a pool at the reserve was left with no unprotected victim and no
-       room for the checkpoint that would end the protections (``test_top_gc_gate.py``
-       ``reserve_trim_flush`` hung at its end checkpoint). Letting the checkpoint take from the
-       reserve as well ended the hang but took the pool below the reserve in that case, so
-       protection at open is off while the checkpoint rule stays. Until a checkpoint reserve or an
-       earlier trigger is specified, a superblock opened after the last committed checkpoint can be
-       collected and erased before a checkpoint covers it, so a cut can lose records
-       (``test_top_cut.py`` ``gc_empties_new_superblock``).
    * - The erase gate takes the map cache's next sequence number at entry as the bound that its
        clearing records must pass, not the newest clearing record's own number.
      - Valid-tracker operations carry no sequence number. The bound is never below the true one,
@@ -224,11 +216,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        busy, and each wake-up that finds the plane busy again schedules one more, so with many
        reads queued to the two dies of this geometry the queue fills with duplicates. That is the
        likely cause of the slow end checks and is not yet fixed
-   * - ``dv/top/test_top_gc_gate.py`` ``reserve_trim_flush``
-     - the free pool fell to 1 with ``RESERVE`` 2 for 6,273 cycles, because the checkpoint unit
-       takes its superblocks from any in the pool, the reserve included (see the deviations). The
-       case passed before the count of stream opens restarted at the checkpoint of format, which
-       moved the checkpoints
    * - ``dv/top/test_top_cut.py`` ``random_cuts``, seed 3
      - after mount 3, superblock 12 holds an older checkpoint image and stays in state
        ``CHECKPOINT``, where it must be ``GATED`` or ``FREE``, empty and unprotected. Not yet
@@ -238,8 +225,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet
        reduced to a short case
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
-     - a superblock is not protected when a stream opens it (see the deviations), so GC collects
-       and the erase gate erases a superblock holding records newer than the last committed S0
+     - no superblock is erased against the newest root's S0 during the writes, and the cut at
+       cycle 326,532 falls in the root program of a checkpoint (root superblock 0, word line 1,
+       die 1). Mount then programs its own root on that torn die word line, the fault of
+       ``torn_root_middle_page``, and the NAND model stops at the program of page 4, which is not
+       erased
    * - ``dv/top/test_top_cut.py`` ``torn_root_middle_page``
      - the cut leaves the torn root's slot erased and its middle page programmed. Mount takes that
        die word line for empty and programs its own root there (root superblock 0, word line 0,
@@ -260,10 +250,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired,
        and the next mount programs word line 2 of it
    * - ``dv/top/test_top_cut.py`` ``reused_superblock_after_trim``
-     - superblock B (6) is freed unprotected once trimmed and is erased as the cold stream's
-       successor with no checkpoint since format. Mount reports mounted without reaching the hot
-       stream's superblock C (7), whose OPEN records were in B, and LBA 0x218, flushed in C, reads
-       unwritten
+     - superblock B (6) stays protected until a checkpoint covers it, mount succeeds and every
+       flushed LBA reads back. The end check of superblock states then reports superblocks 15 to
+       31, whose every block is bad, as ``QUARANTINE`` where it expects ``FREE`` for a superblock
+       never opened since format. Format leaves such a superblock out of the pool in
+       ``QUARANTINE`` (design specification, Format), so the check is at fault
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
@@ -467,7 +458,10 @@ Targets not yet measured or not met
    * - target
      - state
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - met by the figure, with the case still failing. Fourth attempt, after the count of stream
+     - not repeated since superblocks are protected from their open and the streams leave the
+       checkpoint allowance in the pool, which is 4 superblocks at this geometry and raises the
+       block's pool floor above the reference model's, so the figure below can move. Met by the
+       figure, with the case still failing. Fourth attempt, after the count of stream
        opens restarted at the checkpoint of format: on the same trace the block gives 15.96 and
        the model with a checkpoint unit 15.42 (3.5% apart), with 286 victims against 279, 2,688
        checkpoint slots on both sides and 371 padding slots against 114, and the free pool never

@@ -3013,8 +3013,8 @@ layout registers, then sets ``FORMAT``. Format then runs these steps:
    DRAM regions that the interface specification lists for format (DRAM layout). With
    ``PRECLEARED`` it relies on DRAM reading as zero.
 #. It clears the on-chip counts and superblock state and puts every superblock except 0 and 1 in
-   the free pool, leaving out any superblock whose every block is retired. The bad-block table
-   stays as firmware wrote it.
+   the free pool, except that a superblock whose every block is retired is left out in state
+   ``QUARANTINE``. The bad-block table stays as firmware wrote it.
 #. Both root superblocks are erased, and each stream opens its first superblock.
 #. The checkpoint unit takes a checkpoint with the fresh flag set, whose image has no map or
    bitmap parts because those regions are zero, and commits the first root (root sequence 1,

@@ -746,6 +746,7 @@ package dcf_pkg;
     return (image >= capacity * CHECKPOINT_SBS) ? CHECKPOINT_SBS :
         int'((image + capacity - 1) / capacity);
   endfunction
+
   localparam int RESUME_POSITIONS = 8;
   localparam int MEMBER_MASK_W = MAX_DIES * MAX_PLANES;
   typedef logic [MEMBER_MASK_W-1:0] member_mask_t;

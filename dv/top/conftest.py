@@ -25,10 +25,6 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
-    ("test_top_gc_gate", "reserve_trim_flush"):
-        "the free pool fell to 1 with RESERVE 2 for 6,273 cycles, because the checkpoint unit takes its "
-        "superblocks from any in the pool, the reserve included (listed among the deviations); the case passed "
-        "before the count of stream opens restarted at the format checkpoint, which moved the checkpoints",
     ("test_top_cut", "random_cuts", 3):
         "after mount 3, superblock 12 holds an older checkpoint image and stays in state CHECKPOINT, where it must "
         "be GATED or FREE, empty and unprotected; not yet reduced to a short case",
@@ -37,8 +33,9 @@ KNOWN_FAILURES = {
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "gc_empties_new_superblock"):
-        "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
-        "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
+        "no erase breaks protection during the writes, but the cut falls in a checkpoint's root program (root "
+        "superblock 0, word line 1, die 1) and mount programs its own root on that torn die word line, the fault of "
+        "torn_root_middle_page (page 4 not erased)",
     ("test_top_cut", "torn_root_middle_page"):
         "the cut leaves the torn root's slot erased and its middle page programmed, and mount programs its own root "
         "on that die word line (root superblock 0, word line 0, die 1) instead of the next one",
@@ -56,9 +53,9 @@ KNOWN_FAILURES = {
         "the block of the failed mount pad (die 0, plane 0, block 3, word line 1) is not retired, and the next mount "
         "programs word line 2 of it",
     ("test_top_cut", "reused_superblock_after_trim"):
-        "B (superblock 6) is freed unprotected after its trim and erased as the cold stream's successor with no "
-        "checkpoint since format, so mount reports mounted without reaching C (7), and LBA 0x218, flushed in C, reads "
-        "unwritten",
+        "B (superblock 6) is reopened only after checkpoints, mount succeeds and every flushed LBA reads back, but the "
+        "end check of superblock states expects FREE for superblocks 15 to 31, never opened since format, where format "
+        "leaves a superblock with every block retired in QUARANTINE (design specification, Format)",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "

@@ -38,8 +38,7 @@ backpressure, busy dies, reset in mid-traffic and an access in the first cycle a
 at the top level, a program failure is re-driven through the holding table, and the health manager
 retires blocks, poisons LBAs after uncorrectable reads and refreshes read-disturbed superblocks,
 closing an open one early. Format commits the first root through the checkpoint unit, checkpoints
-run in traffic. Superblocks are not yet protected at their open, because that deadlocks a pool
-at the reserve. A restart
+run in traffic, and a superblock is protected from its open until a checkpoint covers it. A restart
 after reset mounts from the newest root. Power-cut cases pass for a cut right after a superblock
 change, two cuts with a mount between them, a cut during mount, a cut during the root superblock
 switch, an unmapped trim span, a DRAM write-back error during a checkpoint and the checkpoint
