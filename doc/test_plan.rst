@@ -872,7 +872,8 @@ Cover points
        a failed slot
    * - valid tracker
      - repeated set or clear leaves the count; gate waits on protection, on durability, on a
-       read epoch and on the holding table; gate timeout barrier
+       read epoch and on the holding table; gate timeout barrier; checkpoint grant inside the
+       checkpoint allowance
    * - victim selector
      - splice at epoch end; enrolment into the oldest generation; bucket move; tie decided by
        generation; no eligible victim
