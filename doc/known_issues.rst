@@ -225,11 +225,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet
        reduced to a short case
    * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
-     - no superblock is erased against the newest root's S0 during the writes, and the cut at
-       cycle 326,532 falls in the root program of a checkpoint (root superblock 0, word line 1,
-       die 1). Mount then programs its own root on that torn die word line, the fault of
-       ``torn_root_middle_page``, and the NAND model stops at the program of page 4, which is not
-       erased
+     - no superblock is erased against the newest root's S0 during the writes, and mount from
+       root 8 succeeds. The end checks then find 629 problems: the bitmap changed while the block
+       was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 bits of
+       superblock 12 are set with no mapped LBA, and the all-bad superblocks 18 to 31 are
+       ``QUARANTINE`` where the check expects ``FREE`` (see ``reused_superblock_after_trim``).
+       Not yet analysed. The pattern fits a GC walk from 11 into 12 running during the end reads
    * - ``dv/top/test_top_cut.py`` ``torn_root_middle_page``
      - the cut leaves the torn root's slot erased and its middle page programmed. Mount takes that
        die word line for empty and programs its own root there (root superblock 0, word line 0,

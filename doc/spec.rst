@@ -617,9 +617,9 @@ Checkpoint unit
    * - ``i_span_ok``
      - from journal
      - low while the span from the last committed S0 has reached ``SEQ_SPAN_MARK``
-   * - ``i_pool_low``, ``i_no_victim``
-     - from valid tracker, victim selector
-     - the free pool is at or below the low-water mark, and the selector has no eligible superblock
+   * - ``i_gc_active``, ``i_no_victim``
+     - from GC engine, victim selector
+     - GC is active (see `Start and stop`_), and the selector has no eligible superblock
    * - ``i_seq_next``
      - from map cache
      - S0 at the start and the barrier target after the image
@@ -740,7 +740,7 @@ Valid tracker
      - request, ready and the grant pulse one cycle after the handshake, with the superblock on
        the pool's grant output
    * - ``pool_low``
-     - to GC engine and checkpoint unit
+     - to GC engine
      - high while the free pool holds RESERVE + A + 1 or fewer (see `Opening and closing`_)
    * - bitmap
      - DRAM client valid
@@ -849,7 +849,7 @@ GC engine
      - {sb} of a quarantined victim
    * - checkpoint request
      - to checkpoint unit
-     - one-cycle pulse when the selector finds no eligible victim
+     - one-cycle pulse when the selector finds no eligible victim, and the active level
    * - collecting
      - to registers
      - ``GC_ACTIVE`` status bit
@@ -2569,11 +2569,10 @@ Checkpoint triggers
 A checkpoint starts when CHECKPOINT_OPENS stream superblocks have opened since the last one
 started, on request from a register, when GC finds no eligible victim, and when the span from the
 last committed S0 to the next sequence number reaches SEQ_SPAN_MARK. It also starts while
-protections hold up reclaim, that is while the free pool is at or below the low-water mark, the
-victim selector has no eligible superblock and the protection queue (see `Protection`_) holds a
-superblock. Unlike the request of GC, which is made once each time the lists run empty, this
-condition is a level and starts a further checkpoint for superblocks that closed during the last
-one. One checkpoint runs at a time.
+protections hold up reclaim, that is while GC is active, the victim selector has no eligible
+superblock and the protection queue (see `Protection`_) holds a superblock. Unlike the request of
+GC, which is made once each time the lists run empty, this condition is a level and starts a
+further checkpoint for superblocks that closed during the last one. One checkpoint runs at a time.
 The count of opens restarts with every checkpoint, the fresh one of format included, so the
 first superblocks that format opens do not count.
 

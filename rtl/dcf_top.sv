@@ -226,6 +226,7 @@ module dcf_top
   logic             [                           SB_W-1:0]                 pool_grant_sb;
   logic             [                             SB_W:0]                 pool_count;
   logic                                                                   pool_low;
+  logic                                                                   gc_active;
   logic                                                                   sb_closed_valid;
   logic                                                                   sb_closed_ready;
   logic             [                           SB_W-1:0]                 sb_closed_sb;
@@ -1060,6 +1061,7 @@ module dcf_top
       .o_quarantine_sb     (),
       .o_checkpoint_request(checkpoint_gc_request),
       .o_collecting        (gc_collecting),
+      .o_active            (gc_active),
       .o_dram_error        ()
   );
 
@@ -1320,7 +1322,7 @@ module dcf_top
       .i_gc_request            (checkpoint_gc_request),
       .i_stream_open           (pool_grant_valid),
       .i_span_ok               (span_ok),
-      .i_pool_low              (pool_low),
+      .i_gc_active             (gc_active),
       .i_no_victim             (no_victim),
       .i_seq_next              (seq_next),
       .i_stream_sb             (stream_sb),

@@ -33,9 +33,10 @@ KNOWN_FAILURES = {
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "gc_empties_new_superblock"):
-        "no erase breaks protection during the writes, but the cut falls in a checkpoint's root program (root "
-        "superblock 0, word line 1, die 1) and mount programs its own root on that torn die word line, the fault of "
-        "torn_root_middle_page (page 4 not erased)",
+        "no erase breaks protection during the writes and mount succeeds, but the end checks find 629 problems: the "
+        "bitmap changed while the block was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 "
+        "bits of superblock 12 are set with no mapped LBA, and superblocks 18 to 31, all bad, are QUARANTINE where FREE "
+        "is expected; not yet analysed, the pattern fits a GC walk from 11 into 12 during the end reads",
     ("test_top_cut", "torn_root_middle_page"):
         "the cut leaves the torn root's slot erased and its middle page programmed, and mount programs its own root "
         "on that die word line (root superblock 0, word line 0, die 1) instead of the next one",

@@ -89,6 +89,7 @@ module dcf_gc_engine
     output logic             [        SB_W-1:0]                 o_quarantine_sb,
     output logic                                                o_checkpoint_request,
     output logic                                                o_collecting,
+    output logic                                                o_active,
     output logic                                                o_dram_error
 );
 
@@ -444,6 +445,7 @@ module dcf_gc_engine
   assign o_quarantine_sb = victim_sb_r;
   assign o_checkpoint_request = checkpoint_r;
   assign o_collecting = collecting;
+  assign o_active = active_r;
 
   // Ask for a pad of the GC stream once the engine idles after relocating, or PAD_CYCLES after
   // the first relocation since the last pad. The slots of failed compare-and-swaps have no record,

@@ -20,7 +20,7 @@ module dcf_checkpoint
     input  logic                                         i_gc_request,
     input  logic                                         i_stream_open,
     input  logic                                         i_span_ok,
-    input  logic                                         i_pool_low,
+    input  logic                                         i_gc_active,
     input  logic                                         i_no_victim,
     input  logic             [      SEQ_W-1:0]           i_seq_next,
     input  logic             [    STREAMS-1:0][SB_W-1:0] i_stream_sb,
@@ -307,9 +307,9 @@ module dcf_checkpoint
   logic             [      MAX_DIES-1:0]                    bad_plane0;
 
   // triggers
-  // Protected superblocks that hold up reclaim at the low-water mark start a checkpoint whenever
+  // Protected superblocks that leave an active GC without a victim start a checkpoint whenever
   // the unit is idle, because GC asks only once each time its lists run empty.
-  assign reclaim_blocked = i_pool_low && i_no_victim && queue_count_r != '0;
+  assign reclaim_blocked = i_gc_active && i_no_victim && queue_count_r != '0;
   assign trigger = request_r || gc_request_r || !i_span_ok || reclaim_blocked ||
       (i_checkpoint_opens != '0 && opens_r >= i_checkpoint_opens);
   assign start = state_r == ST_IDLE && i_enable && trigger && !i_format_valid &&

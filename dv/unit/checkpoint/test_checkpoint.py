@@ -131,7 +131,7 @@ class Bench:
             "sb_event_previous", "sb_event", "barrier_done", "cursor_load", "cursor_in", "committed_load",
             "committed_in", "mount_root_valid", "mount_checkpoint_valid", "mount_positions", "format_valid", "status_valid", "status", "read_error",
             "write_error", "seq_next", "enable", "pool_req_ready", "stream_sb", "table_read_ready",
-            "table_report_valid", "table_report", "pool_low", "no_victim",
+            "table_report_valid", "table_report", "gc_active", "no_victim",
         )
         for name in zero:
             getattr(dut, name).value = 0
@@ -985,14 +985,14 @@ async def protections_blocking_reclaim_start_a_checkpoint(dut):
         await FallingEdge(dut.clk)
         dut.sb_event_valid.value = 0
 
-    # nothing protected, or a pool above the low-water mark, or a victim left: no start
-    dut.pool_low.value = 1
+    # nothing protected, or GC not active, or a victim left: no start
+    dut.gc_active.value = 1
     dut.no_victim.value = 1
     assert not await started(), "a checkpoint started with no protection to end"
     await close(9)
-    dut.pool_low.value = 0
-    assert not await started(), "a checkpoint started above the low-water mark"
-    dut.pool_low.value = 1
+    dut.gc_active.value = 0
+    assert not await started(), "a checkpoint started while GC was not active"
+    dut.gc_active.value = 1
     dut.no_victim.value = 0
     assert not await started(), "a checkpoint started while a victim was eligible"
 
@@ -1007,7 +1007,7 @@ async def protections_blocking_reclaim_start_a_checkpoint(dut):
     # the queue is empty again, so no further checkpoint follows
     bench.reset_log()
     assert not await started(), "a checkpoint started after the protections had ended"
-    dut.pool_low.value = 0
+    dut.gc_active.value = 0
     dut.no_victim.value = 0
 
 

@@ -79,6 +79,7 @@ module tb_gc_engine
     output logic [SB_W-1:0] o_quarantine_sb,
     output logic o_checkpoint_request,
     output logic o_collecting,
+    output logic o_active,
     output logic o_dram_error
 );
 
@@ -169,6 +170,7 @@ module tb_gc_engine
       .o_quarantine_sb(o_quarantine_sb),
       .o_checkpoint_request(o_checkpoint_request),
       .o_collecting(o_collecting),
+      .o_active(o_active),
       .o_dram_error(o_dram_error)
   );
 
