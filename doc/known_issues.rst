@@ -230,7 +230,10 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 bits of
        superblock 12 are set with no mapped LBA, and the all-bad superblocks 18 to 31 are
        ``QUARANTINE`` where the check expects ``FREE`` (see ``reused_superblock_after_trim``).
-       Not yet analysed. The pattern fits a GC walk from 11 into 12 running during the end reads
+       After mount the pool stands at ``GC_START`` (6), and GC takes two checkpoints and
+       relocates 768 slots over about 40,000 cycles before it goes idle. The end reads start
+       during that walk, so the check compares PPAs read before a relocation with the bitmap
+       after it. No read returned wrong data
    * - ``dv/top/test_top_cut.py`` ``torn_root_middle_page``
      - the cut leaves the torn root's slot erased and its middle page programmed. Mount takes that
        die word line for empty and programs its own root there (root superblock 0, word line 0,

@@ -36,7 +36,9 @@ KNOWN_FAILURES = {
         "no erase breaks protection during the writes and mount succeeds, but the end checks find 629 problems: the "
         "bitmap changed while the block was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 "
         "bits of superblock 12 are set with no mapped LBA, and superblocks 18 to 31, all bad, are QUARANTINE where FREE "
-        "is expected; not yet analysed, the pattern fits a GC walk from 11 into 12 during the end reads",
+        "is expected; after mount the pool stands at GC_START (6), GC takes two checkpoints and relocates 768 slots "
+        "over about 40,000 cycles before it goes idle, and the end reads start during that walk, so the check mixes "
+        "PPAs read before a relocation with the bitmap after it",
     ("test_top_cut", "torn_root_middle_page"):
         "the cut leaves the torn root's slot erased and its middle page programmed, and mount programs its own root "
         "on that die word line (root superblock 0, word line 0, die 1) instead of the next one",
