@@ -25,10 +25,6 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
-    ("test_top_gc_gate", "reserve_trim_flush"):
-        "the free pool fell to 1 with RESERVE 2 for 6,273 cycles, because the checkpoint unit takes its "
-        "superblocks from any in the pool, the reserve included (listed among the deviations); the case passed "
-        "before the count of stream opens restarted at the format checkpoint, which moved the checkpoints",
     ("test_top_cut", "random_cuts", 3):
         "after mount 3, superblock 12 holds an older checkpoint image and stays in state CHECKPOINT, where it must "
         "be GATED or FREE, empty and unprotected; not yet reduced to a short case",
@@ -37,12 +33,16 @@ KNOWN_FAILURES = {
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_cut", "gc_empties_new_superblock"):
-        "a superblock is not protected when a stream opens it (protection at open deadlocks a pool at the reserve), "
-        "so GC collects and the erase gate erases a superblock holding records newer than the last committed S0",
+        "no erase breaks protection during the writes and mount succeeds, but the end checks find 629 problems: the "
+        "bitmap changed while the block was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 "
+        "bits of superblock 12 are set with no mapped LBA, and superblocks 18 to 31, all bad, are QUARANTINE where FREE "
+        "is expected; after mount the pool stands at GC_START (6), GC takes two checkpoints and relocates 768 slots "
+        "over about 40,000 cycles before it goes idle, and the end reads start during that walk, so the check mixes "
+        "PPAs read before a relocation with the bitmap after it",
     ("test_top_cut", "reused_superblock_after_trim"):
-        "B (superblock 6) is freed unprotected after its trim and erased as the cold stream's successor with no "
-        "checkpoint since format, so mount reports mounted without reaching C (7), and LBA 0x218, flushed in C, reads "
-        "unwritten",
+        "B (superblock 6) is reopened only after checkpoints, mount succeeds and every flushed LBA reads back, but the "
+        "end check of superblock states expects FREE for superblocks 15 to 31, never opened since format, where format "
+        "leaves a superblock with every block retired in QUARANTINE (design specification, Format)",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "

@@ -14,6 +14,7 @@ module tb_gc_engine
     input logic [SB_W:0] i_gc_start,
     input logic [SB_W:0] i_gc_stop,
     input logic [SB_W:0] i_pool_count,
+    input logic i_pool_low,
     input logic [DRAM_PAGE_W-1:0] i_bitmap_page,
     input logic [DRAM_PAGE_W-1:0] i_bbt_page,
     output logic o_victim_req_valid,
@@ -78,6 +79,7 @@ module tb_gc_engine
     output logic [SB_W-1:0] o_quarantine_sb,
     output logic o_checkpoint_request,
     output logic o_collecting,
+    output logic o_active,
     output logic o_dram_error
 );
 
@@ -103,6 +105,7 @@ module tb_gc_engine
       .i_gc_start(i_gc_start),
       .i_gc_stop(i_gc_stop),
       .i_pool_count(i_pool_count),
+      .i_pool_low(i_pool_low),
       .i_bitmap_page(i_bitmap_page),
       .i_bbt_page(i_bbt_page),
       .o_victim_req_valid(o_victim_req_valid),
@@ -167,6 +170,7 @@ module tb_gc_engine
       .o_quarantine_sb(o_quarantine_sb),
       .o_checkpoint_request(o_checkpoint_request),
       .o_collecting(o_collecting),
+      .o_active(o_active),
       .o_dram_error(o_dram_error)
   );
 
