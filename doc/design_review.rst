@@ -281,7 +281,8 @@ Review of recovery
      - unit level: ``failed_program_journals_its_trims_again`` (journal),
        ``open_records_sent_twice_and_again_after_failure`` and
        ``open_records_without_room_stop_the_stream`` (allocator); top level:
-       ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line``
+       ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line`` and
+       ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
    * - R3-2
      - The summary holding a successor's OPEN records reads uncorrectable at mount. Mount skips
        it, cannot follow the successor and loses the flushed data written there.

@@ -260,11 +260,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
        short case
-   * - ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
-     - in the hot stream's first superblock, with four member dies, the programs of word line 4
-       of die 1 and of word line 5 of die 2 fail on plane 0. They carry the successor's second set
-       of OPEN records and the set journaled again. No write completes after that (``STATUS``
-       0x101, ``STOPPED`` clear, ``FATAL_CAUSE`` 0)
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

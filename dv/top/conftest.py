@@ -46,9 +46,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
-    ("test_top_program_fail", "open_records_fail_twice"):
-        "program failures of word line 4, die 1 and word line 5, die 2 of the hot stream's first superblock, which "
-        "carry the successor's second set of OPEN records, stop every write (STATUS 0x101, FATAL_CAUSE 0)",
     ("test_top_soak", "soak_cuts", 3):
         "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
         "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",
