@@ -526,7 +526,10 @@ Targets not yet measured or not met
        not bound paths that cross two units combinationally. The path from ``i_die_ready``
        through the allocator's die choice and the die port to ``o_die_beat`` needs about
        1,400 ps plus 930 ps within the 1,200 ps that the port delays leave, so it is about
-       1.1 ns short (summed from the two unit runs, Synthesis and timing, Results).
+       1.1 ns short (summed from the two unit runs, Synthesis and timing, Results). The front
+       end's handle queue now decides each handle's owner at its transfer, from ``i_handle`` through
+       256-way selects of the command table into its per-entry count enables, and that path has not
+       been through synthesis.
    * - Mount reads
      - not met, by the tail-check pages (see the deviations). The power-cut cases check every
        page that mount reads against the model of the reads it may make. At the reduced geometry
