@@ -148,8 +148,12 @@ SYN_WORK := $(abspath $(BUILD_DIR)/syn)
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_SUMMARY = $(SYN_WORK)/$(SYN_TOP)_timing_summary.txt
 SYN_PATHS = $(SYN_WORK)/$(SYN_TOP)_timing_paths.txt
+# SYN_PARAMS overrides top-level parameters as name and value pairs, for example
+# SYN_PARAMS="NUM_DIES 4 NUM_PLANES 2 NUM_SBS 32 NUM_WLS 6 NUM_LBAS 8192" for the reduced geometry
+SYN_PARAMS ?=
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) TMPDIR=/tmp
+  DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) TMPDIR=/tmp \
+  VERILOG_TOP_PARAMS="$(SYN_PARAMS)"
 
 .PHONY: synth synth-flow synth-sta
 

@@ -523,10 +523,12 @@ Targets not yet measured or not met
        input and output delays leave. The journal's run has not finished after two attempts; the
        second was stopped after 74 minutes, on its buffer table (Synthesis and timing, Technology
        mapping of the large units). The full-size ``dcf_top`` was not run again. The unit runs do
-       not bound paths that cross two units combinationally. The path from ``i_die_ready``
-       through the allocator's die choice and the die port to ``o_die_beat`` needs about
-       1,400 ps plus 930 ps within the 1,200 ps that the port delays leave, so it is about
-       1.1 ns short (summed from the two unit runs, Synthesis and timing, Results). The front
+       not bound paths that cross two units combinationally. ``dcf_top`` at the reduced geometry
+       misses 3.0 ns by 849.4 ps on 7,076 endpoints, worst from ``i_die_ready`` through the
+       allocator's die choice and the die port to ``o_die_beat`` (``make synth SYN_TOP=dcf_top
+       SYN_PARAMS=...``, Synthesis and timing, Results). At full size the unit runs give about
+       1,400 ps for the allocator's part and 930 ps for the die port's, within the 1,200 ps
+       that the port delays leave. Neither unit registers that path yet. The front
        end's handle queue now decides each handle's owner at its transfer, from ``i_handle`` through
        256-way selects of the command table into its per-entry count enables, and that path has not
        been through synthesis.

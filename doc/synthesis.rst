@@ -124,11 +124,19 @@ unit and a flop on the other side of a port. It does not bound a path that cross
 combinationally. Inside ``dcf_top``, ``i_die_ready`` (900 ps input delay) reaches the allocator's
 die choice through one gate, the choice reaches ``o_die`` combinationally, and the die port takes
 that command to ``o_die_beat`` (900 ps output delay) combinationally as well. Both units' logic
-therefore lies in series within the 1,200 ps that the two delays leave. From the runs below, the
-allocator's part needs about 1,400 ps and the die port's about 930 ps, so that path is about
-1.1 ns short at 333 MHz. This figure is the sum of two unit runs, not a timing run of
-``dcf_top``. Other units that drive the die port from ``i_die_ready`` in the same cycle add
-their depth to the die port's in the same way.
+therefore lies in series within the 1,200 ps that the two delays leave. From the unit runs below,
+the allocator's part needs about 1,400 ps and the die port's about 930 ps at full size. Other
+units that drive the die port from ``i_die_ready`` in the same cycle add their depth to the die
+port's in the same way.
+
+``dcf_top`` at the reduced geometry (4 dies, 2 planes, 32 superblocks, 6 word lines, 8,192 LBAs)
+was synthesized and timed with ``make synth SYN_TOP=dcf_top SYN_PARAMS="NUM_DIES 4 NUM_PLANES 2
+NUM_SBS 32 NUM_WLS 6 NUM_LBAS 8192"``, on the design as it stood before the handle queue of the
+front end, the allocator's wait for its OPEN records and the map cache's retry timer were added.
+It has 1,457,825 cells and 38 macros in 246,685 um2, and misses 3.0 ns by 849.4 ps on 7,076
+endpoints. Its worst paths run from ``i_die_ready`` through the allocator's die choice and the die
+port to ``o_die_beat`` through 46 levels. The run took 93 minutes of wall time on 2 cores. The
+full-size ``dcf_top`` has not finished in two attempts (see the known issues).
 
 .. list-table::
    :header-rows: 1
