@@ -212,9 +212,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - test
      - reason
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - passes its 5% check: write amplification 15.96 against 15.42 for the model with the
-       checkpoint unit (11.05 without one), with 286 victims against 279 and 2,688 checkpoint
-       slots on both sides. Its end checks then do not finish. A run that read the status
+     - fails its 5% check: write amplification 17.61 against 15.42 for the model with the
+       checkpoint unit, with 317 victims against 279 and 3,360 checkpoint slots against 2,688.
+       The block keeps the checkpoint allowance in the free pool and starts checkpoints when
+       protected superblocks hold up reclaim, and the reference model does neither yet. Before
+       those rules it gave 15.96, and its end checks then did not finish. A run that read the status
        registers found GC stopped and the dies idle after the last write, with the read-back of
        the LBAs not yet started about 80,000 cycles later, so the wait is in the first steps of
        the end checks, and GC is not the cause. Under a bound of 500,000 cycles the end checks ran
@@ -478,10 +480,12 @@ Targets not yet measured or not met
        plan's cover points are prose and are not yet tied to named cover properties, so they are
        not counted.
    * - Write amplification within 5% of the reference model, free pool never below the reserve
-     - not repeated since superblocks are protected from their open and the streams leave the
-       checkpoint allowance in the pool, which is 4 superblocks at this geometry and raises the
-       block's pool floor above the reference model's, so the figure below can move. Met by the
-       figure, with the case still failing. Fourth attempt, after the count of stream
+     - not met. With superblocks protected from their open, the checkpoint allowance in the
+       pool (4 superblocks at this geometry) and checkpoints started when protected superblocks
+       hold up reclaim, the block gives 17.61 against 15.42 for the model on the same trace
+       (14% apart), with 317 victims against 279, 3,360 checkpoint slots against 2,688 and the
+       free pool never below 3 with RESERVE 2 (``make test``, ``dv/top/test_top_gc_wa.py``). The
+       reference model has neither rule yet. Fourth attempt, after the count of stream
        opens restarted at the checkpoint of format: on the same trace the block gives 15.96 and
        the model with a checkpoint unit 15.42 (3.5% apart), with 286 victims against 279, 2,688
        checkpoint slots on both sides and 371 padding slots against 114, and the free pool never

@@ -17,11 +17,11 @@ if str(DV) not in sys.path:
 # a key of (file, case, seed) covers that seed alone, for a case that fails on some seeds only.
 KNOWN_FAILURES = {
     ("test_top_gc_wa", "wa_random_overwrite"):
-        "passes its 5% check (write amplification 15.96 against 15.42 for the model with the checkpoint unit, "
-        "11.05 without one), and then its end checks do not finish: with GC stopped and the dies idle after the "
-        "last write they had not started the read-back about 80,000 cycles later, and under a bound of 500,000 cycles "
-        "they ran for more than an hour of wall time; the bound is now 100,000 cycles, too short for the "
-        "read-back of every LBA, so the case cannot pass until the cause is found and the bound raised",
+        "fails its 5% check (write amplification 17.61 against 15.42 for the model with the checkpoint unit: "
+        "317 victims against 279 and 3,360 checkpoint slots against 2,688, since the block keeps the checkpoint "
+        "allowance in the free pool and takes checkpoints when protected superblocks hold up reclaim, and the model "
+        "does neither); its end checks have not finished before under a bound of 500,000 cycles, and the bound is "
+        "now 100,000 cycles, too short for the read-back of every LBA",
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
