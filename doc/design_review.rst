@@ -34,7 +34,7 @@ First review
      - ``dv/top/test_top_gc_gate.py`` ``gate_read_epoch`` (zero-count superblock through the
        gate, host reads held at a die that is not ready across its erase);
        ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock`` (every erase under GC checked
-       against the newest root's S0, then a cut and mount, whose torn root is a known issue); the
+       against the newest root's S0, then a cut and mount); the
        cut case ``test_gate_zero_count_cut`` not yet written
    * - DR-2
      - A refresh of V queued while V is being collected survives V's erase and reuse. It then

@@ -230,22 +230,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet
        reduced to a short case
-   * - ``dv/top/test_top_cut.py`` ``gc_empties_new_superblock``
-     - no superblock is erased against the newest root's S0 during the writes, and mount from
-       root 8 succeeds. The end checks then find 629 problems: the bitmap changed while the block
-       was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 bits of
-       superblock 12 are set with no mapped LBA, and the all-bad superblocks 18 to 31 are
-       ``QUARANTINE`` where the check expects ``FREE`` (see ``reused_superblock_after_trim``).
-       After mount the pool stands at ``GC_START`` (6), and GC takes two checkpoints and
-       relocates 768 slots over about 40,000 cycles before it goes idle. The end reads start
-       during that walk, so the check compares PPAs read before a relocation with the bitmap
-       after it. No read returned wrong data
-   * - ``dv/top/test_top_cut.py`` ``reused_superblock_after_trim``
-     - superblock B (6) stays protected until a checkpoint covers it, mount succeeds and every
-       flushed LBA reads back. The end check of superblock states then reports superblocks 15 to
-       31, whose every block is bad, as ``QUARANTINE`` where it expects ``FREE`` for a superblock
-       never opened since format. Format leaves such a superblock out of the pool in
-       ``QUARANTINE`` (design specification, Format), so the check is at fault
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

@@ -57,7 +57,10 @@ Every top-level test checks, after each mount and at its end:
   model knows of;
 - every write acknowledged before a completed flush reads back its data after any cut;
 - no relocation replaced a newer mapping (the model checks every relocation record against the
-  LBA's history).
+  LBA's history);
+- every superblock's state, count and protection agree with the opens, programs and checkpoints
+  seen since format, and a superblock whose every block was bad in the table written before
+  format is ``QUARANTINE``, empty, unprotected and never erased.
 
 Every valid and ready output of the block is checked low in every cycle of reset. The one
 exception is the first edge of power-up, at which the flops still hold their random initial
@@ -638,7 +641,9 @@ does a wait of a case for its cut point after 200,000 cycles.
        flush every 100, so superblocks empty and are reused while GC runs. Every erase of a data
        block is checked against the newest root on the media: a block holding data recorded at or
        after that root's S0 is protected and must not be erased. Then a flush, a cut and a mount
-       (DR-1)
+       (DR-1). The pool stands at GC_START after mount, so the end reads wait until GC has stopped:
+       ``GC_ACTIVE``, ``CHECKPOINTING`` and ``CHECKPOINT_PENDING`` clear and no die command for
+       4,096 cycles, within 200,000 cycles
    * - ``torn_root_middle_page``
      - CHECKPOINT_OPENS 0, 200 writes and a flush, then a cut in the array time of the next root
        program, leaving plane 0's lower and upper pages erased and its middle page good. Mount

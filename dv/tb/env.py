@@ -173,6 +173,7 @@ class Environment:
         self.since_reset = {"reads": 0, "programs": 0, "erases": 0, "slots": 0}
         self.status_cycles = []
         self.format_cycle = 0
+        self.format_bad = set()
         self.root_committed = False
         # superblocks that a case expects GC may quarantine
         self.quarantine_allowed = set()
@@ -527,6 +528,7 @@ class Environment:
                     self.dram.write(layout.READ_COUNT_BASE + 2 * index, self.rng.randbytes(2))
 
     def write_bad_blocks(self):
+        self.format_bad = set(self.nand.factory_bad)
         table = bytearray(round_up(self.geometry.sbs * 32, 4 * KIB))
         for die, plane, block in self.nand.factory_bad:
             index = block * 256 + die * 4 + plane
@@ -861,6 +863,8 @@ class Environment:
             elif unit == UNIT_CKPT:
                 image_erased[block] = max(cycle, image_erased.get(block, cycle))
         opened = {sb for sb, cycle in last_open.items() if cycle >= image_erased.get(sb, -1)}
+        planes = [(die, plane) for die in range(geometry.dies) for plane in range(geometry.planes)]
+        left_out = {sb for sb in range(2, geometry.sbs) if all((die, plane, sb) in self.format_bad for die, plane in planes)}
         newest = newest_root(read_roots(self.nand, geometry))
         current_image = {position.sb for position in newest.checkpoint} if newest is not None else set()
         fully_assigned = {
@@ -875,6 +879,11 @@ class Environment:
             if sb < 2:
                 if state != "ROOT":
                     problems.append(f"{where}: root superblocks hold state ROOT")
+            elif sb in left_out:
+                if state != "QUARANTINE" or info["count"] or info["protected"]:
+                    problems.append(f"{where}: every block was bad when format ran, so it must be QUARANTINE, empty and unprotected")
+                if sb in last_open or sb in image_erased:
+                    problems.append(f"{where}: left out of the pool by format, yet erased for an open")
             elif sb in current_image and sb not in opened:
                 if state != "CHECKPOINT" or info["count"]:
                     problems.append(f"{where}: holds the image of the newest root, so it must be CHECKPOINT and empty")

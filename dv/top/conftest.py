@@ -32,17 +32,6 @@ KNOWN_FAILURES = {
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
-    ("test_top_cut", "gc_empties_new_superblock"):
-        "no erase breaks protection during the writes and mount succeeds, but the end checks find 629 problems: the "
-        "bitmap changed while the block was idle, 307 LBAs map to slots of superblock 11 whose bits are clear while 307 "
-        "bits of superblock 12 are set with no mapped LBA, and superblocks 18 to 31, all bad, are QUARANTINE where FREE "
-        "is expected; after mount the pool stands at GC_START (6), GC takes two checkpoints and relocates 768 slots "
-        "over about 40,000 cycles before it goes idle, and the end reads start during that walk, so the check mixes "
-        "PPAs read before a relocation with the bitmap after it",
-    ("test_top_cut", "reused_superblock_after_trim"):
-        "B (superblock 6) is reopened only after checkpoints, mount succeeds and every flushed LBA reads back, but the "
-        "end check of superblock states expects FREE for superblocks 15 to 31, never opened since format, where format "
-        "leaves a superblock with every block retired in QUARANTINE (design specification, Format)",
     ("test_top_soak", "soak_cuts", 1):
         "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
         "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "
