@@ -61,6 +61,9 @@ SB_INFO_POLLS = 64
 SB_STATES = ["FREE", "OPEN", "CLOSED", "COLLECTING", "GATED", "CHECKPOINT", "ROOT", "QUARANTINE"]
 
 BITMAP_QUIET = 2_000
+# cycles with no GC, checkpoint or die command before the end reads, and the bound on that wait
+QUIET_CYCLES = 4_096
+QUIET_TIMEOUT = 200_000
 
 EXCHANGE_INPUTS = (
     "i_cmd_valid",
@@ -768,9 +771,40 @@ class Environment:
             self.host.submit(OP_READ, lba, count)
         await self.drain()
 
+    async def quiet(self, timeout=QUIET_TIMEOUT):
+        """Waits until GC and checkpoints have stopped and the dies have had no command for a while.
+
+        GC_ACTIVE drops between victims and while GC waits for a checkpoint, so the block counts as
+        quiet only after QUIET_CYCLES with that bit clear, no checkpoint running or waiting and no
+        die command.
+        """
+        busy = status_bit("GC_ACTIVE") | status_bit("CHECKPOINTING") | status_bit("CHECKPOINT_PENDING")
+        quiet_since = self.cycle
+        commands = len(self.channels.die_commands)
+        waited = 0
+        status = 0
+        self.waiting.append("GC and checkpoints to stop")
+        try:
+            while self.cycle - quiet_since < QUIET_CYCLES:
+                if waited >= timeout:
+                    raise AssertionError(f"GC or a checkpoint still running after {timeout} cycles (STATUS {status:#x})")
+                await self.cycles(64)
+                waited += 64
+                status = await self.regs.read("STATUS")
+                if status & busy or len(self.channels.die_commands) != commands or not self.channels.all_idle():
+                    quiet_since = self.cycle
+                    commands = len(self.channels.die_commands)
+        finally:
+            self.waiting.remove("GC and checkpoints to stop")
+
     async def check_by_reads(self, lbas=None):
-        """Every slot is confirmed now, so each mapped LBA must be read from its die, which names its slot."""
+        """Every slot is confirmed now, so each mapped LBA must be read from its die, which names its slot.
+
+        Relocations during the end reads would move an LBA after its slot was learned, so the reads
+        start once the block is quiet.
+        """
         lbas = self.end_lbas(lbas)
+        await self.quiet()
         problems = []
         retained = self.buffers.retained
         self.learned = {}

@@ -65,9 +65,6 @@ FATAL_NO_OPEN_PLACE = 1
 FATAL_CHECKPOINT_READ = 5
 # cold superblocks a case fills before it stops waiting for an emptied one to be reused
 COLD_SUPERBLOCKS = 8
-# GC_ACTIVE drops between victims and while GC waits for a checkpoint, so GC counts as stopped only
-# after this many cycles with the bit clear, no checkpoint running or waiting and no die command
-GC_QUIET_CYCLES = 4_096
 
 
 async def formatted(dut, thresholds=None, timeout=None, needs_checkpoint=True, bad_superblocks=(), bad_blocks=()):
@@ -103,33 +100,8 @@ async def wait_for(env, condition, what, timeout=WAIT_CYCLES):
     await env.wait_until(condition, timeout, what, step=4)
 
 
-async def gc_stopped(env, timeout=WAIT_CYCLES):
-    busy = status_bit("GC_ACTIVE") | status_bit("CHECKPOINTING") | status_bit("CHECKPOINT_PENDING")
-    quiet_since = env.cycle
-    commands = len(env.channels.die_commands)
-    waited = 0
-    env.waiting.append("GC to stop")
-    try:
-        while env.cycle - quiet_since < GC_QUIET_CYCLES:
-            if waited >= timeout:
-                raise AssertionError(f"GC still running or a checkpoint pending {timeout} cycles after mount (STATUS {status:#x})")
-            await env.cycles(64)
-            waited += 64
-            status = await env.regs.read("STATUS")
-            if status & busy or len(env.channels.die_commands) != commands or not env.channels.all_idle():
-                quiet_since = env.cycle
-                commands = len(env.channels.die_commands)
-    finally:
-        env.waiting.remove("GC to stop")
-    env.log.info(f"GC quiet from about {waited - GC_QUIET_CYCLES} cycles after mount, FREE_POOL {await env.regs.read('FREE_POOL')}")
-
-
-async def mount_and_check(env, thresholds=None, timeout=MOUNT_CYCLES, gc_runs=False):
+async def mount_and_check(env, thresholds=None, timeout=MOUNT_CYCLES):
     problems = await env.mount_checked(thresholds, timeout)
-
-    # relocations during the end reads would move LBAs after their slot was learned
-    if gc_runs:
-        await gc_stopped(env)
     problems += await env.check_by_reads()
     report(env, problems, f"mount {len(env.mount_reads)}")
 
@@ -936,8 +908,8 @@ async def gc_empties_new_superblock(dut):
     report(env, violations, "writes with GC running")
     await env.power_cut()
 
-    # the pool stands at GC_START after mount, so GC runs again
-    await mount_and_check(env, thresholds, gc_runs=True)
+    # the pool stands at GC_START after mount, so GC runs again before the end reads
+    await mount_and_check(env, thresholds)
     await env.finish()
 
 
