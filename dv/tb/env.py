@@ -61,6 +61,9 @@ SB_INFO_POLLS = 64
 SB_STATES = ["FREE", "OPEN", "CLOSED", "COLLECTING", "GATED", "CHECKPOINT", "ROOT", "QUARANTINE"]
 
 BITMAP_QUIET = 2_000
+# cycles with no GC, checkpoint or die command before the end reads, and the bound on that wait
+QUIET_CYCLES = 4_096
+QUIET_TIMEOUT = 200_000
 
 EXCHANGE_INPUTS = (
     "i_cmd_valid",
@@ -173,6 +176,7 @@ class Environment:
         self.since_reset = {"reads": 0, "programs": 0, "erases": 0, "slots": 0}
         self.status_cycles = []
         self.format_cycle = 0
+        self.format_bad = set()
         self.root_committed = False
         # superblocks that a case expects GC may quarantine
         self.quarantine_allowed = set()
@@ -527,6 +531,7 @@ class Environment:
                     self.dram.write(layout.READ_COUNT_BASE + 2 * index, self.rng.randbytes(2))
 
     def write_bad_blocks(self):
+        self.format_bad = set(self.nand.factory_bad)
         table = bytearray(round_up(self.geometry.sbs * 32, 4 * KIB))
         for die, plane, block in self.nand.factory_bad:
             index = block * 256 + die * 4 + plane
@@ -766,9 +771,40 @@ class Environment:
             self.host.submit(OP_READ, lba, count)
         await self.drain()
 
+    async def quiet(self, timeout=QUIET_TIMEOUT):
+        """Waits until GC and checkpoints have stopped and the dies have had no command for a while.
+
+        GC_ACTIVE drops between victims and while GC waits for a checkpoint, so the block counts as
+        quiet only after QUIET_CYCLES with that bit clear, no checkpoint running or waiting and no
+        die command.
+        """
+        busy = status_bit("GC_ACTIVE") | status_bit("CHECKPOINTING") | status_bit("CHECKPOINT_PENDING")
+        quiet_since = self.cycle
+        commands = len(self.channels.die_commands)
+        waited = 0
+        status = 0
+        self.waiting.append("GC and checkpoints to stop")
+        try:
+            while self.cycle - quiet_since < QUIET_CYCLES:
+                if waited >= timeout:
+                    raise AssertionError(f"GC or a checkpoint still running after {timeout} cycles (STATUS {status:#x})")
+                await self.cycles(64)
+                waited += 64
+                status = await self.regs.read("STATUS")
+                if status & busy or len(self.channels.die_commands) != commands or not self.channels.all_idle():
+                    quiet_since = self.cycle
+                    commands = len(self.channels.die_commands)
+        finally:
+            self.waiting.remove("GC and checkpoints to stop")
+
     async def check_by_reads(self, lbas=None):
-        """Every slot is confirmed now, so each mapped LBA must be read from its die, which names its slot."""
+        """Every slot is confirmed now, so each mapped LBA must be read from its die, which names its slot.
+
+        Relocations during the end reads would move an LBA after its slot was learned, so the reads
+        start once the block is quiet.
+        """
         lbas = self.end_lbas(lbas)
+        await self.quiet()
         problems = []
         retained = self.buffers.retained
         self.learned = {}
@@ -861,6 +897,8 @@ class Environment:
             elif unit == UNIT_CKPT:
                 image_erased[block] = max(cycle, image_erased.get(block, cycle))
         opened = {sb for sb, cycle in last_open.items() if cycle >= image_erased.get(sb, -1)}
+        planes = [(die, plane) for die in range(geometry.dies) for plane in range(geometry.planes)]
+        left_out = {sb for sb in range(2, geometry.sbs) if all((die, plane, sb) in self.format_bad for die, plane in planes)}
         newest = newest_root(read_roots(self.nand, geometry))
         current_image = {position.sb for position in newest.checkpoint} if newest is not None else set()
         fully_assigned = {
@@ -875,6 +913,11 @@ class Environment:
             if sb < 2:
                 if state != "ROOT":
                     problems.append(f"{where}: root superblocks hold state ROOT")
+            elif sb in left_out:
+                if state != "QUARANTINE" or info["count"] or info["protected"]:
+                    problems.append(f"{where}: every block was bad when format ran, so it must be QUARANTINE, empty and unprotected")
+                if sb in last_open or sb in image_erased:
+                    problems.append(f"{where}: left out of the pool by format, yet erased for an open")
             elif sb in current_image and sb not in opened:
                 if state != "CHECKPOINT" or info["count"]:
                     problems.append(f"{where}: holds the image of the newest root, so it must be CHECKPOINT and empty")

@@ -907,6 +907,8 @@ async def gc_empties_new_superblock(dut):
     )
     report(env, violations, "writes with GC running")
     await env.power_cut()
+
+    # the pool stands at GC_START after mount, so GC runs again before the end reads
     await mount_and_check(env, thresholds)
     await env.finish()
 
