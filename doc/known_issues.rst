@@ -229,10 +229,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        busy, and each wake-up that finds the plane busy again schedules one more, so with many
        reads queued to the two dies of this geometry the queue fills with duplicates. That is the
        likely cause of the slow end checks and is not yet fixed
-   * - ``dv/top/test_top_cut.py`` ``random_cuts``, seed 3
-     - after mount 3, superblock 12 holds an older checkpoint image and stays in state
-       ``CHECKPOINT``, where it must be ``GATED`` or ``FREE``, empty and unprotected. Not yet
-       reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
      - after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its
        flushed data (tag 0x597). Three uncorrectable reads were injected before that cut. Not yet

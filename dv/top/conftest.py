@@ -25,9 +25,6 @@ KNOWN_FAILURES = {
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "
         "under the writes; the rate with writes and GC idle is printed",
-    ("test_top_cut", "random_cuts", 3):
-        "after mount 3, superblock 12 holds an older checkpoint image and stays in state CHECKPOINT, where it must "
-        "be GATED or FREE, empty and unprotected; not yet reduced to a short case",
     ("test_top_cut", "full_size_cut"):
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
