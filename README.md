@@ -50,7 +50,9 @@ checkpoint, a cut between a summary program and its checkpoint, a cut after a pr
 trim in a failed word line, a lost record that leaves an orphan and a die retired before a
 checkpoint pass the check of the pages that mount reads, and so do nine cut and mount cycles with
 no checkpoint between them, the ninth of which takes a checkpoint in place of its root. Random cuts
-on seed 3 still fail, and a full-size mount cannot be simulated.
+on seed 3 pass too. Mount passes over a torn root whose root slot reads erased, fails on a DRAM
+error response to any of its reads, and retires the block of a failed mount pad. A full-size mount
+cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
 
