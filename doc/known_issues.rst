@@ -175,10 +175,12 @@ Not yet built
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - The fatal interrupt of a stream whose set of OPEN records failed with no die word line
        left in its superblock
-     - not built; the successor's programs then stay gated and nothing is reported. A set on
-       word line W-2 always finds a place, because the stream waits at word line W-1 of that die
-       for its status, so only a second set on word line W-1 (a superblock with one member die)
-       can meet this
+     - not built; the successor's programs then stay gated and nothing is reported. A set
+       journaled again takes the next die word line that the stream assigns, and by the time the
+       failure status returns the stream may have assigned its last one. Two failures of the die
+       word lines holding a set in a superblock of four member dies
+       (``open_records_fail_twice``), or one failure of a set on the last member die of word line
+       W-2 (``open_records_fail_on_last_die``), stop every write for good
    * - The GC stream does not take a superblock from the reserve for records that have no
        other place.
      - Only a re-drive waiting for a GC-stream slot marks a GC pool request for the reserve.
