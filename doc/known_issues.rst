@@ -245,16 +245,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
      - after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs
        read OK from buffer handles that no die read returned (667 problems). Not yet reduced to a
        short case
-   * - ``dv/top/test_top_map_errors.py`` ``refused_slots_written_again``
-     - the first 16 map write-backs are refused, so eight lines are each refused twice and fill
-       every write-back slot. The slots are not written again once DRAM answers ``OKAY``, and the
-       8 writes whose misses need a slot for a dirty victim do not complete within 15,000 cycles
-       (``STATUS`` 0x101). Only a checkpoint's drain frees the slots
-   * - ``dv/top/test_top_stats.py`` ``stream_next_word_line``
-     - the next word line field of the stream registers reads 0 whatever the stream has
-       programmed. After rounds of six cold writes and a flush, with the dies idle,
-       ``STREAM_COLD`` names superblock 4 and word line 0 once the cold stream's newest program
-       was word line 0 of die 3, where the next die word line is on word line 1
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

@@ -36,12 +36,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 2):
         "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
         "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
-    ("test_top_map_errors", "refused_slots_written_again"):
-        "once eight write-backs have each been refused twice, every write-back slot keeps its line and 8 of 32 "
-        "writes do not complete in 15,000 cycles (ERR_DRAM_WRITE 16, STATUS 0x101), though DRAM answers OKAY again",
-    ("test_top_stats", "stream_next_word_line"):
-        "STREAM_COLD reads next word line 0 after the cold stream's program of word line 0, die 3, with the dies "
-        "idle, where the next die word line of the stream is on word line 1",
     ("test_top_soak", "soak_cuts", 3):
         "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
         "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",
