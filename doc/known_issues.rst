@@ -209,8 +209,8 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - test
      - reason
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - fails its 5% check: write amplification 17.61 against 15.42 for the model with the
-       checkpoint unit, with 317 victims against 279 and 3,360 checkpoint slots against 2,688.
+     - fails its 5% check: write amplification 17.19 against 15.42 for the model with the
+       checkpoint unit, with 308 victims against 279 and 3,360 checkpoint slots against 2,688.
        The block keeps the checkpoint allowance in the free pool and starts checkpoints when
        protected superblocks hold up reclaim, and the reference model does neither yet. Before
        those rules it gave 15.96, and its end checks then did not finish. A run that read the status
@@ -449,9 +449,9 @@ Targets not yet measured or not met
    * - Write amplification within 5% of the reference model, free pool never below the reserve
      - not met. With superblocks protected from their open, the checkpoint allowance in the
        pool (4 superblocks at this geometry) and checkpoints started when protected superblocks
-       hold up reclaim, the block gives 17.61 against 15.42 for the model on the same trace
-       (14% apart), with 317 victims against 279, 3,360 checkpoint slots against 2,688 and the
-       free pool never below 3 with RESERVE 2 (``make test``, ``dv/top/test_top_gc_wa.py``). The
+       hold up reclaim, the block gives 17.19 against 15.42 for the model on the same trace
+       (11% apart), with 308 victims against 279, 3,360 checkpoint slots against 2,688 and the
+       free pool never below 4 with RESERVE 2 (``make test``, ``dv/top/test_top_gc_wa.py``). The
        reference model has neither rule yet. Fourth attempt, after the count of stream
        opens restarted at the checkpoint of format: on the same trace the block gives 15.96 and
        the model with a checkpoint unit 15.42 (3.5% apart), with 286 victims against 279, 2,688

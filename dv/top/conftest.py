@@ -17,8 +17,8 @@ if str(DV) not in sys.path:
 # a key of (file, case, seed) covers that seed alone, for a case that fails on some seeds only.
 KNOWN_FAILURES = {
     ("test_top_gc_wa", "wa_random_overwrite"):
-        "fails its 5% check (write amplification 17.61 against 15.42 for the model with the checkpoint unit: "
-        "317 victims against 279 and 3,360 checkpoint slots against 2,688, since the block keeps the checkpoint "
+        "fails its 5% check (write amplification 17.19 against 15.42 for the model with the checkpoint unit: "
+        "308 victims against 279 and 3,360 checkpoint slots against 2,688, since the block keeps the checkpoint "
         "allowance in the free pool and takes checkpoints when protected superblocks hold up reclaim, and the model "
         "does neither); its end checks have not finished before under a bound of 500,000 cycles, and the bound is "
         "now 100,000 cycles, too short for the read-back of every LBA",
