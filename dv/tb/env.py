@@ -776,8 +776,9 @@ class Environment:
 
         GC_ACTIVE drops between victims and while GC waits for a checkpoint, so the block counts as
         quiet only after QUIET_CYCLES with that bit clear, no checkpoint running or waiting and no
-        die command.
+        die command. The span is kept below the progress limit, which the wait itself would trip.
         """
+        span = min(QUIET_CYCLES, progress_limit(self.channels.timing, self.channels.queue_limit) // 2)
         busy = status_bit("GC_ACTIVE") | status_bit("CHECKPOINTING") | status_bit("CHECKPOINT_PENDING")
         quiet_since = self.cycle
         commands = len(self.channels.die_commands)
@@ -785,7 +786,7 @@ class Environment:
         status = 0
         self.waiting.append("GC and checkpoints to stop")
         try:
-            while self.cycle - quiet_since < QUIET_CYCLES:
+            while self.cycle - quiet_since < span:
                 if waited >= timeout:
                     raise AssertionError(f"GC or a checkpoint still running after {timeout} cycles (STATUS {status:#x})")
                 await self.cycles(64)

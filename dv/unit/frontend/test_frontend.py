@@ -372,4 +372,4 @@ async def stalled_retain_holds_result(dut):
 
 def test_frontend():
     run_unit("dcf_cmd_frontend", "test_frontend", "unit_frontend", ["frontend.f"], parameters={"NUM_LBAS": NUM_LBAS},
-             expected=13)
+             expected=14)
