@@ -30,15 +30,14 @@ KNOWN_FAILURES = {
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
     ("test_top_soak", "soak_cuts", 1):
-        "under the mount bound scaled by pages and records, both mounts finish, and after mount 2 the end checks "
-        "find 185 problems, the first that the bitmap changed while the block was idle (for example the bit of "
-        "die 0, plane 1, block 2, page 0, slot 2); not yet reduced to a short case",
+        "after mount 4 the end checks find 376 problems, the first that LBA 0x42 maps to a slot of superblock 7 whose "
+        "bitmap bit is clear; not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 2):
-        "after mount 2, 35 retains during the end reads with no slot left unconfirmed, and LBAs read OK from "
-        "buffer handles that no die read returned (667 problems); not yet reduced to a short case",
+        "a read of LBA 0x2f8 gave status 2 where the model expects unwritten or tag 0x1064; not yet reduced to a "
+        "short case",
     ("test_top_soak", "soak_cuts", 3):
-        "after mount 2, a read of LBA 0x596 returned uncorrectable where the model expects its flushed data "
-        "(tag 0x597), with three uncorrectable reads injected before the cut; not yet reduced to a short case",
+        "after mount 4, 14 retains during the end reads with no slot left unconfirmed (327 problems); not yet "
+        "reduced to a short case",
     ("test_top_program_fail", "open_records_fail_twice"):
         "the second set of OPEN records (word line 4, die 1) fails on plane 0, the set journaled again in word line 5, "
         "die 2 fails as well, and no write completes after that; the case ends at the progress watchdog",
