@@ -435,12 +435,11 @@ Targets not yet measured or not met
    * - target
      - state
    * - Coverage of 90% of the RTL's lines and branches, and the test plan's cover points
-     - not met. ``make coverage`` merges what every simulation of ``make test`` writes and
-       reports the figures, and the expected misses are listed in ``scripts/coverage.py``. The
-       basic case alone (``test_top_basic.py`` ``write_read_trim_flush``) reaches 72.6% of the
-       line points, 77.3% of the branch points and 15 of the 74 cover properties. The test
-       plan's cover points are prose and are not yet tied to named cover properties, so they are
-       not counted.
+     - not met for branches and cover points. Over the 162 simulations of ``make test``,
+       ``make coverage`` gives 97.3% of the line points (7,664 of 7,878), 88.0% of the branch
+       points (38,513 of 43,780) and 69 of the 75 cover properties, with no exclusion. The
+       expected misses are listed in ``scripts/coverage.py``. The test plan's cover points are
+       prose and are not yet tied to named cover properties, so they are not counted.
    * - Write amplification within 5% of the reference model, free pool never below the reserve
      - not met. With superblocks protected from their open, the checkpoint allowance in the
        pool (4 superblocks at this geometry) and checkpoints started when protected superblocks

@@ -15,7 +15,6 @@ TARGET = 90.0
 # Figures below target that stand in the known issues. A listed figure that meets its target is
 # reported as an unexpected pass; an unlisted one below target fails the run.
 KNOWN_MISSES = {
-    "lines": "below 90%, listed in the known issues",
     "branches": "below 90%, listed in the known issues",
     "cover properties": "not every cover property is reached, listed in the known issues",
 }
