@@ -274,10 +274,15 @@ Review of recovery
      - data loss
      - The journal reads a failed die word line back and journals its trims, poisons and RETIREs
        again, unchanged, and the durable hold waits for the copies. A set of OPEN records is sent
-       again by its stream. (Program failure, Records journaled again, Opening and closing)
-     - unit level: ``failed_program_journals_its_trims_again`` (journal) and
-       ``open_records_sent_twice_and_again_after_failure`` (allocator); top level:
-       ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line``
+       again by its stream, which assigns word line W-1 only to hold a set until both sets are
+       durable, so a die word line is left for it unless failures have reached every member die
+       but at most one. The stream then stops and reports it. (Program failure, Records journaled
+       again, Opening and closing)
+     - unit level: ``failed_program_journals_its_trims_again`` (journal),
+       ``open_records_sent_twice_and_again_after_failure`` and
+       ``open_records_without_room_stop_the_stream`` (allocator); top level:
+       ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line`` and
+       ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
    * - R3-2
      - The summary holding a successor's OPEN records reads uncorrectable at mount. Mount skips
        it, cannot follow the successor and loses the flushed data written there.

@@ -45,6 +45,17 @@ Deviations
        than the checkpoint allowance waits at the reserve for the gate.
      - The allowance is counted at nominal capacity. If every closed superblock is protected
        then, nothing leaves the gate and the block hangs. No test makes such an image.
+   * - A stream stops, with ``FATAL_CAUSE`` 1, when program failures leave its superblock no die
+       word line for a set of OPEN records.
+     - Word line W-1 waits until both sets are durable, so a set that fails finds a die word line
+       unless failures have reached every member die of the superblock but at most one. A
+       superblock with one member die, which is every superblock when ``NUM_DIES`` is 1, stops
+       its stream at the first failure of a die word line that holds a set.
+   * - A stream whose superblock loses every member die to program failures before its first set
+       of OPEN records is sent moves to its successor without OPEN records.
+     - No die word line is left to hold them, so mount does not follow the stream into the
+       successor, and a cut before the next checkpoint loses what the stream wrote there. No
+       test makes this case.
    * - The reference model journals one set of OPEN records per successor, not two.
      - The model was written before the second set. It counts four records fewer in the die word
        line of the second set, which can change the summary slots there and so its write
@@ -173,14 +184,6 @@ Not yet built
      - reason
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
-   * - The fatal interrupt of a stream whose set of OPEN records failed with no die word line
-       left in its superblock
-     - not built; the successor's programs then stay gated and nothing is reported. A set
-       journaled again takes the next die word line that the stream assigns, and by the time the
-       failure status returns the stream may have assigned its last one. Two failures of the die
-       word lines holding a set in a superblock of four member dies
-       (``open_records_fail_twice``), or one failure of a set on the last member die of word line
-       W-2 (``open_records_fail_on_last_die``), stop every write for good
    * - The GC stream does not take a superblock from the reserve for records that have no
        other place.
      - Only a re-drive waiting for a GC-stream slot marks a GC pool request for the reserve.

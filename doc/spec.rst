@@ -513,8 +513,8 @@ Write allocator
        stream assigns a die word line while ``pacing`` is asserted, no backpressure
    * - ``successor_wait``
      - to journal
-     - one per stream, set while the stream waits for an erased successor or, for a host
-       stream, for a pacing grant
+     - one per stream, set while the stream waits for an erased successor, for its OPEN records
+       to become durable at word line W-1 or, for a host stream, for a pacing grant
    * - ``throttle``
      - from top level
      - a level, no write block or relocation is taken while it is set (see `Throttle`_)
@@ -561,6 +561,9 @@ Write allocator
    * - ``sb_closed``
      - to valid tracker
      - the last die word line of a superblock has been confirmed
+   * - ``stop``
+     - to registers
+     - a pulse when a stream stops because a set of OPEN records has no die word line left
 
 Journal
 -------
@@ -1570,27 +1573,33 @@ the gate frees one. A GC request is for a re-drive destination while a re-drive 
 GC-stream slot, and the tracker then grants it while the pool holds any superblock, also while a
 checkpoint waits at the reserve.
 
-A stream S acquires its successor T before it assigns its first die word line of word line W-2.
-It asks the free pool for T only once its cursor has reached the last member die of word line
-W-3 (or word line W-2 when there is no W-3), so a stream that is not writing holds its current
-superblock only. A refresh and a superblock left without member dies by program failures also
-start the acquisition. At format each stream takes its first superblock and no successor.
-The successor's member mask is journaled twice in S, each time as a set of four OPEN records (see
-the interface specification for their fields), so that mount can still follow T when one of the
-two summaries cannot be read. The first set goes in the first die word line that S assigns in
-word line W-2, and the second in the next die word line that S assigns, which is on another die
-unless S has one member die. The stream programs no slot of T until both sets are durable in S.
-If the die word line of a set fails, the whole set is journaled again in the next die word line
-that S assigns, still in S. If S has no die word line left to hold it, the stream stops and
-raises the fatal interrupt. When S has assigned its last die word line, S closes, and the stream
-continues at word line 0 of T.
+A stream S acquires its successor T before it assigns its first die word line of word line W-2. It
+asks the free pool for T only once its cursor has reached the last member die of word line W-3 (or
+word line W-2 when there is no W-3), so a stream that is not writing holds its current superblock
+only. A refresh and a superblock left without member dies by program failures also start the
+acquisition. At format each stream takes its first superblock and no successor. The successor's
+member mask is journaled twice in S, each time as a set of four OPEN records (see the interface
+specification for their fields), so that mount can still follow T when one of the two summaries
+cannot be read. The first set goes in the first die word line that S assigns in word line W-2, and
+the second in the next die word line that S assigns, which is on another die unless S has one
+member die. The stream programs no slot of T until both sets are durable in S. If the die word line
+of a set fails, the whole set is journaled again in the next die word line that S assigns, still in
+S. Until both sets are durable, S assigns a die word line of word line W-1 only to hold a set, so a
+set that fails finds a die word line of S as long as a member die other than the failed ones and
+the one holding the other set is left. The stream therefore waits at word line W-1 until the
+programs holding both sets have completed. If S has no die word line left to hold a set, the stream
+stops, which sets ``STOPPED`` with ``FATAL_CAUSE`` 1 and raises ``FATAL``. This needs program
+failures on every member die of S but at most one. A superblock that loses every member die before
+its first set is sent ends without OPEN records, and the stream moves on to T. When S has assigned
+its last die word line, S closes, and the stream continues at word line 0 of T.
 
 A refresh of an open superblock closes it early: the stream pads its filling die word line,
-acquires a successor if it has none, journals each set of OPEN records not yet sent in the next
-die word line it assigns in S, one set in each, and moves to T once both sets are durable. The
-rest of S stays erased. A die word line holding a set takes no other slot and is sealed as soon
-as the set is sent. If both sets were already journaled, S ends once the padded die word line is
-sealed. The allocator marks every die word line that holds a set on ``dwl_open`` (``records``),
+acquires a successor if it has none, journals each set of OPEN records not yet sent in the next die
+word line it assigns in S, one set in each, and moves to T once both sets are durable. A set that
+fails meanwhile is journaled again in the next die word line of S. The rest of S stays erased. A
+die word line holding a set takes no other slot and is sealed as soon as the set is sent. If both
+sets were already journaled, S ends once the padded die word line is sealed and both sets are
+durable. The allocator marks every die word line that holds a set on ``dwl_open`` (``records``),
 because it need not lie on word line W-2.
 
 Mount therefore finds the OPEN records naming T in the summaries of S as follows:
@@ -1655,8 +1664,8 @@ Record routing
 The record of a change that sets a slot goes to the summary of that slot's die word line. OPEN
 records go to the stream concerned as above. Every other record (a trim, a poison, a RETIRE, a
 record journaled again after a program failure) goes to the filling die word line of the host hot
-stream, or to that of the GC stream while the host hot stream is waiting for a successor or for
-a pacing grant. The GC stream may open a superblock from the reserve to hold them, because the
+stream, or to that of the GC stream while the host hot stream is waiting for a successor, for
+its OPEN records to become durable or for a pacing grant. The GC stream may open a superblock from the reserve to hold them, because the
 superblocks that could be erased may be waiting at the gate for exactly those records.
 
 The journal keeps records that set no slot (trims and poisons) in a side queue of

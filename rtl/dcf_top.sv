@@ -209,6 +209,7 @@ module dcf_top
   logic             [                        STREAMS-1:0][      WL_W-1:0] stream_wl;
   member_mask_t     [                        STREAMS-1:0]                 stream_members;
   logic             [                        STREAMS-1:0]                 successor_wait;
+  logic                                                                   stream_stop;
 
   // buffer stream
   logic             [                 BUFFER_SOURCES-1:0]                 buffer_valid;
@@ -527,8 +528,8 @@ module dcf_top
       .i_mount_cause           (mount_cause),
       .o_checkpoint_start      (checkpoint_start),
       // stream stops
-      .i_stop_valid            (1'b0),
-      .i_stop_cause            (FATAL_NONE),
+      .i_stop_valid            (stream_stop),
+      .i_stop_cause            (FATAL_NO_OPEN_PLACE),
       .i_dram_read_error_valid (dram_read_error_valid),
       .i_dram_read_error       (dram_read_error),
       .i_dram_write_error_valid(dram_write_error_valid),
@@ -765,6 +766,7 @@ module dcf_top
       .o_stream_members     (stream_members),
       .o_successor_wait     (successor_wait),
       .i_throttle           (throttle_r),
+      .o_stop               (stream_stop),
       .i_write_valid        (write_block_valid),
       .o_write_ready        (write_block_ready),
       .i_write              (write_block),

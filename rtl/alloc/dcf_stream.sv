@@ -19,6 +19,7 @@ module dcf_stream
     output logic            [       SB_W-1:0]                 o_current_sb,
     output logic            [   NUM_DIES-1:0][MAX_PLANES-1:0] o_current_members,
     output logic                                              o_successor_wait,
+    output logic                                              o_stop,
     input  logic                                              i_assign_valid,
     output logic                                              o_assign_ready,
     input  logic            [MAP_INDEX_W-1:0]                 i_assign_lba,
@@ -191,6 +192,8 @@ module dcf_stream
   logic      [      SEQ_W-1:0]                  open_seq_r;
   logic                                         open_sent_r;
   logic      [            1:0]                  open_sets_r;
+  logic      [            1:0]                  offer_sets_r;
+  logic      [            1:0]                  sets_seen;
   logic      [   NUM_DIES-1:0]                  die_open_set_r;
   logic                                         open_set_failed;
   logic                                         set_durable_r;
@@ -212,6 +215,9 @@ module dcf_stream
   logic                                         room_data;
   logic                                         open_due;
   logic                                         open_possible;
+  logic                                         open_hold;
+  logic                                         set_stranded;
+  logic                                         stopped_r;
   logic                                         offered_r;
   logic      [ DWL_SLOT_W-1:0]                  open_slots_r;
   logic                                         slots_current_r;
@@ -303,11 +309,17 @@ module dcf_stream
   assign near_end = (WL_W + 1)'(cursor_wl_r) + (WL_W + 1)'(2'd2) >= (WL_W + 1)'(unsigned'(NUM_WLS));
   // The OPEN records go out twice, in the next two die word lines from word line W-2 or from an
   // early close on, and a set whose die word line fails is sent again in the next one.
-  assign open_due = (cursor_wl_r >= OPEN_RECORD_WL || close_early_r) && open_sets_r != OPEN_SETS;
+  // A held offer keeps the set count of its first cycle, so a set failing meanwhile goes to the
+  // next die word line and the offer does not change while it is stalled.
+  assign sets_seen = offered_r ? offer_sets_r : open_sets_r;
+  assign open_due = (cursor_wl_r >= OPEN_RECORD_WL || close_early_r) && sets_seen != OPEN_SETS;
+  // Word line W-1 takes only die word lines that carry a set until both sets are durable, so a
+  // failed set finds a die word line of S unless failures have taken every member die but one.
+  assign open_hold = cursor_wl_r == LAST_WL && durable_pending_r && !open_due;
   assign open_possible = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
       die_state_r[cursor_index] == WL_IDLE && (!(near_end || close_early_r) || i_held_valid) &&
       !(open_due && durable_pending_r && !open_sent_r) &&
-      !(close_early_r && open_sets_r == OPEN_SETS);
+      !(close_early_r && open_sets_r == OPEN_SETS) && !open_hold;
 
   // A host stream assigns its die word line in the cycle it first offers the open, which is when
   // the pacing grant is checked and taken. The offer is then held until the journal takes it.
@@ -349,9 +361,9 @@ module dcf_stream
   assign seal_now = cursor_open_r && !sending_open_r &&
       (pad_pending_r || !room_data || (close_early_r && open_sent_r));
 
-  // an early close ends the superblock once both die word lines with OPEN records are sealed
-  assign close_done = close_early_r && open_sets_r == OPEN_SETS && running_r && !cursor_open_r &&
-      !sb_end_r;
+  // an early close ends the superblock once both sets of OPEN records are durable
+  assign close_done = close_early_r && open_sets_r == OPEN_SETS && !durable_pending_r &&
+      running_r && !cursor_open_r && !sb_end_r;
   // A die whose failed slots cannot move to a full holding table is passed over, because the
   // re-drives that would free the table may need this stream.
   assign skip_now = running_r && !cursor_open_r && !sb_end_r &&
@@ -362,8 +374,23 @@ module dcf_stream
   assign first_die = good_die_from(die_good, '0);
   assign held_first_die = good_die_from(good_dies(i_held_mask), '0);
 
-  assign switch_now = i_held_valid && (!running_r || (sb_end_r && !closing_r));
+  assign switch_now = i_held_valid &&
+      (!running_r || (sb_end_r && !closing_r && !(open_due && open_sent_r)));
   assign o_take = switch_now;
+
+  // Stop when a set of OPEN records can no longer be placed in S. A superblock that lost every
+  // die before its first set moves on without them.
+  assign set_stranded = (running_r && sb_end_r && open_due && open_sent_r) ||
+      (status_fail && die_open_set_r[status_die] && die_index_r[status_die] != current_index_r);
+  assign o_stop = set_stranded && !stopped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopped_r <= 1'b0;
+    end else if (set_stranded) begin
+      stopped_r <= 1'b1;
+    end
+  end
 
   // successor request
   // The successor is asked for one die word line ahead of word line W-2, so an idle stream holds
@@ -482,6 +509,11 @@ module dcf_stream
       open_sets_r <= '0;
     end else begin
       open_sets_r <= open_sets_r + 2'(open_fire && open_due) - 2'(open_set_failed);
+    end
+    if (!i_rst_n) begin
+      offer_sets_r <= '0;
+    end else if (!offered_r) begin
+      offer_sets_r <= open_sets_r;
     end
     if (!i_rst_n) begin
       set_durable_r <= 1'b0;
@@ -922,10 +954,11 @@ module dcf_stream
   assign o_closed_sb = sb_r[!current_index_r];
 
   assign o_running = running_r;
-  // A host stream short of a pacing grant is reported as waiting too, so records that set no slot
-  // go to the GC stream instead of waiting for the grant. That part is a cycle late, which keeps
-  // the grant compare off the journal's paths.
-  assign o_successor_wait = (running_r && !cursor_open_r && !sb_end_r && near_end && !i_held_valid) ||
+  // A stream held at word line W-1 for its OPEN records, or a host stream short of a pacing grant,
+  // is reported as waiting too, so records that set no slot go to the GC stream instead of
+  // waiting. The grant part is a cycle late, which keeps the grant compare off the journal's paths.
+  assign o_successor_wait = (running_r && !cursor_open_r && !sb_end_r &&
+                             ((near_end && !i_held_valid) || open_hold)) ||
       (grant_wait_r && !cursor_open_r);
   assign o_current_sb = sb_r[current_index_r];
   assign o_current_members = mask_r;

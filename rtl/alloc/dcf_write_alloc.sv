@@ -19,6 +19,7 @@ module dcf_write_alloc
     output member_mask_t     [     STREAMS-1:0]                 o_stream_members,
     output logic             [     STREAMS-1:0]                 o_successor_wait,
     input  logic                                                i_throttle,
+    output logic                                                o_stop,
     input  logic                                                i_write_valid,
     output logic                                                o_write_ready,
     input  write_block_t                                        i_write,
@@ -149,6 +150,7 @@ module dcf_write_alloc
   logic            [        STREAMS-1:0]                                  take;
   logic            [        STREAMS-1:0]                                  successor_request;
   logic            [        STREAMS-1:0]                                  running;
+  logic            [        STREAMS-1:0]                                  stop;
   logic            [        STREAMS-1:0]                                  assign_valid;
   logic            [        STREAMS-1:0]                                  assign_ready;
   logic            [          STREAMS:0]                                  map_valid;
@@ -428,6 +430,7 @@ module dcf_write_alloc
         .o_current_sb(o_stream_sb[stream]),
         .o_current_members(stream_members[stream]),
         .o_successor_wait(o_successor_wait[stream]),
+        .o_stop(stop[stream]),
         .i_assign_valid(assign_valid[stream]),
         .o_assign_ready(assign_ready[stream]),
         .i_assign_lba    ((STREAM == STREAM_GC) ? (redrive_valid ? redrive.lba : i_reloc.lba) :
@@ -525,6 +528,7 @@ module dcf_write_alloc
   end
 
   assign o_running = &running;
+  assign o_stop = |stop;
   assign o_extra_ready = (i_extra.stream == STREAM_GC) ? extra_ready[STREAM_GC] :
       extra_ready[STREAM_HOT];
   assign o_pad_ready = (i_pad.stream == STREAM_COLD) ? pad_ready[STREAM_COLD] :

@@ -24,6 +24,7 @@ class Config:
     gc_pad_rate: float = 0.0
     program_fail_rate: float = 0.0
     open_fail_rate: float = 0.0
+    open_fail_floor: int = 2
     erase_fail_rate: float = 0.0
     bad_plane_rate: float = 0.1
     bad_die_rate: float = 0.05
@@ -114,6 +115,8 @@ class Stream:
         # current superblock that did not fail
         self.open_dwls = []
         self.open_sets = 0
+        self.deferred_failures = 0
+        self.opened_at = None
         self.durable_sets = 0
         self.durable_sbs = set()
         self.close_early = False
@@ -149,12 +152,14 @@ class AllocEnv:
                       "host_refused_at_floor": 0, "gc_taken_at_floor": 0, "raced_cas": 0,
                       "host_over_gc": 0, "lookups": 0, "redrives": 0, "dead": 0,
                       "early_closes": 0, "gc_pads": 0, "open_sets": 0, "open_set_failures": 0,
+                      "open_set_refailures": 0, "stops": 0,
                       "pool_requests": 0, "gate_named": 0,
                       "reserve_redrives": 0, "passed_over": 0, "throttled_cycles": 0,
                       "throttled_redrives": 0, "throttled_map_ops": 0}
         self.throttle = False
         self.traffic = True
         self.open_failed_sbs = set()
+        self.doomed = set()
         self.blocked_dies = set()
         self.hold_buffer = False
         self.hold_after_query = False
@@ -571,6 +576,14 @@ class AllocEnv:
                         stream.current.pad = True
             self.close = None
 
+        # a stream stops only when a set of OPEN records has no die word line left in its superblock
+        if int(dut.o_stop.value):
+            stranded = [stream for stream in self.streams if stream.last_open and
+                        (stream.open_sent and stream.open_sets < 2 and self.next_open(stream)[3] or
+                         any(dwl.sb != stream.sbs[stream.position] for dwl in stream.open_dwls))]
+            assert self.cfg.open_fail_floor < 2 and stranded, f"{where}: stream stop with room for the OPEN records"
+            self.stats["stops"] += 1
+
         if self.durable_now is not None:
             due = [entry for entry in self.durable_queue if entry[1] == self.durable_now and entry[0] <= self.cycle]
             self.durable_queue.remove(due[0])
@@ -854,6 +867,10 @@ class AllocEnv:
         records_due = (wl >= self.wls - 2 or stream.close_early) and stream.open_sets < 2
         assert self.value("o_dwl_open_records") == int(records_due), \
             f"{where}: {dwl.key} OPEN flag {self.value('o_dwl_open_records')}, expected {int(records_due)}"
+        # word line W-1 holds back every die word line without a set until both sets are durable
+        if wl == self.wls - 1 and not records_due:
+            assert stream.sbs[stream.position + 1] in stream.durable_sbs, \
+                f"{where}: {dwl.key} opened before the OPEN records were durable"
         if records_due:
             stream.open_sent = True
             dwl.pad = stream.close_early
@@ -865,6 +882,9 @@ class AllocEnv:
             dwl.open_records = True
             dwl.records = m.OPEN_RECORDS
             stream.gated_sbs.add(stream.sbs[stream.position + 1])
+        stream.open_sets -= stream.deferred_failures
+        stream.deferred_failures = 0
+        stream.opened_at = self.cycle
         stream.last_open = (die, wl, sb)
         stream.current = dwl
         stream.inflight[die] = dwl
@@ -1119,15 +1139,23 @@ class AllocEnv:
         command["index"] += 1
         if beat["last"]:
             failed = 0
-            # At most one set of OPEN records fails per superblock, so the stream always has a die
-            # word line left for the set sent again.
-            rate = self.cfg.program_fail_rate
-            if dwl.open_records:
-                rate = 0.0 if dwl.sb in self.open_failed_sbs else self.cfg.open_fail_rate
+            # Where sets of OPEN records fail, a program from word line W-3 on, which can still be
+            # in flight when the first set is sent, fails only while open_fail_floor other dies of
+            # its superblock stay good, failures not yet reported counted as taken. With the
+            # default of two the stream always has a die word line left for a set sent again.
+            # Without such failures the die of the first set always stays good for the second.
+            others = [die for die in self.good_dies(dwl.sb)
+                      if die != dwl.die and (dwl.sb, die) not in self.doomed]
+            rate = self.cfg.open_fail_rate if dwl.open_records else self.cfg.program_fail_rate
+            if self.cfg.open_fail_rate and dwl.wl >= self.wls - 3 and \
+                    len(others) < self.cfg.open_fail_floor:
+                rate = 0.0
             if self.rng.random() < rate:
                 if dwl.open_records:
+                    self.stats["open_set_refailures"] += int(dwl.sb in self.open_failed_sbs)
                     self.open_failed_sbs.add(dwl.sb)
                 failed = dwl.planes & self.rng.randrange(1, 16) or dwl.planes
+                self.doomed.add((dwl.sb, dwl.die))
             result = m.DIE_PROGRAM_FAIL if failed else m.DIE_OK
             status = m.pack(m.DIE_STATUS, {"unit": m.UNIT_ALLOC,
                                            "index": command["header"]["index"],
@@ -1178,6 +1206,7 @@ class AllocEnv:
                              "planes": failed}, f"{where}: program failure report {event}"
             dwl.status = m.DIE_PROGRAM_FAIL
             dwl.failed_at = self.cycle
+            self.doomed.discard((dwl.sb, dwl.die))
             for slot in dwl.slots:
                 slot.failed = True
                 if slot.changed:
@@ -1189,7 +1218,12 @@ class AllocEnv:
             if stream.last_open and stream.last_open[2] == dwl.sb:
                 self.sb_mask[dwl.sb][dwl.die] = 0
                 if dwl.open_records:
-                    stream.open_sets -= 1
+                    # an open already offered keeps the set count of its first offer
+                    offered = int(self.dut.g_stream[dwl.stream].u_stream.o_open_valid.value)
+                    if offered and stream.opened_at != self.cycle:
+                        stream.deferred_failures += 1
+                    else:
+                        stream.open_sets -= 1
                     self.stats["open_set_failures"] += 1
             self.stats["program_fail"] += 1
         else:
@@ -1273,7 +1307,7 @@ class AllocEnv:
                      "o_tracker_done_valid", "o_dwl_open_valid", "o_dwl_seal_valid",
                      "o_journal_done_valid", "o_control_valid", "o_extra_ready", "o_pad_ready",
                      "o_answer_valid", "o_block_done_valid", "o_reloc_done_valid",
-                     "o_retain_sent", "o_grant_take_valid"):
+                     "o_retain_sent", "o_grant_take_valid", "o_stop"):
             assert self.value(name) == 0, f"cycle {self.cycle}: {name} high in reset"
 
     async def step(self):

@@ -88,7 +88,8 @@ async def redrive_copy_fails_again(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def open_records_sent_twice_and_again_after_failure(dut):
     # every successor's OPEN records go out in two die word lines, and a set whose die word line
-    # fails is sent again in the next one before the successor is programmed
+    # fails, again and again while two other dies stay good, is sent again in the next one before
+    # the successor is programmed
     config = Config(program_fail_rate=0.02, open_fail_rate=0.5, cold_rate=0.2)
     env = await start(dut, config, seed=17)
     await env.run(9000)
@@ -97,6 +98,18 @@ async def open_records_sent_twice_and_again_after_failure(dut):
     stats = env.stats
     assert stats["switches"] >= 3 and stats["open_set_failures"] >= 2, stats
     assert stats["open_sets"] >= 2 * stats["switches"], stats
+    assert stats["stops"] == 0 and (env.dies < 4 or stats["open_set_refailures"] >= 1), stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def open_records_without_room_stop_the_stream(dut):
+    # every die word line holding OPEN records fails, so each stream runs out of die word lines in
+    # its superblock and reports its stop once
+    config = Config(open_fail_rate=1.0, open_fail_floor=0, cold_rate=0.2)
+    env = await start(dut, config, seed=18)
+    await env.run(8000)
+    stats = env.stats
+    assert stats["stops"] >= 1 and stats["open_set_failures"] >= 3, stats
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
