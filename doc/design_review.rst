@@ -209,7 +209,7 @@ Second review
      - data loss
      - OPEN records are journaled in the stream's own superblock, in the first die word line of
        its word line W-2, and again in its next die word line if that one fails. The stream
-       programs nothing in the successor until they are durable, and stops with a fatal interrupt
+       opens nothing in the successor until they are durable, and stops with a fatal interrupt
        if no die word line is left. (Opening and closing)
      - unit level: ``dv/unit/alloc/test_alloc.py`` checks that nothing is programmed into the
        successor before its OPEN records are durable; top level: ``dv/top/test_top_cut.py``
@@ -276,11 +276,14 @@ Review of recovery
        again, unchanged, and the durable hold waits for the copies. A set of OPEN records is sent
        again by its stream, which assigns word line W-1 only to hold a set until both sets are
        durable, so a die word line is left for it unless failures have reached every member die
-       but at most one. The stream then stops and reports it. (Program failure, Records journaled
-       again, Opening and closing)
+       but at most one. The stream then stops and reports it, as it does when its superblock
+       loses every member die before the first set. (Program failure, Records journaled again,
+       Opening and closing)
      - unit level: ``failed_program_journals_its_trims_again`` (journal),
-       ``open_records_sent_twice_and_again_after_failure`` and
-       ``open_records_without_room_stop_the_stream`` (allocator); top level:
+       ``open_records_sent_twice_and_again_after_failure``,
+       ``open_records_without_room_stop_the_stream``,
+       ``superblock_lost_before_open_records_stops_the_stream`` and
+       ``one_die_superblock_set_fails_stops_the_stream`` (allocator); top level:
        ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line`` and
        ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
    * - R3-2

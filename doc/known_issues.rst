@@ -46,16 +46,12 @@ Deviations
      - The allowance is counted at nominal capacity. If every closed superblock is protected
        then, nothing leaves the gate and the block hangs. No test makes such an image.
    * - A stream stops, with ``FATAL_CAUSE`` 1, when program failures leave its superblock no die
-       word line for a set of OPEN records.
-     - Word line W-1 waits until both sets are durable, so a set that fails finds a die word line
-       unless failures have reached every member die of the superblock but at most one. A
-       superblock with one member die, which is every superblock when ``NUM_DIES`` is 1, stops
-       its stream at the first failure of a die word line that holds a set.
-   * - A stream whose superblock loses every member die to program failures before its first set
-       of OPEN records is sent moves to its successor without OPEN records.
-     - No die word line is left to hold them, so mount does not follow the stream into the
-       successor, and a cut before the next checkpoint loses what the stream wrote there. No
-       test makes this case.
+       word line for a set of OPEN records, also when the superblock loses every member die
+       before its first set is sent.
+     - Mount follows a stream into its successor only through the OPEN records. Word line W-1
+       waits until both sets are durable, so a stop needs failures on every member die of the
+       superblock but at most one. A superblock with one member die, which is every superblock
+       when ``NUM_DIES`` is 1, stops its stream at any program failure.
    * - The reference model journals one set of OPEN records per successor, not two.
      - The model was written before the second set. It counts four records fewer in the die word
        line of the second set, which can change the summary slots there and so its write
@@ -246,16 +242,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
-   * - ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
-     - the program of word line 4, die 1 of the hot stream's first superblock, which holds the
-       second set of OPEN records, fails on plane 0, and the set journaled again in word line 5,
-       die 2 fails on plane 0 as well. No write completes after that, and the case ends at the
-       progress watchdog with writes in flight
-   * - ``dv/top/test_top_program_fail.py`` ``open_records_fail_on_last_die``
-     - with dies 0 and 1 bad in every stream superblock, the program of word line 4, die 3, the
-       last member die of that word line, holds the second set of OPEN records and fails on plane
-       0. No write completes after that single failure, and the case ends at the progress
-       watchdog with writes in flight
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

@@ -514,7 +514,8 @@ Write allocator
    * - ``successor_wait``
      - to journal
      - one per stream, set while the stream waits for an erased successor, for its OPEN records
-       to become durable at word line W-1 or, for a host stream, for a pacing grant
+       to become durable at word line W-1 or at the end of its superblock or, for a host stream,
+       for a pacing grant
    * - ``throttle``
      - from top level
      - a level, no write block or relocation is taken while it is set (see `Throttle`_)
@@ -1582,16 +1583,18 @@ member mask is journaled twice in S, each time as a set of four OPEN records (se
 specification for their fields), so that mount can still follow T when one of the two summaries
 cannot be read. The first set goes in the first die word line that S assigns in word line W-2, and
 the second in the next die word line that S assigns, which is on another die unless S has one
-member die. The stream programs no slot of T until both sets are durable in S. If the die word line
-of a set fails, the whole set is journaled again in the next die word line that S assigns, still in
-S. Until both sets are durable, S assigns a die word line of word line W-1 only to hold a set, so a
-set that fails finds a die word line of S as long as a member die other than the failed ones and
-the one holding the other set is left. The stream therefore waits at word line W-1 until the
-programs holding both sets have completed. If S has no die word line left to hold a set, the stream
-stops, which sets ``STOPPED`` with ``FATAL_CAUSE`` 1 and raises ``FATAL``. This needs program
-failures on every member die of S but at most one. A superblock that loses every member die before
-its first set is sent ends without OPEN records, and the stream moves on to T. When S has assigned
-its last die word line, S closes, and the stream continues at word line 0 of T.
+member die. The stream opens no die word line of T until both sets are durable in S. If the die
+word line of a set fails, the whole set is journaled again in the next die word line that S
+assigns, still in S. Until both sets are durable, S assigns a die word line of word line W-1 only to
+hold a set, so the stream waits at word line W-1, or at the end of S when a set lies in its last die
+word line, until the programs holding both sets have completed. If S has no die word line left
+while a set still needs one, the stream stops in S, which sets ``STOPPED`` with ``FATAL_CAUSE`` 1
+and raises ``FATAL``. This includes a superblock that loses every member die before its first set
+is sent, because mount could not follow the stream into T. A stop needs a failed program on every
+member die of S but at most one, where a die passed over for a full holding table counts as
+failed, so a superblock with one member die stops its stream at any program failure. When S has
+assigned its last die word line and both sets are durable, S closes, and the stream continues at
+word line 0 of T.
 
 A refresh of an open superblock closes it early: the stream pads its filling die word line,
 acquires a successor if it has none, journals each set of OPEN records not yet sent in the next die

@@ -426,10 +426,6 @@ Media errors
    * - ``test_program_fail_open_records`` (not written)
      - program failure of the die word line holding OPEN records; they are journaled again in
        the same superblock, cut, mount follows the successor (R2-2)
-   * - ``open_records_fail_twice`` (``dv/top/test_top_program_fail.py``)
-     - the programs of word line 4, die 1 and word line 5, die 2 of the hot stream's first
-       superblock fail on plane 0, where the successor's second set of OPEN records and the set
-       journaled again lie; host writes of twice a superblock's data slots all complete
    * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)

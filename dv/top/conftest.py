@@ -38,12 +38,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 3):
         "after mount 4, 14 retains during the end reads with no slot left unconfirmed (327 problems); not yet "
         "reduced to a short case",
-    ("test_top_program_fail", "open_records_fail_twice"):
-        "the second set of OPEN records (word line 4, die 1) fails on plane 0, the set journaled again in word line 5, "
-        "die 2 fails as well, and no write completes after that; the case ends at the progress watchdog",
-    ("test_top_program_fail", "open_records_fail_on_last_die"):
-        "with two member dies, the second set of OPEN records on word line 4, die 3 fails on plane 0 once, and no write "
-        "completes after that; the case ends at the progress watchdog",
 }
 
 

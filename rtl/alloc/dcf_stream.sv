@@ -199,7 +199,6 @@ module dcf_stream
   logic                                         set_durable_r;
   logic                                         durable_done;
   logic                                         durable_pending_r;
-  logic                                         gated_r;
   logic                                         closing_r;
   logic                                         close_early_r;
   logic                                         close_hit;
@@ -318,7 +317,6 @@ module dcf_stream
   assign open_hold = cursor_wl_r == LAST_WL && durable_pending_r && !open_due;
   assign open_possible = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
       die_state_r[cursor_index] == WL_IDLE && (!(near_end || close_early_r) || i_held_valid) &&
-      !(open_due && durable_pending_r && !open_sent_r) &&
       !(close_early_r && open_sets_r == OPEN_SETS) && !open_hold;
 
   // A host stream assigns its die word line in the cycle it first offers the open, which is when
@@ -374,14 +372,15 @@ module dcf_stream
   assign first_die = good_die_from(die_good, '0);
   assign held_first_die = good_die_from(good_dies(i_held_mask), '0);
 
-  assign switch_now = i_held_valid &&
-      (!running_r || (sb_end_r && !closing_r && !(open_due && open_sent_r)));
+  // the successor starts only once both sets of its OPEN records are durable
+  assign switch_now = i_held_valid && (!running_r || (sb_end_r && !closing_r &&
+                                                      open_sets_r == OPEN_SETS &&
+                                                      !durable_pending_r));
   assign o_take = switch_now;
 
-  // Stop when a set of OPEN records can no longer be placed in S. A superblock that lost every
-  // die before its first set moves on without them.
-  assign set_stranded = (running_r && sb_end_r && open_due && open_sent_r) ||
-      (status_fail && die_open_set_r[status_die] && die_index_r[status_die] != current_index_r);
+  // A superblock that ends short of two sets has no die word line left for the rest, also when
+  // it lost every die before its first set, so the stream stops there.
+  assign set_stranded = running_r && sb_end_r && open_sets_r != OPEN_SETS;
   assign o_stop = set_stranded && !stopped_r;
 
   always_ff @(posedge i_clk) begin
@@ -409,7 +408,6 @@ module dcf_stream
       chunk_r <= '0;
       open_sent_r <= 1'b0;
       durable_pending_r <= 1'b0;
-      gated_r <= 1'b0;
       closing_r <= 1'b0;
       close_early_r <= 1'b0;
       inflight_r[0] <= '0;
@@ -421,7 +419,6 @@ module dcf_stream
         sb_end_r <= 1'b0;
         open_sent_r <= 1'b0;
         closing_r <= running_r;
-        gated_r <= durable_pending_r && !durable_done;
       end else if (advance && next_die == NO_DIE && (cursor_wl_r == LAST_WL || first_die == NO_DIE)) begin
         sb_end_r <= 1'b1;
       end else if (close_done) begin
@@ -441,9 +438,6 @@ module dcf_stream
 
       if (durable_done) begin
         durable_pending_r <= 1'b0;
-        if (!switch_now) begin
-          gated_r <= 1'b0;
-        end
       end else if (open_fire && open_due) begin
         durable_pending_r <= 1'b1;
       end
@@ -720,8 +714,7 @@ module dcf_stream
     end
 
     assign seal_candidates[die] = die_state_r[die] == WL_SEALED && die_outstanding_r[die] == '0;
-    assign program_candidates[die] = die_state_r[die] == WL_STAGED &&
-        !(gated_r && die_index_r[die] == current_index_r);
+    assign program_candidates[die] = die_state_r[die] == WL_STAGED;
     assign program_allowed[die] = program_candidates[die] && i_die_startable[die];
     assign release_candidates[die] = die_state_r[die] inside {WL_RELEASE, WL_FAILED};
   end
@@ -763,7 +756,7 @@ module dcf_stream
   assign o_seal_valid = seal_valid_r;
   assign o_seal = seal_r;
 
-  // programs, gated until the open records naming this superblock are durable
+  // programs
   // A pick among dies that can start a command now is offered in the next cycle, and the pointer
   // moves on at every pick, so a die that stays busy holds up no other. The job is selected by
   // index, so the grant is left open.
@@ -954,11 +947,12 @@ module dcf_stream
   assign o_closed_sb = sb_r[!current_index_r];
 
   assign o_running = running_r;
-  // A stream held at word line W-1 for its OPEN records, or a host stream short of a pacing grant,
-  // is reported as waiting too, so records that set no slot go to the GC stream instead of
-  // waiting. The grant part is a cycle late, which keeps the grant compare off the journal's paths.
-  assign o_successor_wait = (running_r && !cursor_open_r && !sb_end_r &&
-                             ((near_end && !i_held_valid) || open_hold)) ||
+  // A stream held at word line W-1 or at the end of its superblock for its OPEN records, or a host
+  // stream short of a pacing grant, is reported as waiting too, so records that set no slot go to
+  // the GC stream instead of waiting. The grant part is a cycle late, which keeps the grant compare
+  // off the journal's paths.
+  assign o_successor_wait = (running_r && !cursor_open_r &&
+                             (sb_end_r ? durable_pending_r : ((near_end && !i_held_valid) || open_hold))) ||
       (grant_wait_r && !cursor_open_r);
   assign o_current_sb = sb_r[current_index_r];
   assign o_current_members = mask_r;
@@ -1050,6 +1044,28 @@ module dcf_stream
 
   assert property (i_durable |-> durable_pending_r)
   else $error("durable notice without open records");
+
+  // durable sets of the superblock before the switch
+  logic [1:0] durable_count_r;
+  logic       predecessor_durable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      durable_count_r <= '0;
+      predecessor_durable_r <= 1'b1;
+    end else if (switch_now) begin
+      durable_count_r <= '0;
+      predecessor_durable_r <= !running_r || durable_count_r == OPEN_SETS;
+    end else if (i_durable) begin
+      durable_count_r <= durable_count_r + 1'b1;
+    end
+  end
+
+  assert property (open_fire |-> predecessor_durable_r)
+  else $error("successor opened before both sets of its OPEN records programmed");
+
+  assert property (o_stop |=> !o_stop)
+  else $error("stream stop longer than a pulse");
 `endif
 
 endmodule

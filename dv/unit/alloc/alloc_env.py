@@ -47,6 +47,13 @@ class Config:
     lba_range: int = 1 << 12
     ordered_map: bool = False
     throttle_rate: float = 0.0
+    # every superblock has one member die
+    one_die: bool = False
+    # programs of this stream that always fail: those below fail_below_wl, and with
+    # fail_last_set those of the last word line that hold a set of OPEN records
+    fail_stream: int = None
+    fail_below_wl: int = 0
+    fail_last_set: bool = False
 
 
 @dataclass
@@ -125,6 +132,7 @@ class Stream:
         self.inflight = {}
         self.paid = None
         self.unpaced = True
+        self.stopped = False
 
 
 class AllocEnv:
@@ -576,12 +584,16 @@ class AllocEnv:
                         stream.current.pad = True
             self.close = None
 
-        # a stream stops only when a set of OPEN records has no die word line left in its superblock
-        if int(dut.o_stop.value):
-            stranded = [stream for stream in self.streams if stream.last_open and
-                        (stream.open_sent and stream.open_sets < 2 and self.next_open(stream)[3] or
-                         any(dwl.sb != stream.sbs[stream.position] for dwl in stream.open_dwls))]
-            assert self.cfg.open_fail_floor < 2 and stranded, f"{where}: stream stop with room for the OPEN records"
+        # A stream stops, with a single pulse, only when its superblock has no die word line left
+        # and fewer than two sets of OPEN records stand there.
+        stops = [stream for stream in self.streams
+                 if int(dut.g_stream[stream.index].u_stream.o_stop.value)]
+        assert value("o_stop") == int(bool(stops)), f"{where}: stop {value('o_stop')} for streams {stops}"
+        for stream in stops:
+            assert not stream.stopped, f"{where}: stream {stream.index} stopped twice"
+            assert self.stranded(stream), \
+                f"{where}: stream {stream.index} stopped with room for its OPEN records at {stream.last_open}"
+            stream.stopped = True
             self.stats["stops"] += 1
 
         if self.durable_now is not None:
@@ -817,6 +829,17 @@ class AllocEnv:
         sb = stream.sbs[stream.position + 1]
         return sb, 0, self.good_dies(sb)[0], True
 
+    def stranded(self, stream):
+        """Whether the stream's superblock has no die word line left after its last one and holds
+        fewer than two sets of OPEN records that did not fail."""
+        if stream.last_open is None:
+            return False
+        last_die, last_wl, last_sb = stream.last_open
+        good = self.good_dies(last_sb)
+        left = any(die > last_die for die in good) or (last_wl + 1 < self.wls and good)
+        return last_sb == stream.sbs[stream.position] and not left and \
+            stream.open_sets - stream.deferred_failures < 2
+
     def position_after(self, sb, wl, die):
         after = [other for other in self.good_dies(sb) if other > die]
         if after:
@@ -845,9 +868,12 @@ class AllocEnv:
                 self.passed_over(stream, die) and self.position_after(sb, wl, die):
             sb, wl, die = self.position_after(sb, wl, die)
             self.stats["passed_over"] += 1
+        assert not stream.stopped, f"{where}: stream {stream.index} opened {notice} after its stop"
         if switch:
             stream.position += 1
             self.stats["switches"] += 1
+            assert sb in stream.durable_sbs, \
+                f"{where}: successor {sb} opened before both sets of its OPEN records were durable"
         expected = {"stream": stream.index, "die": die, "sb": sb, "wl": wl}
         assert notice == expected, f"{where}: die word line open {notice}, expected {expected}"
         previous = stream.inflight.get(die)
@@ -1030,6 +1056,8 @@ class AllocEnv:
                 if die < self.dies and self.rng.random() < self.cfg.bad_die_rate:
                     bad |= 0xF << (4 * die)
             keep = self.rng.randrange(self.dies)
+            if self.cfg.one_die:
+                bad |= sum(0xF << (4 * die) for die in range(self.dies) if die != keep)
             bad &= ~(1 << (4 * keep))
             self.bbt[sb] = bad
         return self.bbt[sb]
@@ -1150,6 +1178,14 @@ class AllocEnv:
             if self.cfg.open_fail_rate and dwl.wl >= self.wls - 3 and \
                     len(others) < self.cfg.open_fail_floor:
                 rate = 0.0
+            # The last good die of a superblock never fails unless sets may find no place, because
+            # a superblock that loses every die before its first set stops the stream.
+            if not others and self.cfg.open_fail_floor:
+                rate = 0.0
+            if dwl.stream == self.cfg.fail_stream and (
+                    dwl.wl < self.cfg.fail_below_wl or
+                    self.cfg.fail_last_set and dwl.open_records and dwl.wl == self.wls - 1):
+                rate = 1.0
             if self.rng.random() < rate:
                 if dwl.open_records:
                     self.stats["open_set_refailures"] += int(dwl.sb in self.open_failed_sbs)

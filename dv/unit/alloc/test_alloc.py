@@ -113,6 +113,38 @@ async def open_records_without_room_stop_the_stream(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def superblock_lost_before_open_records_stops_the_stream(dut):
+    # Every program of the hot stream on word line 0 fails, so its first superblock loses every
+    # member die before a set of OPEN records is sent. The stream stops there once and never
+    # opens the successor it asked for.
+    config = Config(fail_stream=m.STREAM_HOT, fail_below_wl=1, cold_rate=0.2)
+    env = await start(dut, config, seed=29)
+    await env.run(6000)
+    hot = env.streams[m.STREAM_HOT]
+    stats = env.stats
+    dut._log.info(f"lost before the OPEN records: {stats}")
+    assert hot.stopped and stats["stops"] == 1, stats
+    assert hot.position == 0 and hot.open_sets == 0 and not env.good_dies(hot.sbs[0]), stats
+    assert len(hot.sbs) == 2, f"hot stream superblocks {hot.sbs}"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def one_die_superblock_set_fails_stops_the_stream(dut):
+    # Every superblock has one member die, so the second set of OPEN records lies in the last die
+    # word line of the superblock. That program fails in the hot stream, which stops once without
+    # opening its successor. The GC stream moves on each time both of its sets are durable.
+    config = Config(one_die=True, fail_stream=m.STREAM_HOT, fail_last_set=True, cold_rate=0.2,
+                    reloc_rate=0.4)
+    env = await start(dut, config, seed=30)
+    await env.run(8000)
+    hot = env.streams[m.STREAM_HOT]
+    stats = env.stats
+    dut._log.info(f"one-die superblock: {stats}")
+    assert hot.stopped and stats["stops"] == 1 and hot.position == 0, stats
+    assert stats["open_set_failures"] == 1 and env.streams[m.STREAM_GC].position >= 1, stats
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def refresh_closes_open_superblock(dut):
     # a refresh of an open superblock pads it, sends the OPEN records in the next die word line
     # and moves the stream to its successor
@@ -460,4 +492,4 @@ GEOMETRIES = {
 @pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
 def test_write_alloc(geometry):
     run_unit("dcf_write_alloc", "test_alloc", f"unit_alloc/{geometry}", ["alloc.f"], parameters=GEOMETRIES[geometry],
-             expected=22)
+             expected=25)
