@@ -423,9 +423,10 @@ Media errors
    * - ``open_records_fail_on_last_die`` (``dv/top/test_top_program_fail.py``)
      - two member dies, the second set of OPEN records on the last member die of word line W-2
        fails; every write completes and the hot stream moves to its successor
-   * - ``test_program_fail_open_records`` (not written)
-     - program failure of the die word line holding OPEN records; they are journaled again in
-       the same superblock, cut, mount follows the successor (R2-2)
+   * - ``open_records_again_then_cut`` (``dv/top/test_top_program_fail.py``)
+     - the two failures of ``open_records_fail_twice``, 32 writes in the successor, a flush and a
+       cut, then every copy of the OPEN records but the set journaled again made uncorrectable;
+       mount follows the successor and every flushed LBA reads back (R2-2)
    * - ``open_records_fail_twice`` (``dv/top/test_top_program_fail.py``)
      - the programs of word line 4, die 1 and word line 5, die 2 of the hot stream's first
        superblock fail on plane 0, where the successor's second set of OPEN records and the set

@@ -5,7 +5,9 @@ from tb.env import Environment
 from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC
 from tb.model import CONTROL_OPEN, Geometry, slot_entries
 from tb.regs import stream_fields
+from tb.roots import good_members, newest_root, read_roots
 from tb.runner import cocotb_cases, run_top
+from test_top_cut import may_read_unwritten, mount_and_check, open_record_copies, report
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 HOT = 0
@@ -14,6 +16,9 @@ HOT = 0
 FILL_LBAS = 768
 # a write that waits this long after the one before it completed is taken as stopped
 STALL_CYCLES = 40_000
+# writes that land in the hot stream's successor
+SUCCESSOR_LBA = 6000
+SUCCESSOR_LBAS = 32
 
 
 def programs_holding(env, handle):
@@ -176,6 +181,57 @@ async def open_records_fail_on_last_die(dut):
     hot = stream_fields(await env.regs.read("STREAM_HOT"))
     assert hot["sb"] != block, f"the hot stream is still on superblock {block} after {FILL_LBAS // 2} written LBAs"
     await env.finish(lbas=range(FILL_LBAS // 2))
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def open_records_again_then_cut(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format()
+
+    failed = fail_open_programs(env, die=1, wl=GEOMETRY.wls - 2, failures=2)
+    await fill_hot_superblock(env, FILL_LBAS)
+    assert len(failed) == 2, f"failed programs {failed}, the case needs two programs of OPEN records to fail"
+    first = failed[0]["block"]
+    successor = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    assert successor != first, f"the hot stream is still on superblock {first} after {FILL_LBAS} written LBAs"
+
+    # flushed writes in the successor
+    for lba in range(SUCCESSOR_LBA, SUCCESSOR_LBA + SUCCESSOR_LBAS, 8):
+        env.host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    root = newest_root(read_roots(env.nand, env.geometry))
+    position = root.streams[HOT]
+    assert position is not None and position.sb == first, (
+        f"{root.describe()} starts the hot stream at {position}, so mount need not follow the OPEN records of superblock {first}"
+    )
+    await env.power_cut()
+
+    # every copy of the OPEN records but the set journaled again made unreadable
+    mask = good_members(env.nand, env.geometry, first)
+    failed_dwls = {(program["wl"], program["die"]) for program in failed}
+    copies = open_record_copies(env, first, mask, HOT, successor)
+    programmed = [(wl, die) for _, wl, die in copies if (wl, die) not in failed_dwls]
+    assert len(programmed) == 2, (
+        f"OPEN records for superblock {successor} in programmed die word lines {programmed} of superblock {first}, "
+        f"where the case needs the first set and the set journaled again"
+    )
+    kept = programmed[-1]
+    lost = set()
+    for ppa, wl, die in copies:
+        if (wl, die) == kept:
+            continue
+        env.nand.inject_uncorrectable(ppa)
+        if (wl, die) not in failed_dwls:
+            lost |= may_read_unwritten(env, die, first, wl, mask)
+    env.log.info(
+        f"failed programs {failed}; OPEN records for superblock {successor} in die word lines {[(wl, die) for _, wl, die in copies]}, "
+        f"all but word line {kept[0]} die {kept[1]} made unreadable, {len(lost)} LBAs may read unwritten"
+    )
+    await mount_and_check(env)
+    await env.finish()
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
