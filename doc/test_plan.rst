@@ -427,6 +427,10 @@ Media errors
      - the two failures of ``open_records_fail_twice``, 32 writes in the successor, a flush and a
        cut, then every copy of the OPEN records but the set journaled again made uncorrectable;
        mount follows the successor and every flushed LBA reads back (R2-2)
+   * - ``open_records_fail_early_close`` (``dv/top/test_top_program_fail.py``)
+     - 64 writes and a flush, then a corrected-bit refresh closes the hot superblock early and
+       the first program that holds a set of OPEN records fails on plane 0; 64 more writes land
+       in the successor, and every LBA reads back before and after a cut and mount
    * - ``open_records_fail_twice`` (``dv/top/test_top_program_fail.py``)
      - the programs of word line 4, die 1 and word line 5, die 2 of the hot stream's first
        superblock fail on plane 0, where the successor's second set of OPEN records and the set

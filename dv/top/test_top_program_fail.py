@@ -8,6 +8,7 @@ from tb.regs import stream_fields
 from tb.roots import good_members, newest_root, read_roots
 from tb.runner import cocotb_cases, run_top
 from test_top_cut import may_read_unwritten, mount_and_check, open_record_copies, report
+from test_top_health import read_one, slot_of
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 HOT = 0
@@ -19,6 +20,9 @@ STALL_CYCLES = 40_000
 # writes that land in the hot stream's successor
 SUCCESSOR_LBA = 6000
 SUCCESSOR_LBAS = 32
+# writes before an early close, a few die word lines of the hot superblock
+EARLY_LBAS = 64
+CORRECTED_LIMIT = 40
 
 
 def programs_holding(env, handle):
@@ -52,7 +56,8 @@ def open_successors(contents, stream):
 
 def fail_open_programs(env, die, wl, failures):
     """Fails plane 0 of the program of die word line (wl, die) if it carries hot OPEN records, and then of
-    each later program of that superblock that carries them, up to failures in all.
+    each later program of that superblock that carries them, up to failures in all. With wl None the
+    first program that carries them fails.
 
     The NAND model's program is wrapped because the summary contents are fetched only after the die
     command has arrived, too late for a command listener to see them.
@@ -62,9 +67,9 @@ def fail_open_programs(env, die, wl, failures):
 
     def failing(program_die, planes, block, program_wl, contents):
         if failed:
-            chosen = block == failed[0]["block"] and (program_wl, program_die) > (wl, die)
+            chosen = block == failed[0]["block"] and (program_wl, program_die) > (failed[0]["wl"], failed[0]["die"])
         else:
-            chosen = (program_wl, program_die) == (wl, die)
+            chosen = wl is None or (program_wl, program_die) == (wl, die)
         if chosen and len(failed) < failures and planes & 1 and open_successors(contents, HOT):
             env.nand.fail_program(program_die, 1, block=block, wl=program_wl)
             failed.append({"die": program_die, "wl": program_wl, "block": block, "cycle": env.channels.cycle})
@@ -231,6 +236,42 @@ async def open_records_again_then_cut(dut):
         f"all but word line {kept[0]} die {kept[1]} made unreadable, {len(lost)} LBAs may read unwritten"
     )
     await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def open_records_fail_early_close(dut):
+    thresholds = {"CORRECTED_LIMIT": CORRECTED_LIMIT}
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format(thresholds)
+
+    for lba in range(0, EARLY_LBAS, 8):
+        env.host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    ppa = await slot_of(env, 0)
+    assert ppa.block == first, f"LBA 0 is in superblock {ppa.block}, the hot stream writes superblock {first}"
+
+    # a corrected-bit refresh closes the hot superblock early, and the first program of a set fails
+    failed = fail_open_programs(env, die=None, wl=None, failures=1)
+    env.nand.inject_corrected(ppa, CORRECTED_LIMIT + 1)
+    assert await read_one(env, 0) == STATUS_OK, "the read of LBA 0 with a high corrected-bit count failed"
+    await env.wait_until(lambda: failed, STALL_CYCLES, "a program of OPEN records after the early close", step=16)
+    env.log.info(f"superblock {first} closed early, failed program {failed[0]}")
+
+    for lba in range(EARLY_LBAS, 2 * EARLY_LBAS, 8):
+        env.host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    successor = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    assert successor != first, f"the hot stream still writes superblock {first} after its early close"
+    report(env, await env.check_by_reads(range(2 * EARLY_LBAS)), "the early close")
+
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
     await env.finish()
 
 
