@@ -256,6 +256,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        last member die of that word line, holds the second set of OPEN records and fails on plane
        0. No write completes after that single failure, and the case ends at the progress
        watchdog with writes in flight
+   * - ``dv/top/test_top_program_fail.py`` ``open_records_no_place_stops``
+     - with dies 1 to 3 bad in every stream superblock, the program of word line 4, die 0, which
+       holds the first set of OPEN records, fails on plane 0. The hot stream stops with
+       ``STOPPED``, ``FATAL_CAUSE`` 1 and ``FATAL``, no hot write completes after that, and reads
+       and a flush go on. Four cold write commands sent after the stop never complete, although
+       cold writes complete before it. The case ends at the progress watchdog
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

@@ -431,6 +431,12 @@ Media errors
      - 64 writes and a flush, then a corrected-bit refresh closes the hot superblock early and
        the first program that holds a set of OPEN records fails on plane 0; 64 more writes land
        in the successor, and every LBA reads back before and after a cut and mount
+   * - ``open_records_no_place_stops`` (``dv/top/test_top_program_fail.py``)
+     - dies 1 to 3 bad in every stream superblock, the program of word line W-2 holding the first
+       set of OPEN records fails on plane 0; ``STOPPED``, ``FATAL_CAUSE`` 1, ``FATAL`` and
+       ``o_irq``, no hot write completes after the interrupt, the completed ones read back and a
+       flush completes, cold writes and their flush complete, and every flushed LBA reads back
+       after a cut and mount
    * - ``open_records_fail_twice`` (``dv/top/test_top_program_fail.py``)
      - the programs of word line 4, die 1 and word line 5, die 2 of the hot stream's first
        superblock fail on plane 0, where the successor's second set of OPEN records and the set

@@ -44,6 +44,9 @@ KNOWN_FAILURES = {
     ("test_top_program_fail", "open_records_fail_on_last_die"):
         "with two member dies, the second set of OPEN records on word line 4, die 3 fails on plane 0 once, and no write "
         "completes after that; the case ends at the progress watchdog",
+    ("test_top_program_fail", "open_records_no_place_stops"):
+        "the hot stream stops with STOPPED, FATAL_CAUSE 1 and the fatal interrupt, and reads and a flush go on, but "
+        "cold writes sent after the stop never complete; the case ends at the progress watchdog",
 }
 
 

@@ -4,10 +4,10 @@ import cocotb
 from tb.env import Environment
 from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC
 from tb.model import CONTROL_OPEN, Geometry, slot_entries
-from tb.regs import stream_fields
+from tb.regs import int_bit, status_bit, stream_fields
 from tb.roots import good_members, newest_root, read_roots
 from tb.runner import cocotb_cases, run_top
-from test_top_cut import may_read_unwritten, mount_and_check, open_record_copies, report
+from test_top_cut import FATAL_NO_OPEN_PLACE, may_read_unwritten, mount_and_check, open_record_copies, report
 from test_top_health import read_one, slot_of
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
@@ -23,6 +23,11 @@ SUCCESSOR_LBAS = 32
 # writes before an early close, a few die word lines of the hot superblock
 EARLY_LBAS = 64
 CORRECTED_LIMIT = 40
+# more LBAs than a superblock with one member die holds before word line W-1
+ONE_DIE_LBAS = 160
+COLD_LBA = 4000
+# cycles after the stop in which no hot write may complete, below the progress watchdog's limit
+STOP_WINDOW = 8_000
 
 
 def programs_holding(env, handle):
@@ -272,6 +277,58 @@ async def open_records_fail_early_close(dut):
 
     await env.power_cut()
     await mount_and_check(env, thresholds)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def open_records_no_place_stops(dut):
+    env = Environment(dut)
+
+    # dies 1 to 3 bad in every stream superblock, so each has one member die
+    for block in range(2, GEOMETRY.sbs):
+        for die in range(1, GEOMETRY.dies):
+            for plane in range(GEOMETRY.planes):
+                env.nand.add_factory_bad(die, plane, block)
+    await env.start()
+    await env.reset()
+    await env.format()
+    await env.regs.write("INT_ENABLE", int_bit("FATAL"))
+
+    failed = fail_open_programs(env, die=0, wl=GEOMETRY.wls - 2, failures=1)
+    hot = [env.host.submit(OP_WRITE, lba, 8) for lba in range(0, ONE_DIE_LBAS, 8)]
+    try:
+        await env.wait_until(lambda: failed, STALL_CYCLES, "the program of the first set of OPEN records", step=16)
+        await env.wait_until(lambda: env.value("o_irq"), STALL_CYCLES, "the fatal interrupt")
+    except AssertionError as error:
+        done = sum(write.completed is not None for write in hot)
+        raise AssertionError(f"{error}, failed programs {failed}, {done} of {len(hot)} writes complete ({await stopped_report(env)})") from None
+    stopped = env.cycle
+    env.log.info(f"failed program {failed[0]}, o_irq high at cycle {stopped} ({await stopped_report(env)})")
+    assert await env.regs.read("STATUS") & status_bit("STOPPED"), "STATUS.STOPPED clear after the fatal interrupt"
+    assert await env.regs.read("FATAL_CAUSE") == FATAL_NO_OPEN_PLACE, f"FATAL_CAUSE is not {FATAL_NO_OPEN_PLACE}"
+    assert await env.regs.read("INT_STATUS") & int_bit("FATAL"), "INT_STATUS.FATAL clear with o_irq high"
+
+    # reads and flushes go on, and no hot write completes
+    later = [env.host.submit(OP_WRITE, lba, 8) for lba in range(ONE_DIE_LBAS, ONE_DIE_LBAS + 16, 8)]
+    reads = [env.host.submit(OP_READ, write.lba, write.nlb) for write in hot if write.completed is not None]
+    await env.wait_until(lambda: all(read.completed is not None for read in reads), STALL_CYCLES, "reads after the stop", step=16)
+    flush = env.host.submit(OP_FLUSH, 0, 1)
+    await env.wait_until(lambda: flush.completed is not None, STALL_CYCLES, "a flush after the stop", step=16)
+    await env.cycles(STOP_WINDOW)
+    late = [write.describe() for write in hot + later if write.completed is not None and write.completed > stopped]
+    assert not late, f"hot writes completed after the stop at cycle {stopped}: {late}"
+    env.log.info(f"{len(reads)} of {len(hot) + len(later)} hot writes completed, all before the stop, read back and flushed")
+
+    # the cold stream goes on
+    cold = [env.host.submit(OP_WRITE, lba, 8, cold=True) for lba in range(COLD_LBA, COLD_LBA + 32, 8)]
+    await env.wait_until(lambda: all(write.completed is not None for write in cold), STALL_CYCLES, "cold writes after the stop", step=16)
+    flush = env.host.submit(OP_FLUSH, 0, 1)
+    await env.wait_until(lambda: flush.completed is not None, STALL_CYCLES, "a flush of the cold writes", step=16)
+    reads = [env.host.submit(OP_READ, write.lba, write.nlb) for write in cold]
+    await env.wait_until(lambda: all(read.completed is not None for read in reads), STALL_CYCLES, "reads of the cold writes", step=16)
+
+    await env.power_cut()
+    await mount_and_check(env)
     await env.finish()
 
 
