@@ -423,9 +423,20 @@ Media errors
    * - ``open_records_fail_on_last_die`` (``dv/top/test_top_program_fail.py``)
      - two member dies, the second set of OPEN records on the last member die of word line W-2
        fails; every write completes and the hot stream moves to its successor
-   * - ``test_program_fail_open_records`` (not written)
-     - program failure of the die word line holding OPEN records; they are journaled again in
-       the same superblock, cut, mount follows the successor (R2-2)
+   * - ``open_records_again_then_cut`` (``dv/top/test_top_program_fail.py``)
+     - the two failures of ``open_records_fail_twice``, 32 writes in the successor, a flush and a
+       cut, then every copy of the OPEN records but the set journaled again made uncorrectable;
+       mount follows the successor and every flushed LBA reads back (R2-2)
+   * - ``open_records_fail_early_close`` (``dv/top/test_top_program_fail.py``)
+     - 64 writes and a flush, then a corrected-bit refresh closes the hot superblock early and
+       the first program that holds a set of OPEN records fails on plane 0; 64 more writes land
+       in the successor, and every LBA reads back before and after a cut and mount
+   * - ``open_records_no_place_stops`` (``dv/top/test_top_program_fail.py``)
+     - dies 1 to 3 bad in every stream superblock, the program of word line W-2 holding the first
+       set of OPEN records fails on plane 0; ``STOPPED``, ``FATAL_CAUSE`` 1, ``FATAL`` and
+       ``o_irq``, no hot write completes after the interrupt, the completed ones read back and a
+       flush completes, cold writes and their flush complete, and every flushed LBA reads back
+       after a cut and mount
    * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)

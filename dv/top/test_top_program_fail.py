@@ -4,8 +4,11 @@ import cocotb
 from tb.env import Environment
 from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC
 from tb.model import CONTROL_OPEN, Geometry, slot_entries
-from tb.regs import stream_fields
+from tb.regs import int_bit, status_bit, stream_fields
+from tb.roots import good_members, newest_root, read_roots
 from tb.runner import cocotb_cases, run_top
+from test_top_cut import FATAL_NO_OPEN_PLACE, may_read_unwritten, mount_and_check, open_record_copies, report
+from test_top_health import read_one, slot_of
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 HOT = 0
@@ -14,6 +17,17 @@ HOT = 0
 FILL_LBAS = 768
 # a write that waits this long after the one before it completed is taken as stopped
 STALL_CYCLES = 40_000
+# writes that land in the hot stream's successor
+SUCCESSOR_LBA = 6000
+SUCCESSOR_LBAS = 32
+# writes before an early close, a few die word lines of the hot superblock
+EARLY_LBAS = 64
+CORRECTED_LIMIT = 40
+# more LBAs than a superblock with one member die holds before word line W-1
+ONE_DIE_LBAS = 160
+COLD_LBA = 4000
+# cycles after the stop in which no hot write may complete, below the progress watchdog's limit
+STOP_WINDOW = 8_000
 
 
 def programs_holding(env, handle):
@@ -47,7 +61,8 @@ def open_successors(contents, stream):
 
 def fail_open_programs(env, die, wl, failures):
     """Fails plane 0 of the program of die word line (wl, die) if it carries hot OPEN records, and then of
-    each later program of that superblock that carries them, up to failures in all.
+    each later program of that superblock that carries them, up to failures in all. With wl None the
+    first program that carries them fails.
 
     The NAND model's program is wrapped because the summary contents are fetched only after the die
     command has arrived, too late for a command listener to see them.
@@ -57,9 +72,9 @@ def fail_open_programs(env, die, wl, failures):
 
     def failing(program_die, planes, block, program_wl, contents):
         if failed:
-            chosen = block == failed[0]["block"] and (program_wl, program_die) > (wl, die)
+            chosen = block == failed[0]["block"] and (program_wl, program_die) > (failed[0]["wl"], failed[0]["die"])
         else:
-            chosen = (program_wl, program_die) == (wl, die)
+            chosen = wl is None or (program_wl, program_die) == (wl, die)
         if chosen and len(failed) < failures and planes & 1 and open_successors(contents, HOT):
             env.nand.fail_program(program_die, 1, block=block, wl=program_wl)
             failed.append({"die": program_die, "wl": program_wl, "block": block, "cycle": env.channels.cycle})
@@ -176,6 +191,145 @@ async def open_records_fail_on_last_die(dut):
     hot = stream_fields(await env.regs.read("STREAM_HOT"))
     assert hot["sb"] != block, f"the hot stream is still on superblock {block} after {FILL_LBAS // 2} written LBAs"
     await env.finish(lbas=range(FILL_LBAS // 2))
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def open_records_again_then_cut(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format()
+
+    failed = fail_open_programs(env, die=1, wl=GEOMETRY.wls - 2, failures=2)
+    await fill_hot_superblock(env, FILL_LBAS)
+    assert len(failed) == 2, f"failed programs {failed}, the case needs two programs of OPEN records to fail"
+    first = failed[0]["block"]
+    successor = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    assert successor != first, f"the hot stream is still on superblock {first} after {FILL_LBAS} written LBAs"
+
+    # flushed writes in the successor
+    for lba in range(SUCCESSOR_LBA, SUCCESSOR_LBA + SUCCESSOR_LBAS, 8):
+        env.host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    root = newest_root(read_roots(env.nand, env.geometry))
+    position = root.streams[HOT]
+    assert position is not None and position.sb == first, (
+        f"{root.describe()} starts the hot stream at {position}, so mount need not follow the OPEN records of superblock {first}"
+    )
+    await env.power_cut()
+
+    # every copy of the OPEN records but the set journaled again made unreadable
+    mask = good_members(env.nand, env.geometry, first)
+    failed_dwls = {(program["wl"], program["die"]) for program in failed}
+    copies = open_record_copies(env, first, mask, HOT, successor)
+    programmed = [(wl, die) for _, wl, die in copies if (wl, die) not in failed_dwls]
+    assert len(programmed) == 2, (
+        f"OPEN records for superblock {successor} in programmed die word lines {programmed} of superblock {first}, "
+        f"where the case needs the first set and the set journaled again"
+    )
+    kept = programmed[-1]
+    lost = set()
+    for ppa, wl, die in copies:
+        if (wl, die) == kept:
+            continue
+        env.nand.inject_uncorrectable(ppa)
+        if (wl, die) not in failed_dwls:
+            lost |= may_read_unwritten(env, die, first, wl, mask)
+    env.log.info(
+        f"failed programs {failed}; OPEN records for superblock {successor} in die word lines {[(wl, die) for _, wl, die in copies]}, "
+        f"all but word line {kept[0]} die {kept[1]} made unreadable, {len(lost)} LBAs may read unwritten"
+    )
+    await mount_and_check(env)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def open_records_fail_early_close(dut):
+    thresholds = {"CORRECTED_LIMIT": CORRECTED_LIMIT}
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format(thresholds)
+
+    for lba in range(0, EARLY_LBAS, 8):
+        env.host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    first = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    ppa = await slot_of(env, 0)
+    assert ppa.block == first, f"LBA 0 is in superblock {ppa.block}, the hot stream writes superblock {first}"
+
+    # a corrected-bit refresh closes the hot superblock early, and the first program of a set fails
+    failed = fail_open_programs(env, die=None, wl=None, failures=1)
+    env.nand.inject_corrected(ppa, CORRECTED_LIMIT + 1)
+    assert await read_one(env, 0) == STATUS_OK, "the read of LBA 0 with a high corrected-bit count failed"
+    await env.wait_until(lambda: failed, STALL_CYCLES, "a program of OPEN records after the early close", step=16)
+    env.log.info(f"superblock {first} closed early, failed program {failed[0]}")
+
+    for lba in range(EARLY_LBAS, 2 * EARLY_LBAS, 8):
+        env.host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    successor = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    assert successor != first, f"the hot stream still writes superblock {first} after its early close"
+    report(env, await env.check_by_reads(range(2 * EARLY_LBAS)), "the early close")
+
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def open_records_no_place_stops(dut):
+    env = Environment(dut)
+
+    # dies 1 to 3 bad in every stream superblock, so each has one member die
+    for block in range(2, GEOMETRY.sbs):
+        for die in range(1, GEOMETRY.dies):
+            for plane in range(GEOMETRY.planes):
+                env.nand.add_factory_bad(die, plane, block)
+    await env.start()
+    await env.reset()
+    await env.format()
+    await env.regs.write("INT_ENABLE", int_bit("FATAL"))
+
+    failed = fail_open_programs(env, die=0, wl=GEOMETRY.wls - 2, failures=1)
+    hot = [env.host.submit(OP_WRITE, lba, 8) for lba in range(0, ONE_DIE_LBAS, 8)]
+    try:
+        await env.wait_until(lambda: failed, STALL_CYCLES, "the program of the first set of OPEN records", step=16)
+        await env.wait_until(lambda: env.value("o_irq"), STALL_CYCLES, "the fatal interrupt")
+    except AssertionError as error:
+        done = sum(write.completed is not None for write in hot)
+        raise AssertionError(f"{error}, failed programs {failed}, {done} of {len(hot)} writes complete ({await stopped_report(env)})") from None
+    stopped = env.cycle
+    env.log.info(f"failed program {failed[0]}, o_irq high at cycle {stopped} ({await stopped_report(env)})")
+    assert await env.regs.read("STATUS") & status_bit("STOPPED"), "STATUS.STOPPED clear after the fatal interrupt"
+    assert await env.regs.read("FATAL_CAUSE") == FATAL_NO_OPEN_PLACE, f"FATAL_CAUSE is not {FATAL_NO_OPEN_PLACE}"
+    assert await env.regs.read("INT_STATUS") & int_bit("FATAL"), "INT_STATUS.FATAL clear with o_irq high"
+
+    # reads and flushes go on, and no hot write completes
+    later = [env.host.submit(OP_WRITE, lba, 8) for lba in range(ONE_DIE_LBAS, ONE_DIE_LBAS + 16, 8)]
+    reads = [env.host.submit(OP_READ, write.lba, write.nlb) for write in hot if write.completed is not None]
+    await env.wait_until(lambda: all(read.completed is not None for read in reads), STALL_CYCLES, "reads after the stop", step=16)
+    flush = env.host.submit(OP_FLUSH, 0, 1)
+    await env.wait_until(lambda: flush.completed is not None, STALL_CYCLES, "a flush after the stop", step=16)
+    await env.cycles(STOP_WINDOW)
+    late = [write.describe() for write in hot + later if write.completed is not None and write.completed > stopped]
+    assert not late, f"hot writes completed after the stop at cycle {stopped}: {late}"
+    env.log.info(f"{len(reads)} of {len(hot) + len(later)} hot writes completed, all before the stop, read back and flushed")
+
+    # the cold stream goes on
+    cold = [env.host.submit(OP_WRITE, lba, 8, cold=True) for lba in range(COLD_LBA, COLD_LBA + 32, 8)]
+    await env.wait_until(lambda: all(write.completed is not None for write in cold), STALL_CYCLES, "cold writes after the stop", step=16)
+    flush = env.host.submit(OP_FLUSH, 0, 1)
+    await env.wait_until(lambda: flush.completed is not None, STALL_CYCLES, "a flush of the cold writes", step=16)
+    reads = [env.host.submit(OP_READ, write.lba, write.nlb) for write in cold]
+    await env.wait_until(lambda: all(read.completed is not None for read in reads), STALL_CYCLES, "reads of the cold writes", step=16)
+
+    await env.power_cut()
+    await mount_and_check(env)
+    await env.finish()
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
