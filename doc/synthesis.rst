@@ -125,7 +125,7 @@ combinationally. Inside ``dcf_top``, ``i_die_ready`` (900 ps input delay) reache
 die choice through one gate, the choice reaches ``o_die`` combinationally, and the die port takes
 that command to ``o_die_beat`` (900 ps output delay) combinationally as well. Both units' logic
 therefore lies in series within the 1,200 ps that the two delays leave. From the unit runs below,
-the allocator's part needs about 1,400 ps and the die port's about 930 ps at full size. Other
+the allocator's part needs about 1,330 ps and the die port's about 930 ps at full size. Other
 units that drive the die port from ``i_die_ready`` in the same cycle add their depth to the die
 port's in the same way.
 
@@ -206,12 +206,12 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - 592.9
      - ``i_die_ready_bits[31]`` to ``o_die_valid``, 15 levels
    * - ``dcf_write_alloc``
-     - 278,660
+     - 277,358
      - not counted
      - 96
-     - 77,471
-     - -201.7
-     - ``i_dies_ready[41]`` to ``o_die[104]``, 32 levels
+     - 77,502
+     - -131.6
+     - ``i_dies_ready[25]`` to ``o_die[104]``, 30 levels
    * - ``dcf_cmd_frontend``
      - 610,447
      - not counted
@@ -222,8 +222,11 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
 
 Every unit above but the allocator and the front end meets 3.0 ns. Its worst path runs from
 an input port to an output port, in the 1,200 ps that the input and output delays leave. The
-allocator misses by 201.7 ps on 136 endpoints, all on such a path from a die's ready bit through
-the die choice to the die command. The front end misses by 208.6 ps on 7,884 endpoints, from the
+allocator misses by 131.6 ps on 122 endpoints, all on such a path from a die's ready bit through
+the die choice to the die command. It was run with the streams' wait at word line W-1 for both
+sets of OPEN records and their stop output (design specification, Opening and closing). That
+logic starts at the stream's own registers and the program status, and none of it lies on the
+failing paths. The front end misses by 208.6 ps on 7,884 endpoints, from the
 trim credit input into the read tracker's 256-entry state update, and its 610,447 cells are
 mostly that tracker. Neither has been pipelined for it yet. The units with round-robin arbiters were
 run before the arbiter took prefix ORs (see `Round-robin arbiter`_), and the mount sequencer
@@ -317,7 +320,9 @@ what was found and what was changed.
        (44,751 gates) in 9 minutes, and was on the second stream when the run was stopped
        after 64 minutes of wall time and 15 minutes of processor time. Run again with the
        prefix-OR arbiter, it finished in 77 minutes of wall time at a load average of 15 to
-       23, with the figures under Results. It misses 3.0 ns.
+       23. The run with the wait at word line W-1 for the OPEN records gave the figures under
+       Results. It took 15 minutes of wall time at a load average of 2 to 5, and Yosys used 14
+       minutes of processor time, 11 of them in ABC. It misses 3.0 ns.
    * - ``dcf_journal``
      - ``make synth SYN_TOP=dcf_journal``
      - Run with the packed table and the earlier arbiter. ABC began after 50 minutes of wall
