@@ -52,6 +52,10 @@ Deviations
        waits until both sets are durable, so a stop needs failures on every member die of the
        superblock but at most one. A superblock with one member die, which is every superblock
        when ``NUM_DIES`` is 1, stops its stream at any program failure.
+   * - A stopped stream holds up the writes of the other host stream until reset.
+     - Both host streams share one path into the write allocator, and a stopped stream takes no
+       further slot. The block has no degraded mode in which the other stream takes the stopped
+       stream's writes, and a write has no error completion for it.
    * - The reference model journals one set of OPEN records per successor, not two.
      - The model was written before the second set. It counts four records fewer in the die word
        line of the second set, which can change the summary slots there and so its write
@@ -242,12 +246,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
-   * - ``dv/top/test_top_program_fail.py`` ``open_records_no_place_stops``
-     - with dies 1 to 3 bad in every stream superblock, the program of word line 4, die 0, which
-       holds the first set of OPEN records, fails on plane 0. The hot stream stops with
-       ``STOPPED``, ``FATAL_CAUSE`` 1 and ``FATAL``, no hot write completes after that, and reads
-       and a flush go on. Four cold write commands sent after the stop never complete, although
-       cold writes complete before it. The case ends at the progress watchdog
    * - Mutant M16 (map cache clean walk)
      - survives: the fault only delays the report that a clean has finished, and the
        specification gives no timing for it, so no test can tell

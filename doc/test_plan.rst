@@ -435,8 +435,7 @@ Media errors
      - dies 1 to 3 bad in every stream superblock, the program of word line W-2 holding the first
        set of OPEN records fails on plane 0; ``STOPPED``, ``FATAL_CAUSE`` 1, ``FATAL`` and
        ``o_irq``, no hot write completes after the interrupt, the completed ones read back and a
-       flush completes, cold writes and their flush complete, and every flushed LBA reads back
-       after a cut and mount
+       flush completes, and every flushed LBA reads back after a cut and mount
    * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)

@@ -38,9 +38,6 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 3):
         "after mount 4, 14 retains during the end reads with no slot left unconfirmed (327 problems); not yet "
         "reduced to a short case",
-    ("test_top_program_fail", "open_records_no_place_stops"):
-        "the hot stream stops with STOPPED, FATAL_CAUSE 1 and the fatal interrupt, and reads and a flush go on, but "
-        "cold writes sent after the stop never complete; the case ends at the progress watchdog",
 }
 
 

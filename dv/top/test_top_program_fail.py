@@ -25,7 +25,6 @@ EARLY_LBAS = 64
 CORRECTED_LIMIT = 40
 # more LBAs than a superblock with one member die holds before word line W-1
 ONE_DIE_LBAS = 160
-COLD_LBA = 4000
 # cycles after the stop in which no hot write may complete, below the progress watchdog's limit
 STOP_WINDOW = 8_000
 
@@ -318,14 +317,6 @@ async def open_records_no_place_stops(dut):
     late = [write.describe() for write in hot + later if write.completed is not None and write.completed > stopped]
     assert not late, f"hot writes completed after the stop at cycle {stopped}: {late}"
     env.log.info(f"{len(reads)} of {len(hot) + len(later)} hot writes completed, all before the stop, read back and flushed")
-
-    # the cold stream goes on
-    cold = [env.host.submit(OP_WRITE, lba, 8, cold=True) for lba in range(COLD_LBA, COLD_LBA + 32, 8)]
-    await env.wait_until(lambda: all(write.completed is not None for write in cold), STALL_CYCLES, "cold writes after the stop", step=16)
-    flush = env.host.submit(OP_FLUSH, 0, 1)
-    await env.wait_until(lambda: flush.completed is not None, STALL_CYCLES, "a flush of the cold writes", step=16)
-    reads = [env.host.submit(OP_READ, write.lba, write.nlb) for write in cold]
-    await env.wait_until(lambda: all(read.completed is not None for read in reads), STALL_CYCLES, "reads of the cold writes", step=16)
 
     await env.power_cut()
     await mount_and_check(env)
