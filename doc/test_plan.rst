@@ -62,6 +62,12 @@ Every top-level test checks, after each mount and at its end:
   seen since format, and a superblock whose every block was bad in the table written before
   format is ``QUARANTINE``, empty, unprotected and never erased.
 
+The end checks learn the slot of each LBA by reading every LBA through the host port once GC
+and checkpoints have stopped. Because one of those reads can start a refresh (corrected bits
+above CORRECTED_LIMIT) whose walk moves LBAs already read, a pass during which GC read a victim
+page is read again once the block is quiet. The check fails if GC reads during each of three
+passes.
+
 Every valid and ready output of the block is checked low in every cycle of reset. The one
 exception is the first edge of power-up, at which the flops still hold their random initial
 state.

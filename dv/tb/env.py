@@ -64,6 +64,8 @@ BITMAP_QUIET = 2_000
 # cycles with no GC, checkpoint or die command before the end reads, and the bound on that wait
 QUIET_CYCLES = 4_096
 QUIET_TIMEOUT = 200_000
+# end read passes before a block whose GC keeps walking during them is reported
+END_READ_PASSES = 3
 
 EXCHANGE_INPUTS = (
     "i_cmd_valid",
@@ -802,17 +804,27 @@ class Environment:
         """Every slot is confirmed now, so each mapped LBA must be read from its die, which names its slot.
 
         Relocations during the end reads would move an LBA after its slot was learned, so the reads
-        start once the block is quiet.
+        start once the block is quiet. The reads themselves can start a refresh (a read status with
+        corrected bits above CORRECTED_LIMIT), whose walk then relocates in mid-pass. A pass during
+        which GC read a victim page is therefore repeated once the block is quiet again.
         """
         lbas = self.end_lbas(lbas)
         await self.quiet()
+        for _ in range(END_READ_PASSES):
+            first = len(self.channels.page_reads)
+            retained = self.buffers.retained
+            self.learned = {}
+            try:
+                await self.read_back(lbas)
+            finally:
+                learned, self.learned = self.learned, None
+            await self.quiet()
+            if not any(read.unit == UNIT_GC for read in self.channels.page_reads[first:]):
+                break
+            self.log.info("GC read victim pages during the end reads, which are read again")
+        else:
+            raise AssertionError(f"GC read victim pages during each of {END_READ_PASSES} end read passes")
         problems = []
-        retained = self.buffers.retained
-        self.learned = {}
-        try:
-            await self.read_back(lbas)
-        finally:
-            learned, self.learned = self.learned, None
         if self.buffers.retained != retained:
             problems.append(f"{self.buffers.retained - retained} retains during the end reads, with no slot left unconfirmed")
 
