@@ -243,6 +243,12 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
      - a read of LBA 0x2f8 gave status 2 where the model expects unwritten or tag 0x1064. Not
        yet reduced to a short case
+   * - ``dv/top/test_top_soak.py`` ``soak_failures``, seed 3
+     - the program of die 0, block 13, word line 4 at cycle 198,768, which holds the hot
+       stream's OPEN records for superblock 15, fails on plane 1. The run goes on, but at the end
+       the block still holds 47 buffer references with every die idle (e.g. handle 0x214f). All
+       of them are GC read buffers, the last 47 buffers allocated before the end checks, and they
+       are released later in the end checks. Not yet reduced to a short case
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed
@@ -415,10 +421,6 @@ Weaknesses found and not yet fixed
      - At ``small`` the whole map stays in the map cache, so fills meet only unwritten lines. The
        valid tracker and the journal have no DRAM error handling yet, and a GC bitmap error
        quarantines its victim, which the small geometry cannot spare for long.
-   * - The soak injects no program failure on a die word line whose summary holds OPEN records.
-     - Such a failure stopped the stream at its successor when the soak was written. The OPEN
-       records are now journaled again after a failure, and the soak has not been extended to
-       them. It counts the programs it passed over.
    * - ``RELOCATIONS`` and ``CAS_FAILED`` are checked exactly only where no host change raced the
        relocation.
      - A relocation whose LBA was written or trimmed between the GC read and the program of its

@@ -836,9 +836,10 @@ The soak keeps the map of ``small`` in the map cache, which holds 32,768 entries
 filled only at its first access after format or mount and is written back only by a checkpoint.
 A fill error is therefore injected on a line that is not yet cached, with host traffic held off
 the line until a read of the whole line returns, so the model knows each poisoned entry exactly.
-At that point no entry of the line has been written, so the soak makes no orphan. Program
-failures are not injected on a die word line whose summary holds OPEN records (see the known
-issues), and bitmap, bad-block table and journal staging errors are not injected.
+At that point no entry of the line has been written, so the soak makes no orphan. Bitmap,
+bad-block table and journal staging errors are not injected. A die word line whose summary holds
+OPEN records fails at the same rate as any other stream program, and the soak counts the failures
+it injects there.
 
 The ``wa`` run uses GC_START 6, GC_STOP 8, EPOCH_CLOSES 8 and CHECKPOINT_OPENS 64, with the other
 settings at reset values, and the model uses the same settings. Write amplification is the sum of

@@ -38,6 +38,10 @@ KNOWN_FAILURES = {
     ("test_top_soak", "soak_cuts", 3):
         "after mount 4, 14 retains during the end reads with no slot left unconfirmed (327 problems); not yet "
         "reduced to a short case",
+    ("test_top_soak", "soak_failures", 3):
+        "after a program failure of die 0, block 13, word line 4, which holds the hot stream's OPEN records for "
+        "superblock 15, the end checks find 47 GC read buffers still held with every die idle, e.g. handle 0x214f; "
+        "not yet reduced to a short case",
     ("test_top_program_fail", "open_records_fail_twice"):
         "the second set of OPEN records (word line 4, die 1) fails on plane 0, the set journaled again in word line 5, "
         "die 2 fails as well, and no write completes after that; the case ends at the progress watchdog",

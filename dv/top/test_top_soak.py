@@ -114,8 +114,8 @@ class PoolWatch:
         return self.env.value("o_pool_min")
 
 
-def holds_open_records(env, command):
-    """True when a summary slot of the program carries OPEN records, read from DRAM staging."""
+def open_record(env, command):
+    """The first OPEN record in a summary slot of the program, read from DRAM staging, or None."""
     for beat in command.beats:
         if beat["source"] != SOURCE_DRAM:
             continue
@@ -125,8 +125,8 @@ def holds_open_records(env, command):
         for word in entries[1 : 1 + SUMMARY_HEADER.get(entries[0], "records")]:
             record = CONTROL_RECORD.unpack(word)
             if record.control and record.kind == CONTROL_OPEN:
-                return True
-    return False
+                return record
+    return None
 
 
 class Soak:
@@ -150,7 +150,7 @@ class Soak:
             "count": 0,
             "write_back": 0,
             "checkpoint": 0,
-            "skipped_open": 0,
+            "program_open_records": 0,
         }
         self.target_blocks = int(WRITE_FACTOR * SOAK_LBAS)
         self.written = 0
@@ -165,15 +165,18 @@ class Soak:
             return
         rng = self.rng
         if command.kind == DIE_PROGRAM and rng.random() < self.rates.program_fail:
-            # a failed die word line holding OPEN records stops its stream (known issues), so it is passed over
-            if holds_open_records(self.env, command):
-                self.injected["skipped_open"] += 1
-                return
             planes = header["planes"]
             choices = [plane for plane in range(4) if planes >> plane & 1]
             plane = rng.choice(choices)
-            self.env.nand.fail_program(command.die, 1 << plane, block=header["block"], wl=header["page"] // 3)
+            word_line = header["page"] // 3
+            self.env.nand.fail_program(command.die, 1 << plane, block=header["block"], wl=word_line)
             self.injected["program"] += 1
+            record = open_record(self.env, command)
+            carried = ""
+            if record is not None:
+                self.injected["program_open_records"] += 1
+                carried = f", with OPEN records of stream {record.stream} for superblock {record.sb}"
+            self.env.log.info(f"program failure at cycle {cycle}: die {command.die}, plane {plane}, block {header['block']}, word line {word_line}{carried}")
         elif command.kind == DIE_ERASE and rng.random() < self.rates.erase_fail:
             planes = header["planes"]
             plane = rng.choice([plane for plane in range(4) if planes >> plane & 1])
