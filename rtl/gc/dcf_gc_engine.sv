@@ -258,7 +258,9 @@ module dcf_gc_engine
       VICTIM_IDLE: begin
         if (i_enable && refresh_count_r != '0 && refresh_wait_r == '0) begin
           state_nxt = VICTIM_INFO;
-        end else if (i_enable && active_r && select_wait_r == '0 && !(hold_r && i_no_victim)) begin
+        end else if (i_enable && active_r && active_nxt && select_wait_r == '0 &&
+                     !(hold_r && i_no_victim)) begin
+          // GC stops in the idle cycle after a walk, so that cycle must not choose a victim
           state_nxt = VICTIM_SELECT;
         end
       end
