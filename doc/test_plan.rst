@@ -331,6 +331,10 @@ Streams, GC and the erase gate
      - the GC engine pulses its pad once it idles after relocating, and the allocator pads the
        GC stream's filling die word line only when it holds a relocated slot, so relocated slots
        are programmed and their read buffers released once GC stops
+   * - ``stop_after_walk`` (``dv/unit/gc_engine``)
+     - GC starts at ``GC_START`` with two victims offered, and the free pool reaches ``GC_STOP``
+       during the first walk. The engine asks the selector exactly once and walks no second
+       victim after the first ends
    * - ``gate_read_epoch`` (``dv/top/test_top_gc_gate.py``)
      - the hot stream's first superblock is filled, overwritten down to 12 live LBAs and then
        emptied by host overwrites while die 0 is held not ready. One host read of die 0 is accepted

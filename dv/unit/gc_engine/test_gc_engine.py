@@ -33,7 +33,7 @@ REDUCED = {"NUM_DIES": 12, "NUM_PLANES": 2, "NUM_SBS": 32, "NUM_WLS": 3, "NUM_LB
 FULL = {"NUM_DIES": 64, "NUM_PLANES": 4, "NUM_SBS": 1024, "NUM_WLS": 682, "NUM_LBAS": 1_875_000_000}
 REDUCED_TESTS = ["walk_quiet", "relocation_races", "orphans_and_lost", "failed_poison_clears",
                  "buffered_sets", "gate_entry_window", "pacing_thresholds", "refresh_requests",
-                 "dram_errors", "reset_in_walk", "gc_stream_pad", "stalled_walk_pad"]
+                 "dram_errors", "reset_in_walk", "gc_stream_pad", "stalled_walk_pad", "stop_after_walk"]
 FULL_TESTS = ["full_size_walk"]
 
 
@@ -580,6 +580,26 @@ async def full_size_walk(dut):
     assert walk["state"] == GATED
     assert bench.grants[0] == grant(bench.geo, 253, walk["count"], 100, 120)
     assert int(dut.o_host_grant.value) == bench.grants[0]
+    bench.check_map()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def stop_after_walk(dut):
+    """A walk that ends with the free pool at GC_STOP is the last: GC stops in the idle cycle after
+    it and chooses no further victim there."""
+    bench = await start(dut, 53)
+    lbas = lba_pool(bench)
+    for sb in (8, 9):
+        bench.fill(sb, 0.5, lbas)
+    bench.victims = [8, 9]
+    bench.free = bench.gc_start
+    await bench.run_until(lambda: bench.walk is not None, 2000, "the first walk")
+    bench.free = bench.gc_stop
+    await walks(bench, 1)
+    await bench.settle()
+    await bench.run(500)
+    assert bench.selector_requests == 1, f"{bench.selector_requests} victim choices with GC stopped after one walk"
+    assert len(bench.walks) == 1 and bench.walk is None, "a second victim was walked after the stop"
     bench.check_map()
 
 
