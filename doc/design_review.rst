@@ -284,8 +284,10 @@ Review of recovery
        ``open_records_without_room_stop_the_stream``,
        ``superblock_lost_before_open_records_stops_the_stream`` and
        ``one_die_superblock_set_fails_stops_the_stream`` (allocator); top level:
-       ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line`` and
-       ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``
+       ``dv/top/test_top_cut.py`` ``trim_in_failed_word_line``, and in
+       ``dv/top/test_top_program_fail.py`` ``open_records_fail_twice``,
+       ``open_records_fail_on_last_die``, ``open_records_again_then_cut``,
+       ``open_records_fail_early_close`` and ``open_records_no_place_stops``
    * - R3-2
      - The summary holding a successor's OPEN records reads uncorrectable at mount. Mount skips
        it, cannot follow the successor and loses the flushed data written there.

@@ -51,7 +51,11 @@ trim in a failed word line, a lost record that leaves an orphan and a die retire
 checkpoint pass the check of the pages that mount reads, and so do nine cut and mount cycles with
 no checkpoint between them, the ninth of which takes a checkpoint in place of its root. Random cuts
 on seed 3 pass too. Mount passes over a torn root whose root slot reads erased, fails on a DRAM
-error response to any of its reads, and retires the block of a failed mount pad. A full-size mount
+error response to any of its reads, and retires the block of a failed mount pad. A set of a
+successor's OPEN records whose program fails is journaled again in the same superblock, also
+twice in a row, on the last member die of a word line and after an early close, and mount follows
+the successor through it after a cut. A stream left with no die word line for a set stops with
+`FATAL_CAUSE` 1, and a mount after a cut still reads every flushed write. A full-size mount
 cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
