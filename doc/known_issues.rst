@@ -230,19 +230,16 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        reads queued to the two dies of this geometry the queue fills with duplicates. That is the
        likely cause of the slow end checks and is not yet fixed
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
-     - after mount 4, 14 retains during the end reads with no slot left unconfirmed (327
-       problems). Not yet reduced to a short case
+     - in the end reads after mount 2, a read of LBA 0x3fa gave status 3 (uncorrectable) where
+       the model expects tag 0x3fb. Not yet reduced to a short case
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
-   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 1
-     - after mount 4 the end checks find 376 problems, the first that LBA 0x42 maps to a slot
-       of superblock 7 whose bitmap bit is clear. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
-     - a read of LBA 0x2f8 gave status 2 where the model expects unwritten or tag 0x1064. Not
-       yet reduced to a short case
+     - in the end reads after mount 4, a read of LBA 0x7b9 gave status 3 (uncorrectable) where
+       the model expects tag 0x7ba. Not yet reduced to a short case
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

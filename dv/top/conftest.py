@@ -29,15 +29,12 @@ KNOWN_FAILURES = {
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
-    ("test_top_soak", "soak_cuts", 1):
-        "after mount 4 the end checks find 376 problems, the first that LBA 0x42 maps to a slot of superblock 7 whose "
-        "bitmap bit is clear; not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 2):
-        "a read of LBA 0x2f8 gave status 2 where the model expects unwritten or tag 0x1064; not yet reduced to a "
-        "short case",
+        "in the end reads after mount 4, a read of LBA 0x7b9 gave status 3 (uncorrectable) where the model expects "
+        "tag 0x7ba; not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 3):
-        "after mount 4, 14 retains during the end reads with no slot left unconfirmed (327 problems); not yet "
-        "reduced to a short case",
+        "in the end reads after mount 2, a read of LBA 0x3fa gave status 3 (uncorrectable) where the model expects "
+        "tag 0x3fb; not yet reduced to a short case",
     ("test_top_program_fail", "open_records_fail_twice"):
         "the second set of OPEN records (word line 4, die 1) fails on plane 0, the set journaled again in word line 5, "
         "die 2 fails as well, and no write completes after that; the case ends at the progress watchdog",
