@@ -237,15 +237,15 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
        load), about 469 M DRAM beats, which no simulation of the full-size block reaches. The case
        ends at its 50,000-cycle mount bound
-   * - ``dv/top/test_top_soak.py`` ``soak_cuts``, seed 2
-     - in the end reads after mount 4, a read of LBA 0x7b9 gave status 3 (uncorrectable) where
-       the model expects tag 0x7ba. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_failures``, seed 3
      - the program of die 0, block 13, word line 4 at cycle 198,768, which holds the hot
        stream's OPEN records for superblock 15, fails on plane 1. The run goes on, but at the end
        the block still holds 47 buffer references with every die idle (e.g. handle 0x214f). All
-       of them are GC read buffers, the last 47 buffers allocated before the end checks, and they
-       are released later in the end checks. Not yet reduced to a short case
+       of them are GC read buffers of a walk still running while every die is idle, and they are
+       released later in the end checks. The buffer check waits for every die to be idle, not for
+       GC to stop. With a wait for GC to stop before it the case passes, but that wait makes
+       ``throttle_during_checkpoint`` end at the progress watchdog in its end reads, which is not
+       yet understood
    * - ``dv/top/test_top_gc_rate.py`` ``read_rate_with_writes_capacity``
      - at full size a superblock holds about 2 M slots, so no victim can be made in a simulation
        and GC never runs under the writes; the rate with writes and GC idle is printed

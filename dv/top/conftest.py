@@ -29,16 +29,14 @@ KNOWN_FAILURES = {
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
-    ("test_top_soak", "soak_cuts", 2):
-        "in the end reads after mount 4, a read of LBA 0x7b9 gave status 3 (uncorrectable) where the model expects "
-        "tag 0x7ba; not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 3):
         "in the end reads after mount 2, a read of LBA 0x3fa gave status 3 (uncorrectable) where the model expects "
         "tag 0x3fb; not yet reduced to a short case",
     ("test_top_soak", "soak_failures", 3):
         "after a program failure of die 0, block 13, word line 4, which holds the hot stream's OPEN records for "
         "superblock 15, the end checks find 47 GC read buffers still held with every die idle, e.g. handle 0x214f; "
-        "not yet reduced to a short case",
+        "they are the relocations of a GC walk still running, and the case passes when the check first waits for GC "
+        "to stop, which the end check does not yet do",
 }
 
 
