@@ -229,6 +229,9 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        busy, and each wake-up that finds the plane busy again schedules one more, so with many
        reads queued to the two dies of this geometry the queue fills with duplicates. That is the
        likely cause of the slow end checks and is not yet fixed
+   * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 1
+     - in the end reads after a mount, a read of LBA 0x26b gave status 3 (uncorrectable) where
+       the model expects tag 0xa2a. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
      - in the end reads after mount 2, a read of LBA 0x3fa gave status 3 (uncorrectable) where
        the model expects tag 0x3fb. Not yet reduced to a short case
