@@ -563,7 +563,9 @@ summary slot or tail page left unread. ROOT_SEQ after mount must be one above th
 on the media. The number of reads and of tail-check pages is logged beside the mount-read target.
 Then every LBA is read back against the model, in which each LBA may give its newest outcome
 acknowledged before a completed flush or that of any later write or trim, and the map, bitmap and
-counts are checked as at the end of every test.
+counts are checked as at the end of every test. Once any read has found the slot of one of these
+outcomes uncorrectable, before the cut or after it, the LBA may also read uncorrectable or
+poisoned, and after a sticky error no longer its data.
 
 A mount that has not ended after 400,000 cycles at ``small`` (20,000,000 at ``full``, where the
 count rebuild alone reads 16.8 million bitmap beats) fails, besides the progress watchdog, and so

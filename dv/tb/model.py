@@ -346,6 +346,12 @@ class ReferenceModel:
             if version.kind == "write" and version.tag == tag:
                 if version.lost != "sticky":
                     version.lost = "sticky" if sticky else "transient"
+            # a cut leaves an uncertain version in place of the write whose slot this is
+            elif version.kind == "uncertain" and (STATUS_OK, tag) in version.outcomes:
+                outcomes = set(version.outcomes) | {(STATUS_UNCORRECTABLE, None), (STATUS_POISONED, None)}
+                if sticky:
+                    outcomes.discard((STATUS_OK, tag))
+                version.outcomes = frozenset(outcomes)
 
     def dram_poison(self, lbas):
         """A map fill with an error response poisons the entries of the failing beat."""

@@ -399,6 +399,29 @@ def test_model_reads_flushes_and_cuts():
     model.check_result(lost, STATUS_UNCORRECTABLE, None, "uncorrectable")
 
 
+def test_model_media_loss_after_a_cut():
+    model = ReferenceModel(SMALL)
+    write = model.accept_write(10, [1, 2])
+    model.complete(write, 100)
+    model.flush_done(model.accept_flush(100))
+    model.power_cut()
+    model.settle(10, STATUS_OK, 1)
+    model.settle(11, STATUS_OK, 2)
+
+    # slots read as lost after a second cut, with no write of their LBAs since the first
+    model.power_cut()
+    model.media_loss(10, 1, sticky=True)
+    model.media_loss(11, 2, sticky=False)
+    (sticky,) = model.accept_read(10, 1)
+    model.check_result(sticky, STATUS_UNCORRECTABLE, None, "sticky loss")
+    model.check_result(sticky, STATUS_POISONED, None, "poisoned after a sticky loss")
+    with pytest.raises(ModelError):
+        model.check_result(sticky, STATUS_OK, 1, "data of a sticky loss")
+    (transient,) = model.accept_read(11, 1)
+    model.check_result(transient, STATUS_UNCORRECTABLE, None, "transient loss")
+    model.check_result(transient, STATUS_OK, 2, "data read again after a transient loss")
+
+
 def test_model_detects_a_stale_relocation():
     model = ReferenceModel(SMALL)
     model.accept_write(5, [1])
