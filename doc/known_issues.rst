@@ -167,10 +167,9 @@ Deviations
        at the simulation rate of a shared machine.
    * - The soak's ten-minute aim per seed is not shown, and GC runs only in the later part of
        each run.
-     - The soak ran on a machine loaded well past its cores. ``soak_failures`` seed 1 took
-       365,817 cycles in 21 minutes at a load average of about 22 on 8 cores. ``soak_cuts`` seed
-       1 took 66 minutes to its failure after the first mount, which alone took 332,964 cycles,
-       because every mount writes the whole sort area first. A longer run (``DCF_SOAK_FACTOR``)
+     - In the last full ``make test`` (eight workers, coverage on) the ``soak_failures`` seeds took
+       about 140 s each, and ``soak_cuts`` seeds 1 to 3 took 934, 1,162 and 629 s, because every
+       mount writes the whole sort area first. A longer run (``DCF_SOAK_FACTOR``)
        keeps GC running for more of it, and has not been made.
 
 Not yet built
