@@ -272,6 +272,25 @@ Weaknesses found and not yet fixed
 
    * - weakness
      - reason and effect
+   * - A stream that resumes in place after a mount writes the good planes of a die whose other
+       plane failed a program in that superblock before the cut.
+     - The opener builds the resumed member mask from the bad-block table and the stream clears
+       its skipped dies, while a later mount scans the superblock with the mask as opened. That
+       mount reads the die's primary summary at the failed plane, finds it erased and keeps none
+       of the die's later records, and the tail check would drop them anyway because the table
+       names a member block of the die. Flushed writes there are lost at the next cut
+       (``soak_cuts`` seed 3 after mount 3). Keeping the mask as opened and starting the stream
+       with those dies skipped, as mount already does for its pads, would mend it.
+   * - The end-of-case buffer check waits for every die to be idle, not for GC to stop.
+     - A GC walk can leave every die idle while its relocations still hold read buffers, which
+       the check then reports (``soak_failures`` seed 3). A wait for GC to stop before the check
+       passes that seed, but two quiet waits back to back then outlast the progress limit at
+       short NAND timings unless the quiet span counts from the last progress. That pair of
+       changes has been run on the throttle, GC, basic and checkpoint cases only.
+   * - A sticky media loss found after a cut drops the data outcome of the LBA in the reference
+       model even when the lost slot is a stale copy.
+     - Mount's tail check also reads slots of data that GC has since moved, so the model can
+       reject a correct read of the moved copy. No case has been seen to fail this way.
    * - A stream starts its next program only after every slot beat of its current program has
        transferred.
      - Slot beats wait on their die's ready bit, so a die that drops its ready bit in the middle
