@@ -39,8 +39,7 @@ racing compare-and-swap operations, a commit split over two stall cycles, a relo
 finished victim), so a proof cannot pass because its assumptions exclude the case.
 
 The concurrent versions are bind modules under ``dv/sva/``. The top-level testbench compiles every
-file there into its build, so the first two run in every top-level test. The GC engine is not yet
-instantiated in ``dcf_top``, so the third has nothing to bind to there.
+file there into its build, so all three run in every top-level test.
 
 .. list-table::
    :header-rows: 1
