@@ -228,12 +228,13 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        busy, and each wake-up that finds the plane busy again schedules one more, so with many
        reads queued to the two dies of this geometry the queue fills with duplicates. That is the
        likely cause of the slow end checks and is not yet fixed
-   * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 1
-     - in the end reads after a mount, a read of LBA 0x26b gave status 3 (uncorrectable) where
-       the model expects tag 0xa2a. Not yet reduced to a short case
    * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
-     - in the end reads after mount 2, a read of LBA 0x3fa gave status 3 (uncorrectable) where
-       the model expects tag 0x3fb. Not yet reduced to a short case
+     - in the end reads after mount 3, a read of LBA 0x140 gave tag 0xd68 where the model
+       expects tag 0x1109. That write was flushed after mount 2 and lies on die 1 of superblock
+       15, whose plane 1 failed a program before cut 2. The hot stream resumed superblock 15
+       with a member mask built from the bad-block table, so it went on writing die 1 on plane 0
+       alone, while mount 3 scans the superblock with the mask as opened, reads the die's
+       summary at plane 1 and finds it erased (see the weaknesses below)
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint

@@ -29,12 +29,10 @@ KNOWN_FAILURES = {
         "a full-size mount from the format root, whose image is fresh, first writes zero to the whole 7.5 GB "
         "map and the bitmap of every superblock (design specification, Checkpoint load), about 469 M DRAM beats, "
         "which no simulation of the full-size block reaches; the case ends at its 50,000-cycle mount bound",
-    ("test_top_soak", "soak_cuts", 1):
-        "in the end reads after a mount, a read of LBA 0x26b gave status 3 (uncorrectable) where the model expects "
-        "tag 0xa2a; not yet reduced to a short case",
     ("test_top_soak", "soak_cuts", 3):
-        "in the end reads after mount 2, a read of LBA 0x3fa gave status 3 (uncorrectable) where the model expects "
-        "tag 0x3fb; not yet reduced to a short case",
+        "in the end reads after mount 3, a read of LBA 0x140 gave tag 0xd68 where the model expects tag 0x1109, "
+        "flushed after mount 2 in die 1 of superblock 15, which the hot stream resumed on plane 0 alone after "
+        "plane 1 failed before cut 2; mount 3 reads that die's summary at plane 1 and finds it erased",
     ("test_top_soak", "soak_failures", 3):
         "after a program failure of die 0, block 13, word line 4, which holds the hot stream's OPEN records for "
         "superblock 15, the end checks find 47 GC read buffers still held with every die idle, e.g. handle 0x214f; "
