@@ -51,7 +51,8 @@ Deviations
      - Mount follows a stream into its successor only through the OPEN records. Word line W-1
        waits until both sets are durable, so a stop needs failures on every member die of the
        superblock but at most one. A superblock with one member die, which is every superblock
-       when ``NUM_DIES`` is 1, stops its stream at any program failure.
+       when ``NUM_DIES`` is 1, stops its stream at any program failure before both sets have
+       programmed.
    * - A stopped stream holds up the writes of the other host stream until reset.
      - Both host streams share one path into the write allocator, and a stopped stream takes no
        further slot. The block has no degraded mode in which the other stream takes the stopped

@@ -1592,7 +1592,8 @@ while a set still needs one, the stream stops in S, which sets ``STOPPED`` with 
 and raises ``FATAL``. This includes a superblock that loses every member die before its first set
 is sent, because mount could not follow the stream into T. A stop needs a failed program on every
 member die of S but at most one, where a die passed over for a full holding table counts as
-failed, so a superblock with one member die stops its stream at any program failure. When S has
+failed, so a superblock with one member die stops its stream at any program failure before both
+sets have programmed. When S has
 assigned its last die word line and both sets are durable, S closes, and the stream continues at
 word line 0 of T.
 
