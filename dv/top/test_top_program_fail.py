@@ -149,22 +149,26 @@ async def overwrite_while_program_fails(dut):
     await env.finish()
 
 
-@cocotb.test(timeout_time=20_000, timeout_unit="us")
-async def open_records_fail_twice(dut):
+async def open_records_failed_twice(dut):
+    """Formats, fails the second set of OPEN records and the set journaled again, and fills past them."""
     env = Environment(dut)
     await env.start()
     await env.reset()
     await env.format()
 
-    # second set of OPEN records fails, then the set journaled again
     failed = fail_open_programs(env, die=1, wl=GEOMETRY.wls - 2, failures=2)
     await fill_hot_superblock(env, FILL_LBAS)
     assert len(failed) == 2, f"failed programs {failed}, the case needs two programs of OPEN records to fail"
     env.log.info(f"failed programs: {failed}")
-    block = failed[0]["block"]
+    first = failed[0]["block"]
+    successor = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    assert successor != first, f"the hot stream is still on superblock {first} after {FILL_LBAS} written LBAs"
+    return env, failed, successor
 
-    hot = stream_fields(await env.regs.read("STREAM_HOT"))
-    assert hot["sb"] != block, f"the hot stream is still on superblock {block} after {FILL_LBAS} written LBAs"
+
+@cocotb.test(timeout_time=20_000, timeout_unit="us")
+async def open_records_fail_twice(dut):
+    env, _, _ = await open_records_failed_twice(dut)
     await env.finish(lbas=range(FILL_LBAS))
 
 
@@ -194,17 +198,8 @@ async def open_records_fail_on_last_die(dut):
 
 @cocotb.test(timeout_time=40_000, timeout_unit="us")
 async def open_records_again_then_cut(dut):
-    env = Environment(dut)
-    await env.start()
-    await env.reset()
-    await env.format()
-
-    failed = fail_open_programs(env, die=1, wl=GEOMETRY.wls - 2, failures=2)
-    await fill_hot_superblock(env, FILL_LBAS)
-    assert len(failed) == 2, f"failed programs {failed}, the case needs two programs of OPEN records to fail"
+    env, failed, successor = await open_records_failed_twice(dut)
     first = failed[0]["block"]
-    successor = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
-    assert successor != first, f"the hot stream is still on superblock {first} after {FILL_LBAS} written LBAs"
 
     # flushed writes in the successor
     for lba in range(SUCCESSOR_LBA, SUCCESSOR_LBA + SUCCESSOR_LBAS, 8):
