@@ -1631,8 +1631,9 @@ the last word line the register keeps its value until the stream takes its succe
 
 A stopped stream takes no further slot until reset. Its writes, and any write accepted after the
 stop, may then stay in flight until reset, because the host streams share one path into the write
-allocator. Reads and flushes still complete. Firmware is expected to reset the block and mount it
-again, and mount resumes the stream as after a cut.
+allocator. Reads still complete. A flush may stay in flight until reset as well, because records
+numbered before it can wait for the stopped stream. Firmware is expected to reset the block and
+mount it again, and mount resumes the stream as after a cut.
 
 Superblock state
 ----------------
