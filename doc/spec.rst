@@ -654,9 +654,9 @@ Checkpoint unit
      - superblock record reads for the superblock table, one outstanding at a time
    * - ``o_pool_req_valid``, ``i_pool_req_ready``, ``i_pool_grant_valid``, ``i_pool_grant_sb``
      - valid tracker
-     - one superblock per request, taken while the pool holds more than ``RESERVE`` and ahead of a
-       stream request in the same cycle. The grant opens the superblock straight into ``CHECKPOINT``, unprotected,
-       and comes one cycle after the handshake.
+     - one superblock per request, taken while the pool holds more than ``RESERVE`` (any superblock
+       before mounted) and ahead of a stream request in the same cycle. The grant opens the
+       superblock straight into ``CHECKPOINT``, unprotected, and comes one cycle after the handshake.
    * - ``o_sb_update_valid``, ``i_sb_update_ready``, ``o_sb_update``
      - to valid tracker
      - ``GATED`` for superseded or abandoned checkpoint superblocks, ``SB_UPDATE_UNPROTECT`` when
@@ -751,6 +751,9 @@ Valid tracker
      - checkpoint unit
      - request, ready and the grant pulse one cycle after the handshake, with the superblock on
        the pool's grant output
+   * - ``mounted``
+     - from registers
+     - ``MOUNTED``, which turns the reserve rules on (see `Opening and closing`_)
    * - ``pool_low``
      - to GC engine
      - high while the free pool holds RESERVE + A + 1 or fewer (see `Opening and closing`_)
@@ -1574,6 +1577,12 @@ the gate frees one. A GC request is for a re-drive destination while a re-drive 
 GC-stream slot, and the tracker then grants it while the pool holds any superblock, also while a
 checkpoint waits at the reserve.
 
+These rules apply while the block is mounted. Before that, the tracker grants every request
+while the pool holds any superblock, because nothing can return one to the pool until the block
+is mounted. The requests are those of the streams' first superblocks at format and of the
+checkpoint that format or mount takes, so the pool can start below the low-water mark or the
+reserve, which ``FREE_LOW`` then reports.
+
 A stream S acquires its successor T before it assigns its first die word line of word line W-2. It
 asks the free pool for T only once its cursor has reached the last member die of word line W-3 (or
 word line W-2 when there is no W-3), so a stream that is not writing holds its current superblock
@@ -2185,9 +2194,9 @@ while the counter covers S_d and the other host stream's take of the same cycle 
 2^26 - 1. Should the takes of one cycle ever exceed it, it is held at zero rather than wrapping
 below it, and an assertion reports the case.
 
-Together with the opening rules, this keeps F at or above RESERVE + A except while a checkpoint
-takes its image superblocks, and at or above RESERVE except while a re-drive takes a destination
-from the reserve.
+Together with the opening rules, and from a pool that starts above them, this keeps F at or above
+RESERVE + A except while a checkpoint takes its image superblocks, and at or above RESERVE except
+while a re-drive takes a destination from the reserve.
 
 Engine sizes
 ------------
@@ -3122,6 +3131,10 @@ layout registers, then sets ``FORMAT``. Format then runs these steps:
 Format therefore needs the checkpoint unit. A cut at any point after the first root has
 programmed finds a root. A cut between the erase of the root superblocks and that point leaves no
 readable root, so mount fails and the drive is formatted again.
+
+The streams' first superblocks and the checkpoint's superblocks are taken whatever the thresholds,
+so format ends at every legal setting of them and ``FREE_LOW`` reports a pool left at or below
+``RESERVE``.
 
 
 Reset

@@ -1082,6 +1082,7 @@ module dcf_top
       .i_rst_n                 (i_rst_n),
       .i_bitmap_page           (config_bits.bitmap_base),
       .i_reserve               (config_bits.reserve),
+      .i_mounted               (mounted),
       .i_epoch_closes          (config_bits.epoch_closes),
       .i_valid_op_valid        (valid_op_valid),
       .o_valid_op_ready        (valid_op_ready),

@@ -10,6 +10,7 @@ module dcf_free_pool
     input  logic               i_push_valid,
     input  logic    [SB_W-1:0] i_push_sb,
     input  logic    [  SB_W:0] i_reserve,
+    input  logic               i_mounted,
     input  logic               i_hold,
     input  logic               i_req_valid,
     output logic               o_req_ready,
@@ -42,9 +43,12 @@ module dcf_free_pool
   assign host_floor = gc_floor + 1'b1;
   assign o_low = count_r <= host_floor;
 
-  // a GC request for a re-drive destination may empty the reserve
+  // A GC request for a re-drive destination may empty the reserve. Format and mount take their
+  // superblocks whatever the thresholds, because nothing returns one to the pool before mounted.
   always_comb begin
-    if (i_req_checkpoint) begin
+    if (!i_mounted) begin
+      allowed = count_r != '0;
+    end else if (i_req_checkpoint) begin
       allowed = count_r > i_reserve;
     end else if (i_req_stream == STREAM_GC) begin
       allowed = count_r > gc_floor || (i_req_redrive && count_r != '0);
@@ -116,9 +120,10 @@ module dcf_free_pool
   assert property (i_req_valid |-> i_req_stream inside {STREAM_HOT, STREAM_COLD, STREAM_GC})
   else $error("pool request from an unknown stream");
 
-  assert property (pop |-> count_r != '0 && (count_r > i_reserve || i_req_redrive) &&
-                   (i_req_checkpoint || i_req_redrive || count_r > gc_floor) &&
-                   (i_req_checkpoint || i_req_stream == STREAM_GC || count_r > host_floor))
+  assert property (pop |-> count_r != '0 && (!i_mounted ||
+                   ((count_r > i_reserve || i_req_redrive) &&
+                    (i_req_checkpoint || i_req_redrive || count_r > gc_floor) &&
+                    (i_req_checkpoint || i_req_stream == STREAM_GC || count_r > host_floor))))
   else $error("grant breaks the reserve rule");
 
   assert property (i_req_checkpoint |-> !i_req_redrive)
@@ -136,6 +141,7 @@ module dcf_free_pool
   cover property (i_req_valid && !o_req_ready && i_req_stream != STREAM_GC && count_r > i_reserve);
   cover property (pop && i_req_stream == STREAM_GC && !i_req_checkpoint && count_r == host_floor);
   cover property (pop && i_req_checkpoint && count_r <= gc_floor);
+  cover property (pop && !i_mounted && count_r <= i_reserve);
 `endif
 
 endmodule

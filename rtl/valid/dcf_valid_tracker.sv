@@ -13,6 +13,7 @@ module dcf_valid_tracker
     input  logic                                    i_rst_n,
     input  logic        [DRAM_PAGE_W-1:0]           i_bitmap_page,
     input  logic        [         SB_W:0]           i_reserve,
+    input  logic                                    i_mounted,
     input  logic        [           15:0]           i_epoch_closes,
     input  logic                                    i_valid_op_valid,
     output logic                                    o_valid_op_ready,
@@ -365,6 +366,7 @@ module dcf_valid_tracker
       .i_push_valid    (pool_push),
       .i_push_sb       (pool_push_sb),
       .i_reserve       (i_reserve),
+      .i_mounted       (i_mounted),
       .i_hold          (pool_hold),
       .i_req_valid     (pool_req_valid),
       .o_req_ready     (pool_req_ready),
@@ -379,7 +381,7 @@ module dcf_valid_tracker
 
   // The checkpoint takes the allowance above the reserve and goes ahead of a stream's request.
   // At the reserve it waits for the gate and lets a re-drive through.
-  assign checkpoint_pick = i_checkpoint_pool_valid && o_pool_count > i_reserve;
+  assign checkpoint_pick = i_checkpoint_pool_valid && (!i_mounted || o_pool_count > i_reserve);
   assign pool_req_valid = i_pool_req_valid || checkpoint_pick;
   assign o_checkpoint_pool_ready = pool_req_ready && checkpoint_pick;
   assign o_pool_req_ready = pool_req_ready && !checkpoint_pick;

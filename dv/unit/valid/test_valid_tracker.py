@@ -216,6 +216,7 @@ class Harness:
             "read_valid",
             "format_clear",
             "format_valid",
+            "mounted",
         ):
             getattr(dut, name).value = 0
         dut.bitmap_page.value = BITMAP_PAGE
@@ -520,6 +521,7 @@ async def start(dut, seed, dead=()):
     cocotb.start_soon(harness.room_monitor())
     cocotb.start_soon(harness.gate_monitor())
     await harness.format(dead)
+    dut.mounted.value = 1
     return harness
 
 
@@ -853,6 +855,79 @@ async def redrive_takes_reserve(dut):
     await ClockCycles(dut.clk, 3)
     assert harness.grants == granted, f"grants {harness.grants}, expected {granted}"
     assert int(dut.pool_count.value) == 0
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def format_takes_below_reserve(dut):
+    # Before mounted, the three streams and the checkpoint take their first superblocks at the
+    # highest legal reserve, NUM_SBS - 5, with the GC stream asking first as the allocator does.
+    harness = await start(dut, 45)
+    reserve = NUM_SBS - 5
+    dut.mounted.value = 0
+    dut.reserve.value = reserve
+    pool = list(harness.format_order)
+
+    async def taken(valid, ready, drive, cycles=20):
+        await FallingEdge(dut.clk)
+        drive()
+        valid.value = 1
+        result = False
+        for _ in range(cycles):
+            await ReadOnly()
+            result = int(ready.value) == 1
+            await RisingEdge(dut.clk)
+            if result:
+                break
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        valid.value = 0
+        dut.pool_req_redrive.value = 0
+        return result
+
+    def stream_request(stream, redrive=0):
+        def drive():
+            dut.pool_req_stream.value = stream
+            dut.pool_req_redrive.value = redrive
+
+        return drive
+
+    expected = []
+    for stream, name in ((STREAM_GC, "GC"), (STREAM_HOT, "hot"), (STREAM_COLD, "cold")):
+        ok = await taken(dut.pool_req_valid, dut.pool_req_ready, stream_request(stream))
+        assert ok, f"{name} stream refused with {len(pool)} free before mounted"
+        expected.append(pool.pop(0))
+    ok = await taken(dut.checkpoint_pool_valid, dut.checkpoint_pool_ready, lambda: None)
+    assert ok, f"checkpoint refused with {len(pool)} free before mounted"
+    checkpoint = [pool.pop(0)]
+    await ClockCycles(dut.clk, 3)
+    assert harness.grants == expected, f"grants {harness.grants}, expected {expected}"
+    assert harness.checkpoint_grants == checkpoint, f"checkpoint grants {harness.checkpoint_grants}"
+    assert int(dut.pool_count.value) == len(pool) == reserve - 1
+    assert int(dut.pool_low.value) == 1, "low-water mark not shown below the reserve"
+
+    # once mounted the reserve rules hold again, and a checkpoint waiting below the reserve lets a
+    # re-drive through
+    async def refused(ready, cycles=10):
+        result = True
+        for _ in range(cycles):
+            await ReadOnly()
+            result &= int(ready.value) == 0
+            await FallingEdge(dut.clk)
+        return result
+
+    await FallingEdge(dut.clk)
+    dut.mounted.value = 1
+    for stream, name in ((STREAM_HOT, "hot"), (STREAM_COLD, "cold"), (STREAM_GC, "GC")):
+        dut.pool_req_stream.value = stream
+        assert await refused(dut.pool_req_ready), f"{name} stream granted below the reserve once mounted"
+    dut.checkpoint_pool_valid.value = 1
+    assert await refused(dut.checkpoint_pool_ready), "checkpoint granted below the reserve once mounted"
+    ok = await taken(dut.pool_req_valid, dut.pool_req_ready, stream_request(STREAM_GC, redrive=1))
+    assert ok, "re-drive refused once mounted"
+    expected.append(pool.pop(0))
+    await ClockCycles(dut.clk, 3)
+    assert harness.grants == expected, f"grants {harness.grants}, expected {expected}"
+    assert harness.checkpoint_grants == checkpoint
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
@@ -1621,4 +1696,4 @@ def test_valid_tracker():
     parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS,
                   "CHECKPOINT_ALLOWANCE": CHECKPOINT_ALLOWANCE}
     shell = Path(__file__).with_name("tb_valid_tracker.sv")
-    run_unit("tb_valid_tracker", "test_valid_tracker", "unit_valid", ["valid.f"], [shell], parameters, seed=7, expected=14)
+    run_unit("tb_valid_tracker", "test_valid_tracker", "unit_valid", ["valid.f"], [shell], parameters, seed=7, expected=15)
