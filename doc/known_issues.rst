@@ -38,9 +38,10 @@ Deviations
        uncorrectable page looks the same as a torn one, and the flushed LBAs of the other slots
        then read unwritten after mount. No test makes such a page.
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
-       that belong to no slot have no other place, or when mount opens a fresh superblock for a
-       stream that cannot resume in its old one.
-     - Each needs a superblock to make progress.
+       that belong to no slot have no other place, when mount opens a fresh superblock for a
+       stream that cannot resume in its old one, or when format or mount takes its superblocks.
+     - Each needs a superblock to make progress, and before ``MOUNTED`` nothing returns one to
+       the pool.
    * - A checkpoint whose image superblocks have so many bad blocks that the image needs more
        than the checkpoint allowance waits at the reserve for the gate.
      - The allowance is counted at nominal capacity. If every closed superblock is protected
@@ -182,6 +183,9 @@ Not yet built
 
    * - feature
      - reason
+   * - ``FATAL_CAUSE`` 2, a stream found no superblock it may take
+     - not raised. A pool request that finds the pool empty, for example in format with many
+       quarantined superblocks, waits until a superblock returns
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - The GC stream does not take a superblock from the reserve for records that have no
