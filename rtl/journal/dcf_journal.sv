@@ -212,6 +212,7 @@ module dcf_journal
 
   // records of failed die word lines journaled again
   logic                                              table_failed_valid;
+  logic                                              failed_pending;
   logic                                              again_failed_ready;
   logic                                              again_ar_valid;
   dram_cmd_t                                         again_ar;
@@ -370,6 +371,7 @@ module dcf_journal
       .o_failed_dwl         (o_failed_dwl),
       .o_failed_page        (o_failed_page),
       .o_failed_records     (o_failed_records),
+      .o_failed_pending     (failed_pending),
       .o_hold_valid         (hold_set),
       .o_hold_has_seq       (hold_set_has_seq),
       .o_hold_seq           (hold_set_seq),
@@ -636,7 +638,7 @@ module dcf_journal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       again_settle_r <= '0;
-    end else if (again_busy || table_failed_valid || (reserved_valid_r && reserved_again_r) ||
+    end else if (again_busy || failed_pending || (reserved_valid_r && reserved_again_r) ||
                  (place_valid_r && place_again_r)) begin
       again_settle_r <= SETTLE_W'(TREE_STAGES + 3);
     end else if (again_settle_r != '0) begin
@@ -734,7 +736,7 @@ module dcf_journal
   end
 
   assign hold_resolved = hold_r && !hold_set && !i_redrive_busy && !redrive_busy_r &&
-      again_settle_r == '0 && !again_busy && !table_failed_valid && candidate_valid_r && !seq_older(
+      again_settle_r == '0 && !again_busy && !failed_pending && candidate_valid_r && !seq_older(
       candidate_r, hold_bound_r
   );
   assign hold_free = hold_resolved;

@@ -65,6 +65,7 @@ module dcf_journal_table
     output dwl_t                                            o_failed_dwl,
     output logic         [   DRAM_PAGE_W-1:0]               o_failed_page,
     output logic         [RECORD_COUNT_W-1:0]               o_failed_records,
+    output logic                                            o_failed_pending,
     output logic                                            o_hold_valid,
     output logic                                            o_hold_has_seq,
     output logic         [         SEQ_W-1:0]               o_hold_seq,
@@ -73,6 +74,7 @@ module dcf_journal_table
 );
 
   localparam int BUFFER_SLOTS = LEVELS * SLOTS_PER_PAGE * NUM_PLANES;
+  localparam logic [BUFFER_W-1:0] LAST_USED = BUFFER_W'(NUM_DIES * STREAM_SLOTS * HALVES - 1);
 
   buffer_state_e [         TABLE-1:0]                    state_r;
   logic          [         TABLE-1:0][         SB_W-1:0] sb_r;
@@ -86,6 +88,7 @@ module dcf_journal_table
   logic          [         TABLE-1:0][        SEQ_W-1:0] oldest_r;
   logic          [         TABLE-1:0]                    padded_r;
   logic          [         TABLE-1:0]                    has_open_r;
+  logic          [         TABLE-1:0]                    unread_r;
 
   logic          [       STREAMS-1:0]                    current_known_r;
   logic          [       STREAMS-1:0][     BUFFER_W-1:0] current_r;
@@ -103,6 +106,8 @@ module dcf_journal_table
   dwl_staged_t                                           staged_r;
   logic                                                  open_durable_r;
   stream_e                                               open_durable_stream_r;
+  logic          [      BUFFER_W-1:0]                    scan_r;
+  logic                                                  pick;
   logic                                                  failed_valid_r;
   dwl_t                                                  failed_dwl_r;
   logic          [   DRAM_PAGE_W-1:0]                    failed_page_r;
@@ -151,7 +156,7 @@ module dcf_journal_table
     end
     done_match = state_r[done_buffer] == BUFFER_STAGED && sb_r[done_buffer] == i_done.dwl.sb &&
         wl_r[done_buffer] == i_done.dwl.wl;
-    o_done_ready = i_rst_n && !failed_valid_r && done_match;
+    o_done_ready = i_rst_n && done_match;
     done_fire = i_done_valid && o_done_ready;
   end
 
@@ -259,6 +264,7 @@ module dcf_journal_table
               has_seq_r[ID]  <= 1'b0;
               owed_r[ID]     <= '0;
               inflight_r[ID] <= '0;
+              unread_r[ID]   <= 1'b0;
             end else begin
               // lifecycle
               if (open_hit) begin
@@ -274,6 +280,13 @@ module dcf_journal_table
               end else if ((release_fire && release_buffer == ID) ||
                            (i_hold_free && state_r[ID] == BUFFER_FAILED)) begin
                 state_r[ID] <= BUFFER_FREE;
+              end
+
+              // read-back owed
+              if (done_fire && done_buffer == ID && !i_done.ok) begin
+                unread_r[ID] <= 1'b1;
+              end else if ((pick && scan_r == ID) || (release_fire && release_buffer == ID)) begin
+                unread_r[ID] <= 1'b0;
               end
 
               // record counts
@@ -344,6 +357,7 @@ module dcf_journal_table
           assign oldest_r[ID]       = '0;
           assign padded_r[ID]       = 1'b0;
           assign has_open_r[ID]     = 1'b0;
+          assign unread_r[ID]       = 1'b0;
           assign o_header_ready[ID] = 1'b0;
           assign active[ID]         = 1'b0;
           assign o_leaf_valid[ID]   = 1'b0;
@@ -396,27 +410,38 @@ module dcf_journal_table
     end
   end
 
-  assign o_open_durable_valid  = open_durable_r && i_rst_n;
+  assign o_open_durable_valid = open_durable_r && i_rst_n;
   assign o_open_durable_stream = open_durable_stream_r;
 
   // Records of a failed die word line stay in their buffer and hold the durable sequence until
-  // the buffer is released, so they can be read back from staging and journaled again.
+  // the buffer is released, so they can be read back from staging and journaled again. A failed
+  // status only marks its buffer unread, and a scan reports the unread buffers one at a time,
+  // because the records read back may need a die word line that opens only after a later status.
+  assign pick = !failed_valid_r && unread_r[scan_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      scan_r <= '0;
       failed_valid_r <= 1'b0;
-    end else if (done_fire && !i_done.ok) begin
-      failed_valid_r <= 1'b1;
-    end else if (i_failed_ready) begin
-      failed_valid_r <= 1'b0;
+    end else begin
+      scan_r <= (scan_r == LAST_USED) ? '0 : scan_r + 1'b1;
+      if (pick) begin
+        failed_valid_r <= 1'b1;
+      end else if (i_failed_ready) begin
+        failed_valid_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_fire && !i_done.ok) begin
-      failed_dwl_r <= i_done.dwl;
-      failed_page_r <= i_journal_page + buffer_page_offset(done_buffer, DRAM_PAGE_W'(BUFFER_SLOTS));
-      failed_records_r <= RECORD_COUNT_W'({summary_r[done_buffer], 8'h00}) -
-          RECORD_COUNT_W'(summary_r[done_buffer]) + RECORD_COUNT_W'(entry_r[done_buffer]) -
+    if (pick) begin
+      failed_dwl_r.stream <= stream_e'(buffer_stream(scan_r));
+      failed_dwl_r.die <= buffer_die(scan_r);
+      failed_dwl_r.sb <= sb_r[scan_r];
+      failed_dwl_r.wl <= wl_r[scan_r];
+      failed_page_r <= i_journal_page + buffer_page_offset(scan_r, DRAM_PAGE_W'(BUFFER_SLOTS));
+      failed_records_r <= RECORD_COUNT_W'({summary_r[scan_r], 8'h00}) -
+          RECORD_COUNT_W'(summary_r[scan_r]) + RECORD_COUNT_W'(entry_r[scan_r]) -
           RECORD_COUNT_W'(1'b1);
     end
   end
@@ -428,6 +453,7 @@ module dcf_journal_table
   assign o_failed_dwl     = failed_dwl_r;
   assign o_failed_page    = failed_page_r;
   assign o_failed_records = failed_records_r;
+  assign o_failed_pending = failed_valid_r || unread_r != '0;
   assign o_busy           = active != '0;
 
 `ifndef SYNTHESIS
@@ -498,6 +524,16 @@ module dcf_journal_table
 
   assert property (failed_valid_r && !i_failed_ready |=> failed_valid_r && $stable(failed_dwl_r))
   else $error("failure report changed while held");
+
+  logic [TABLE-1:0] failed_state;
+  always_comb begin
+    for (int buffer = 0; buffer < TABLE; buffer++) begin
+      failed_state[buffer] = state_r[buffer] == BUFFER_FAILED;
+    end
+  end
+
+  assert property ((unread_r & ~failed_state) == '0)
+  else $error("read-back owed for a buffer that has not failed");
 `endif
 
 endmodule

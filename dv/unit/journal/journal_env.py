@@ -24,6 +24,7 @@ LINE = 16
 NOSLOT_ENTRIES = 64
 POISON_CREDITS = 8
 TRIM_CREDITS = NOSLOT_ENTRIES - POISON_CREDITS
+DONE_DEPTH = 4
 
 
 def older(a, b):
@@ -176,6 +177,7 @@ class JournalEnv:
         self.opens = deque()
         self.seals = deque()
         self.dones = deque()
+        self.statuses = deque()
         self.programs = []
         self.flushes = deque()
         self.flush_pending = deque()
@@ -421,10 +423,13 @@ class JournalEnv:
                               (dwl.slot_count << 6) | summaries_for(dwl.reserved))
         dut.seal_valid.value = int(bool(self.seals))
 
-        # program status in completion order, notices in that order
+        # Program statuses in completion order. As in the allocator, a status is taken only while
+        # its done notice has room, and a stream waits at a die until that die's status is taken.
         for entry in [entry for entry in self.programs if entry[0] <= self.cycle]:
             self.programs.remove(entry)
-            dwl = entry[1]
+            self.statuses.append(entry[1])
+        while self.statuses and len(self.dones) < DONE_DEPTH:
+            dwl = self.statuses.popleft()
             dwl.status = True
             self.dones.append(dwl)
         if self.dones:
@@ -557,9 +562,11 @@ class JournalEnv:
             self.stats["open_durable"] += 1
 
         if value("failed_valid") and int(self.dut.failed_ready.value):
-            assert self.failed_reports, f"{where}: failure report without a failed program"
-            dwl = self.failed_reports.popleft()
-            assert value("failed_dwl") == dwl_word(*dwl.key), f"{where}: failure report names another word line"
+            # failed die word lines are reported in any order
+            named = [dwl for dwl in self.failed_reports if dwl_word(*dwl.key) == value("failed_dwl")]
+            assert named, f"{where}: failure report without a failed program of that word line"
+            dwl = named[0]
+            self.failed_reports.remove(dwl)
             assert value("failed_page") == dwl.page, f"{where}: failure report page"
             total = len(dwl.slot_records) + len(dwl.open_records) + dwl.extras
             assert value("failed_records") == total, f"{where}: failure report counts {value('failed_records')}"
@@ -703,7 +710,7 @@ class JournalEnv:
         for _ in range(limit):
             await self.step()
             if (not self.records and not self.flushes and not self.flush_pending and not self.programs and
-                    not self.dones and self.model_durable == self.seq_next and
+                    not self.statuses and not self.dones and self.model_durable == self.seq_next and
                     self.last_dut_durable == self.seq_next and not self.side_order and
                     not self.retire_waiting and not self.again_waiting and
                     not any(pool["due"] for pool in self.credits.values())):

@@ -2,8 +2,8 @@ from pathlib import Path
 
 import cocotb
 
-from journal_env import (COLD, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config, is_control,
-                         older, record_seq, start)
+from journal_env import (COLD, DONE_DEPTH, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config,
+                         is_control, older, record_seq, start)
 
 from tb.runner import run_unit
 
@@ -233,6 +233,78 @@ async def failed_program_journals_its_trims_again(dut):
     assert env.stats["flushes"] == 2, env.stats
 
 
+async def program_one_slot(env, stream_index, limit=300):
+    """Give the stream's next die word line one slot and pad it, or None if none opens in time."""
+    stream = env.streams[stream_index]
+    for _ in range(limit):
+        if stream.current is not None and not stream.current.padded:
+            dwl = stream.current
+            env.assign_slot(stream)
+            dwl.padded = True
+            await env.step()
+            return dwl
+        await env.step()
+    return None
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def second_failure_while_a_read_back_waits(dut):
+    """A failed die word line's trims wait for a hot place while the hot cursor waits for a program
+    status, and a GC program fails meanwhile. Every status is still taken and both failures are
+    handled."""
+    env = await start(dut, Config(slot_rate=0.0, trim_rate=0.0, cas_fail_rate=0.0, streams=(HOT, GC)), seed=91)
+    hot = env.streams[HOT]
+
+    # the hot program of die 0 waits for the updates of its slots
+    await wait_for(env, lambda: hot.current is not None, 200, "a hot die word line")
+    held = hot.current
+    env.hold_dwl = held
+    await add_slots(env, HOT, 2)
+    held.padded = True
+    middle = []
+    for _ in range(NUM_DIES - 2):
+        middle.append(await program_one_slot(env, HOT))
+    await wait_for(env, lambda: all(dwl.staged for dwl in middle), 500, "the middle dies to stage")
+
+    # the last die's word line holds trims and fails, then the cursor waits at die 0
+    await wait_for(env, lambda: hot.current is not None and not hot.current.padded, 200, "the last die")
+    failed = hot.current
+    await add_slots(env, HOT, 2)
+    trims = 0
+    while trims < 24:
+        trims += env.trim(entries=1, changed=1.0)
+        await env.step()
+    await wait_for(env, lambda: len(failed.extra_records) == 24, 500, "the trims to be placed")
+    env.fail_stream = HOT
+    failed.padded = True
+    await wait_for(env, lambda: env.stats["failed"] == 1, 3000, "the first failure report")
+    assert failed.fail and hot.current is None and hot.die == held.die, "the cursor is not at the held die"
+    env.hold_targets.append(env.seq_next)
+    env.settle_failed(failed)
+
+    # a GC program fails while the read-back waits, and the GC stream keeps programming
+    env.fail_stream = GC
+    gc_programs = []
+    for _ in range(3 * DONE_DEPTH):
+        dwl = await program_one_slot(env, GC)
+        assert dwl is not None, f"the GC stream stopped after {len(gc_programs)} programs: {env.stats}"
+        gc_programs.append(dwl)
+    second = [dwl for dwl in gc_programs if dwl.fail]
+    assert len(second) == 1, "no GC program failed"
+    assert second[0].status and second[0] not in env.dones, "the GC failure was not taken"
+    assert env.stats["failed"] == 1 and env.again_waiting, "the first read-back no longer waits"
+    env.hold_targets.append(env.seq_next)
+
+    # the held program's status is taken, so the hot stream opens and takes the trims
+    env.release_held(held)
+    await wait_for(env, lambda: env.stats["failed"] == 2, 5000, "the second failure report")
+    env.settle_failed(second[0])
+    await env.drain()
+    copies = [record for dwl in env.dwls if dwl is not failed for record in dwl.again_records]
+    assert copies == failed.extra_records, "records journaled again differ from those of the failed word line"
+    assert all(dwl.stream == HOT for dwl in env.dwls if dwl.again_records), "copies outside the hot stream"
+
+
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset with records, writes and barriers in flight, then traffic from the first cycle."""
@@ -252,4 +324,4 @@ async def reset_in_traffic(dut):
 def test_journal():
     extra = ["rtl/port/dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
     parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS}
-    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=9)
+    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=10)
