@@ -328,8 +328,15 @@ Weaknesses found and not yet fixed
      - This costs one DRAM round trip per seal and no storage.
    * - The journal reads back one failed die word line at a time, with one burst of up to eight
        records in flight.
-     - A second failure report waits meanwhile and holds the program statuses behind it at the
-       journal, for about one DRAM round trip per eight records of the die word line.
+     - Later failed die word lines wait for their turn, which lengthens the hold over the durable
+       sequence. Program statuses are taken meanwhile.
+   * - Records read back after a program failure can only be placed in the filling die word line
+       of the host hot stream, or of the GC stream while the hot stream waits for a successor or
+       a grant.
+     - A hot stream whose two staging buffers for one die both hold failed die word lines cannot
+       open that die until the hold ends, and the hold waits for those records. This needs two
+       hot failures on one die within one hold and a third read-back still waiting when the stream
+       comes back to that die. No case has been seen to fail this way.
    * - A read-back beat with a DRAM error response loses its record.
      - The journal raises its DRAM error and does not read the beat again, so a trim, poison or
        RETIRE in it is not journaled again.

@@ -2618,14 +2618,19 @@ order, in bursts of up to eight records that stay within one summary slot (DRAM 
 keeps trims, poisons and RETIRE records, and drops records that set a slot and OPEN records. The
 kept records wait in a queue of 16 and take the places of `Record routing`_ ahead of the side
 queue and the RETIRE channel, unchanged. A burst is issued only while the queue has room for all
-its records, so read data is never held. One failed die word line is read back at a time, and a
-further failure report waits at the journal meanwhile, which holds back the program statuses
-behind it.
+its records, so read data is never held.
 
-The failed buffer is freed only when the hold ends, and the hold waits until the read-back has
-ended, the queue is empty and the oldest-record tree has seen every placed copy, 12 cycles after
-the last was placed. A read-back beat with a DRAM error response is dropped and raises the
-journal's DRAM error.
+The journal takes every program status as it arrives, a failed one also while a read-back runs,
+because the kept records can need a die word line that their stream opens only after a later
+status. A failed status marks its staging buffer as unread. One failed die word line is read back
+at a time, and the next is found by a scan that visits one staging buffer a cycle, so an unread
+buffer is reported within NUM_DIES x 8 cycles of the read-back becoming free. Failed die word
+lines are therefore read back in no fixed order.
+
+The failed buffer is freed only when the hold ends, and the hold waits until no buffer is unread,
+the read-back has ended, the queue is empty and the oldest-record tree has seen every placed copy,
+12 cycles after the last was placed. A read-back beat with a DRAM error response is dropped and
+raises the journal's DRAM error.
 
 Barriers
 --------
