@@ -222,6 +222,7 @@ module dcf_journal
   logic                                              again_map;
   logic                                              again_pop;
   logic                                              again_error;
+  logic                                              again_reading;
   logic                                              again_busy;
   logic            [     SETTLE_W-1:0]               again_settle_r;
   logic                                              header_ar_valid;
@@ -236,7 +237,6 @@ module dcf_journal
   logic                                              hold_set;
   logic                                              hold_set_has_seq;
   logic            [        SEQ_W-1:0]               hold_set_seq;
-  logic                                              hold_free;
   logic                                              hold_r;
   logic                                              hold_seq_valid_r;
   logic            [        SEQ_W-1:0]               hold_seq_r;
@@ -375,7 +375,7 @@ module dcf_journal
       .o_hold_valid         (hold_set),
       .o_hold_has_seq       (hold_set_has_seq),
       .o_hold_seq           (hold_set_seq),
-      .i_hold_free          (hold_free),
+      .i_reading            (again_reading),
       .o_busy               (table_busy)
   );
 
@@ -612,6 +612,7 @@ module dcf_journal
       .o_head_map      (again_map),
       .i_pop           (again_pop),
       .o_error         (again_error),
+      .o_reading       (again_reading),
       .o_busy          (again_busy)
   );
 
@@ -739,7 +740,6 @@ module dcf_journal
       again_settle_r == '0 && !again_busy && !failed_pending && candidate_valid_r && !seq_older(
       candidate_r, hold_bound_r
   );
-  assign hold_free = hold_resolved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_seq_load) begin

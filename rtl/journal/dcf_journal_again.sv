@@ -19,6 +19,7 @@ module dcf_journal_again
     output logic                             o_head_map,
     input  logic                             i_pop,
     output logic                             o_error,
+    output logic                             o_reading,
     output logic                             o_busy
 );
 
@@ -166,8 +167,9 @@ module dcf_journal_again
     end
   end
 
-  assign o_error = error_r;
-  assign o_busy  = reading_r || o_head_valid;
+  assign o_error   = error_r;
+  assign o_reading = reading_r;
+  assign o_busy    = reading_r || o_head_valid;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

@@ -69,7 +69,7 @@ module dcf_journal_table
     output logic                                            o_hold_valid,
     output logic                                            o_hold_has_seq,
     output logic         [         SEQ_W-1:0]               o_hold_seq,
-    input  logic                                            i_hold_free,
+    input  logic                                            i_reading,
     output logic                                            o_busy
 );
 
@@ -112,6 +112,10 @@ module dcf_journal_table
   dwl_t                                                  failed_dwl_r;
   logic          [   DRAM_PAGE_W-1:0]                    failed_page_r;
   logic          [RECORD_COUNT_W-1:0]                    failed_records_r;
+  logic          [      BUFFER_W-1:0]                    failed_buffer_r;
+  logic                                                  read_owed_r;
+  logic          [      BUFFER_W-1:0]                    read_buffer_r;
+  logic                                                  read_end;
   logic          [         TABLE-1:0]                    active;
   logic                                                  place_lowers;
 
@@ -278,7 +282,8 @@ module dcf_journal_table
               end else if (done_fire && done_buffer == ID) begin
                 state_r[ID] <= i_done.ok ? BUFFER_FREE : BUFFER_FAILED;
               end else if ((release_fire && release_buffer == ID) ||
-                           (i_hold_free && state_r[ID] == BUFFER_FAILED)) begin
+                           (read_end && read_buffer_r == ID && state_r[ID] == BUFFER_FAILED &&
+                            !unread_r[ID])) begin
                 state_r[ID] <= BUFFER_FREE;
               end
 
@@ -413,10 +418,10 @@ module dcf_journal_table
   assign o_open_durable_valid = open_durable_r && i_rst_n;
   assign o_open_durable_stream = open_durable_stream_r;
 
-  // Records of a failed die word line stay in their buffer and hold the durable sequence until
-  // the buffer is released, so they can be read back from staging and journaled again. A failed
-  // status only marks its buffer unread, and a scan reports the unread buffers one at a time,
-  // because the records read back may need a die word line that opens only after a later status.
+  // Records of a failed die word line stay in their buffer until every burst of its read-back has
+  // returned. A failed status only marks its buffer unread, and a scan reports the unread buffers
+  // one at a time, because the records read back may need a die word line that opens only after
+  // a later status, or only in a failed buffer that has been read.
   assign pick = !failed_valid_r && unread_r[scan_r];
 
   always_ff @(posedge i_clk) begin
@@ -435,6 +440,7 @@ module dcf_journal_table
 
   always_ff @(posedge i_clk) begin
     if (pick) begin
+      failed_buffer_r <= scan_r;
       failed_dwl_r.stream <= stream_e'(buffer_stream(scan_r));
       failed_dwl_r.die <= buffer_die(scan_r);
       failed_dwl_r.sb <= sb_r[scan_r];
@@ -443,6 +449,25 @@ module dcf_journal_table
       failed_records_r <= RECORD_COUNT_W'({summary_r[scan_r], 8'h00}) -
           RECORD_COUNT_W'(summary_r[scan_r]) + RECORD_COUNT_W'(entry_r[scan_r]) -
           RECORD_COUNT_W'(1'b1);
+    end
+  end
+
+  // buffer under read-back, freed once its last burst has returned
+  assign read_end = read_owed_r && !i_reading;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_owed_r <= 1'b0;
+    end else if (failed_valid_r && i_failed_ready) begin
+      read_owed_r <= 1'b1;
+    end else if (read_end) begin
+      read_owed_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (failed_valid_r && i_failed_ready) begin
+      read_buffer_r <= failed_buffer_r;
     end
   end
 

@@ -306,6 +306,62 @@ async def second_failure_while_a_read_back_waits(dut):
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
+async def hot_die_with_both_buffers_failed(dut):
+    """Two hot programs of one die fail within one hold, and a GC die word line's trims are read
+    back while the hot stream waits to open that die again. The buffer whose read-back has ended
+    takes the open, so the trims find a hot place and the hold ends."""
+    env = await start(dut, Config(slot_rate=0.0, trim_rate=0.0, cas_fail_rate=0.0, streams=(HOT, GC)), seed=97)
+    hot = env.streams[HOT]
+    gc = env.streams[GC]
+    last = NUM_DIES - 1
+
+    def opened(dwl):
+        return dwl is not None and all(offer is not dwl for offer in env.opens)
+
+    # the last die fails on two word lines in a row while the re-drive keeps the hold
+    env.redrive_busy = True
+    failed = []
+    for _ in range(2):
+        middle = [await program_one_slot(env, HOT) for _ in range(last)]
+        assert all(middle), "a hot die word line did not open"
+        await wait_for(env, lambda: all(dwl.staged for dwl in middle), 500, "the other dies to stage")
+        env.fail_stream = HOT
+        dwl = await program_one_slot(env, HOT)
+        assert dwl is not None and dwl.die == last, "the hot stream is not at the last die"
+        failed.append(dwl)
+        await wait_for(env, lambda: env.stats["failed"] == len(failed), 3000, "the hot failure report")
+    for _ in range(last):
+        assert await program_one_slot(env, HOT) is not None, "a hot die word line did not open"
+
+    # a GC die word line takes trims while the hot stream waits, then fails
+    await wait_for(env, lambda: opened(gc.current), 500, "a GC die word line")
+    third = gc.current
+    await add_slots(env, GC, 1)
+    env.successor_wait = 1 << HOT
+    trims = 0
+    while trims < 24:
+        trims += env.trim(entries=1, changed=1.0)
+        await env.step()
+    await wait_for(env, lambda: len(third.extra_records) == 24, 1000, "the trims to be placed")
+    env.successor_wait = 0
+    env.fail_stream = GC
+    third.padded = True
+    await wait_for(env, lambda: env.stats["failed"] == 3, 3000, "the GC failure report")
+
+    # the re-drive settles, and the hot stream opens the last die again in a buffer already read
+    env.hold_targets.append(env.seq_next)
+    env.redrive_busy = False
+    for dwl in failed + [third]:
+        env.settle_failed(dwl)
+    await wait_for(env, lambda: hot.current is not None and hot.current.die == last and opened(hot.current),
+                   5000, "the hot stream to open the last die again")
+    await env.drain()
+    copies = [record for dwl in env.dwls if dwl.fail is False for record in dwl.again_records]
+    assert copies == third.extra_records, "records journaled again differ from those of the GC word line"
+    assert all(dwl.stream == HOT for dwl in env.dwls if dwl.again_records), "copies outside the hot stream"
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset with records, writes and barriers in flight, then traffic from the first cycle."""
     env = await start(dut, Config(slot_rate=0.5, trim_rate=0.1), seed=71)
@@ -324,4 +380,4 @@ async def reset_in_traffic(dut):
 def test_journal():
     extra = ["rtl/port/dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
     parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS}
-    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=10)
+    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=11)
