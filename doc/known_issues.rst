@@ -334,16 +334,17 @@ Weaknesses found and not yet fixed
        of the host hot stream, or of the GC stream while the hot stream waits for a successor or
        a grant.
      - A hot stream whose two staging buffers for one die both hold failed die word lines cannot
-       open that die until the hold ends, and the hold waits for those records. This needs two
-       hot failures on one die within one hold and a third read-back still waiting when the stream
-       comes back to that die. No case has been seen to fail this way.
+       open that die until one of their read-backs has ended. If the read-back then running waits
+       for a hot place, the block hangs. This needs two hot failures on one die while a single
+       read-back lasts through about two passes of the hot stream over its dies. No case has
+       been seen to fail this way.
    * - A read-back beat with a DRAM error response loses its record.
      - The journal raises its DRAM error and does not read the beat again, so a trim, poison or
        RETIRE in it is not journaled again.
    * - The journal's release input frees a failed staging buffer whether or not its read-back
-       has ended.
-     - Nothing drives it (``dcf_top`` ties it off), and the hold frees failed buffers only after
-       their read-back.
+       has ended, and waits for good if the read-back has already freed the buffer.
+     - Nothing drives it (``dcf_top`` ties it off), and failed buffers are otherwise freed when
+       their read-back ends.
    * - Outputs are not checked at the first clock edge of the power-up reset.
      - The flops still hold their random initial state at that edge. Every valid and ready
        output is gated with the reset, and the check runs from the first edge of every later

@@ -2603,12 +2603,11 @@ against it.
 The journal keeps this rule with a hold. When a program failure reaches it, the failed staging
 buffer leaves the oldest-record tree and the hold takes the buffer's oldest sequence number, so
 the durable sequence stays at or below it. While the allocator asserts ``redrive_busy``, the hold
-bound follows the map cache's next sequence number. The hold ends, and every failed buffer is
-freed, once ``redrive_busy`` has been low for two cycles, every failed buffer has been read back
-and its records placed again, and every record numbered below the bound is durable. A re-driven
-copy's record and the record that changed a dead slot's LBA are numbered below the bound, so a
-barrier never passes a failed record before the data it lost is durable elsewhere. Several
-failures share one hold.
+bound follows the map cache's next sequence number. The hold ends once ``redrive_busy`` has
+been low for two cycles, every failed buffer has been read back and its records placed again, and
+every record numbered below the bound is durable. A re-driven copy's record and the record that
+changed a dead slot's LBA are numbered below the bound, so a barrier never passes a failed record
+before the data it lost is durable elsewhere. Several failures share one hold.
 
 Records journaled again
 -----------------------
@@ -2627,10 +2626,13 @@ at a time, and the next is found by a scan that visits one staging buffer a cycl
 buffer is reported within NUM_DIES x 8 cycles of the read-back becoming free. Failed die word
 lines are therefore read back in no fixed order.
 
-The failed buffer is freed only when the hold ends, and the hold waits until no buffer is unread,
-the read-back has ended, the queue is empty and the oldest-record tree has seen every placed copy,
-12 cycles after the last was placed. A read-back beat with a DRAM error response is dropped and
-raises the journal's DRAM error.
+A failed buffer is freed as soon as every burst of its read-back has returned, because its kept
+records are then in the queue and nothing reads the buffer again. Its stream can therefore open
+that die again while the hold lasts, which the records read back may depend on. The hold
+keeps the sequence number it took at the failure, so freeing the buffer does not move the durable
+sequence. The hold waits until no buffer is unread, the read-back has ended, the queue is empty
+and the oldest-record tree has seen every placed copy, 12 cycles after the last was placed. A
+read-back beat with a DRAM error response is dropped and raises the journal's DRAM error.
 
 Barriers
 --------
