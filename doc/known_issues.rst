@@ -332,15 +332,23 @@ Weaknesses found and not yet fixed
      - This costs one DRAM round trip per seal and no storage.
    * - The journal reads back one failed die word line at a time, with one burst of up to eight
        records in flight.
-     - A second failure report waits meanwhile and holds the program statuses behind it at the
-       journal, for about one DRAM round trip per eight records of the die word line.
+     - Later failed die word lines wait for their turn, which lengthens the hold over the durable
+       sequence. Program statuses are taken meanwhile.
+   * - Records read back after a program failure can only be placed in the filling die word line
+       of the host hot stream, or of the GC stream while the hot stream waits for a successor or
+       a grant.
+     - A hot stream whose two staging buffers for one die both hold failed die word lines cannot
+       open that die until one of their read-backs has ended. If the read-back then running waits
+       for a hot place, the block hangs. This needs two hot failures on one die while a single
+       read-back lasts through about two passes of the hot stream over its dies. No case has
+       been seen to fail this way.
    * - A read-back beat with a DRAM error response loses its record.
      - The journal raises its DRAM error and does not read the beat again, so a trim, poison or
        RETIRE in it is not journaled again.
    * - The journal's release input frees a failed staging buffer whether or not its read-back
-       has ended.
-     - Nothing drives it (``dcf_top`` ties it off), and the hold frees failed buffers only after
-       their read-back.
+       has ended, and waits for good if the read-back has already freed the buffer.
+     - Nothing drives it (``dcf_top`` ties it off), and failed buffers are otherwise freed when
+       their read-back ends.
    * - Outputs are not checked at the first clock edge of the power-up reset.
      - The flops still hold their random initial state at that edge. Every valid and ready
        output is gated with the reset, and the check runs from the first edge of every later

@@ -212,6 +212,7 @@ module dcf_journal
 
   // records of failed die word lines journaled again
   logic                                              table_failed_valid;
+  logic                                              failed_pending;
   logic                                              again_failed_ready;
   logic                                              again_ar_valid;
   dram_cmd_t                                         again_ar;
@@ -221,6 +222,7 @@ module dcf_journal
   logic                                              again_map;
   logic                                              again_pop;
   logic                                              again_error;
+  logic                                              again_reading;
   logic                                              again_busy;
   logic            [     SETTLE_W-1:0]               again_settle_r;
   logic                                              header_ar_valid;
@@ -235,7 +237,6 @@ module dcf_journal
   logic                                              hold_set;
   logic                                              hold_set_has_seq;
   logic            [        SEQ_W-1:0]               hold_set_seq;
-  logic                                              hold_free;
   logic                                              hold_r;
   logic                                              hold_seq_valid_r;
   logic            [        SEQ_W-1:0]               hold_seq_r;
@@ -370,10 +371,11 @@ module dcf_journal
       .o_failed_dwl         (o_failed_dwl),
       .o_failed_page        (o_failed_page),
       .o_failed_records     (o_failed_records),
+      .o_failed_pending     (failed_pending),
       .o_hold_valid         (hold_set),
       .o_hold_has_seq       (hold_set_has_seq),
       .o_hold_seq           (hold_set_seq),
-      .i_hold_free          (hold_free),
+      .i_reading            (again_reading),
       .o_busy               (table_busy)
   );
 
@@ -610,6 +612,7 @@ module dcf_journal
       .o_head_map      (again_map),
       .i_pop           (again_pop),
       .o_error         (again_error),
+      .o_reading       (again_reading),
       .o_busy          (again_busy)
   );
 
@@ -636,7 +639,7 @@ module dcf_journal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       again_settle_r <= '0;
-    end else if (again_busy || table_failed_valid || (reserved_valid_r && reserved_again_r) ||
+    end else if (again_busy || failed_pending || (reserved_valid_r && reserved_again_r) ||
                  (place_valid_r && place_again_r)) begin
       again_settle_r <= SETTLE_W'(TREE_STAGES + 3);
     end else if (again_settle_r != '0) begin
@@ -734,10 +737,9 @@ module dcf_journal
   end
 
   assign hold_resolved = hold_r && !hold_set && !i_redrive_busy && !redrive_busy_r &&
-      again_settle_r == '0 && !again_busy && !table_failed_valid && candidate_valid_r && !seq_older(
+      again_settle_r == '0 && !again_busy && !failed_pending && candidate_valid_r && !seq_older(
       candidate_r, hold_bound_r
   );
-  assign hold_free = hold_resolved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_seq_load) begin
