@@ -348,6 +348,8 @@ class ChannelControllers:
         self.status_probability = 1.0
         self.queue_limit = 4
         self.held_dies = set()
+        # ids of die commands whose statuses are kept back from the status port
+        self.held_statuses = set()
         self.ready_driven = 0
         self.idle_driven = (1 << self.dies) - 1
         self.inputs_stale = True
@@ -747,10 +749,11 @@ class ChannelControllers:
             candidates = []
             seen = set()
             for index, status in enumerate(self.statuses):
-                if id(status.command) not in seen:
+                if id(status.command) not in seen and id(status.command) not in self.held_statuses:
                     candidates.append(index)
-                    seen.add(id(status.command))
-            self.presenting = self.statuses.pop(self.rng.choice(candidates))
+                seen.add(id(status.command))
+            if candidates:
+                self.presenting = self.statuses.pop(self.rng.choice(candidates))
         if self.presenting is None:
             return 0, 0
         return 1, self.presenting.word
