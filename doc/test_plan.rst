@@ -446,6 +446,13 @@ Media errors
        set of OPEN records fails on plane 0; ``STOPPED``, ``FATAL_CAUSE`` 1, ``FATAL`` and
        ``o_irq``, no hot write completes after the interrupt, the completed ones read back and a
        flush completes, and every flushed LBA reads back after a cut and mount
+   * - ``trim_again_while_status_waits`` (``dv/top/test_top_program_fail.py``)
+     - the statuses of three hot programs held, then the next hot die word line, holding 40 trim
+       records, fails on plane 0, so the hot stream waits for a held status while the trims are
+       read back; the second held program fails on plane 0, then cold programs on every die
+       before the first held status is let go; every status is taken, every command completes,
+       ``STOPPED`` and ``FATAL_CAUSE`` stay clear, both blocks are retired, the trims are
+       journaled again unchanged and every LBA reads back
    * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)

@@ -2,13 +2,26 @@ import pytest
 import cocotb
 
 from tb.env import Environment
-from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC
+from tb.formats import (
+    CONTROL_RECORD,
+    DIE_PROGRAM,
+    MAP_RECORD,
+    OP_FLUSH,
+    OP_READ,
+    OP_TRIM,
+    OP_WRITE,
+    SOURCE_HANDLE,
+    STATUS_OK,
+    SUMMARY_HEADER,
+    SUMMARY_MAGIC,
+    UNIT_ALLOC,
+)
 from tb.model import CONTROL_OPEN, Geometry, slot_entries
 from tb.regs import int_bit, status_bit, stream_fields
 from tb.roots import good_members, newest_root, read_roots
 from tb.runner import cocotb_cases, run_top
 from test_top_cut import FATAL_NO_OPEN_PLACE, may_read_unwritten, mount_and_check, open_record_copies, report
-from test_top_health import read_one, slot_of
+from test_top_health import bbt_marked, read_one, retire_records, slot_of
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 HOT = 0
@@ -27,6 +40,20 @@ CORRECTED_LIMIT = 40
 ONE_DIE_LBAS = 160
 # cycles after the stop in which no hot write may complete, below the progress watchdog's limit
 STOP_WINDOW = 8_000
+# hot programs whose statuses are held, one on every die but the one whose program fails first
+HELD_PROGRAMS = 3
+HELD_LBA = 256
+# a die word line of two planes holds 23 data slots beside its summary slot
+DWL_DATA_SLOTS = GEOMETRY.planes * 3 * 4 - 1
+HELD_LBAS = HELD_PROGRAMS * DWL_DATA_SLOTS + 4
+# more trim records than the queue of records kept for journaling again holds
+KEPT_QUEUE = 16
+TRIM_LBAS = 40
+COLD_LBA = 4096
+COLD_LBAS = 96
+# time for the read-back of the first failed die word line to fill its queue of kept records
+READ_BACK_CYCLES = 2_000
+RELEASE_CYCLES = 200
 
 
 def programs_holding(env, handle):
@@ -82,6 +109,32 @@ def fail_open_programs(env, die, wl, failures):
 
     env.nand.program = failing
     return failed
+
+
+def summary_trims(slots):
+    """(seq, lba) of the trim records in the summary slots among (data, oob_lba, oob_seq) contents."""
+    trims = set()
+    for content in slots or []:
+        if content is None or content[0] is None or content[0].tag is not None or content[0].payload is None:
+            continue
+        entries = slot_entries(content[0])
+        if SUMMARY_HEADER.get(entries[0], "magic") != SUMMARY_MAGIC:
+            continue
+        for word in entries[1 : 1 + SUMMARY_HEADER.get(entries[0], "records")]:
+            record = MAP_RECORD.unpack(word)
+            if not record.control and record.desired == 0:
+                trims.add((record.seq, record.lba))
+    return trims
+
+
+def trims_on_media(env, skipped):
+    """Trim records in readable summary slots, leaving out the die word lines (die, block, wl) in skipped."""
+    trims = set()
+    for (die, _, block, page), content in env.nand.pages.items():
+        if content.uncorrectable or (die, block, page // 3) in skipped:
+            continue
+        trims |= summary_trims(content.slots)
+    return trims
 
 
 async def stopped_report(env):
@@ -316,6 +369,129 @@ async def open_records_no_place_stops(dut):
     await env.power_cut()
     await mount_and_check(env)
     await env.finish()
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def trim_again_while_status_waits(dut):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    await env.format()
+    host = env.host
+    channels = env.channels
+
+    # mapped LBAs to trim later
+    for lba in range(0, TRIM_LBAS, 8):
+        host.submit(OP_WRITE, lba, 8)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    await env.wait_until(channels.all_idle, STALL_CYCLES, "every die idle after the first flush", step=16)
+    hot_sb = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+
+    # statuses of the next hot programs held back
+    held = []
+    taken = {}
+
+    def hold_hot(command, cycle):
+        header = command.header
+        if command.kind == DIE_PROGRAM and header["unit"] == UNIT_ALLOC and header["block"] == hot_sb and len(held) < HELD_PROGRAMS:
+            channels.held_statuses.add(id(command))
+            held.append(command)
+
+    def note_status(status, cycle):
+        taken.setdefault(id(status.command), cycle)
+
+    channels.listeners["command"].append(hold_hot)
+    channels.listeners["status"].append(note_status)
+
+    # the first hot program with more trims than the kept queue holds fails on plane 0, and so does the
+    # second held program, whose status is let go once the first failure is being read back
+    failed = {}
+    program = env.nand.program
+
+    def failing(die, planes, block, wl, contents):
+        if block == hot_sb and planes & 1:
+            trims = summary_trims(contents)
+            second = len(held) > 1 and (die, block, wl) == (held[1].die, held[1].header["block"], held[1].header["page"] // 3)
+            if second or ("first" not in failed and len(trims) > KEPT_QUEUE):
+                env.nand.fail_program(die, 1, block=block, wl=wl)
+                failed["second" if second else "first"] = {"die": die, "wl": wl, "trims": trims, "cycle": channels.cycle}
+        return program(die, planes, block, wl, contents)
+
+    env.nand.program = failing
+
+    # three full hot die word lines, whose statuses are held, and a few writes in the one after
+    writes = []
+    for lba in range(HELD_LBA, HELD_LBA + HELD_LBAS, 8):
+        writes.append(host.submit(OP_WRITE, lba, min(8, HELD_LBA + HELD_LBAS - lba)))
+    await env.wait_until(lambda: all(write.completed is not None for write in writes), STALL_CYCLES, "the hot writes", step=16)
+    await env.wait_until(lambda: len(held) == HELD_PROGRAMS, STALL_CYCLES, f"{HELD_PROGRAMS} hot programs", step=16)
+    env.log.info(f"statuses held for hot programs {[(command.die, command.header['page'] // 3) for command in held]} of superblock {hot_sb}")
+
+    # trims into the same die word line, which a flush pads and programs
+    trims = [host.submit(OP_TRIM, lba, 8) for lba in range(0, TRIM_LBAS, 8)]
+    await env.wait_until(lambda: all(trim.completed is not None for trim in trims), STALL_CYCLES, "the trims", step=16)
+    flush = host.submit(OP_FLUSH, 0, 1)
+    await env.wait_until(lambda: "first" in failed, STALL_CYCLES, f"a hot program with more than {KEPT_QUEUE} trim records", step=16)
+    first = failed["first"]
+    (first_command,) = [
+        command
+        for command in channels.die_commands
+        if command.kind == DIE_PROGRAM and (command.die, command.header["block"], command.header["page"] // 3) == (first["die"], hot_sb, first["wl"])
+    ]
+    await env.wait_until(lambda: id(first_command) in taken, STALL_CYCLES, "the status of the first failed program", step=16)
+    env.log.info(f"program of die {first['die']} word line {first['wl']} with {len(first['trims'])} trims failed, status taken at cycle {taken[id(first_command)]}")
+    assert first["die"] not in [command.die for command in held], f"the first failure is on die {first['die']}, whose earlier program is held"
+
+    # the second failure while the hot stream waits for the status of its first held program
+    await env.cycles(READ_BACK_CYCLES)
+    assert "second" in failed, f"the program of die {held[1].die} did not fail"
+    channels.held_statuses.discard(id(held[1]))
+    await env.wait_until(lambda: id(held[1]) in taken, STALL_CYCLES, "the status of the second failed program", step=16)
+    env.log.info(f"second failure on die {held[1].die} taken at cycle {taken[id(held[1])]}")
+
+    # other allocator statuses, then the held one that the hot stream waits for
+    channels.held_statuses.discard(id(held[2]))
+    cold = [host.submit(OP_WRITE, lba, 8, cold=True) for lba in range(COLD_LBA, COLD_LBA + COLD_LBAS, 8)]
+
+    def cold_programs():
+        return [
+            command
+            for command in channels.die_commands
+            if command.kind == DIE_PROGRAM
+            and command.applied
+            and any(beat["source"] == SOURCE_HANDLE and COLD_LBA <= beat["oob_lba"] < COLD_LBA + COLD_LBAS for beat in command.beats)
+        ]
+
+    await env.wait_until(lambda: len({command.die for command in cold_programs()}) == GEOMETRY.dies, None, "a cold program on every die", step=16)
+    await env.cycles(RELEASE_CYCLES)
+    released = env.cycle
+    channels.held_statuses.discard(id(held[0]))
+    await env.wait_until(lambda: id(held[0]) in taken, None, "the status of the first held program", step=16)
+    await env.wait_until(lambda: not host.busy(), None, "every host command", step=16)
+    env.log.info(f"held status released at cycle {released}, taken at cycle {taken[id(held[0])]}, flush completed at cycle {flush.completed}")
+    for command in trims + cold + [flush]:
+        assert command.status == STATUS_OK, f"{command.describe()} completed with status {command.status}"
+
+    # both failures handled and no stream stopped
+    status = await env.regs.read("STATUS")
+    assert not status & status_bit("STOPPED"), f"STATUS {status:#x} shows a stopped stream"
+    assert await env.regs.read("FATAL_CAUSE") == 0, "FATAL_CAUSE is not 0"
+    await env.drain()
+    await env.flush()
+    await env.settle()
+    for die in (first["die"], held[1].die):
+        assert bbt_marked(env, die, 0, hot_sb), f"bad-block table misses die {die} plane 0 block {hot_sb}"
+
+    # the trims journaled again unchanged in a die word line that programmed
+    skipped = {(first["die"], hot_sb, first["wl"]), (held[1].die, hot_sb, held[1].header["page"] // 3)}
+    missing = first["trims"] - trims_on_media(env, skipped)
+    assert not missing, f"{len(missing)} trim records of the failed die word line were not journaled again, e.g. (seq, lba) {min(missing)}"
+
+    await env.finish()
+    retired = retire_records(env)
+    for die in (first["die"], held[1].die):
+        assert (die, 0, hot_sb) in retired, f"no RETIRE record of die {die} plane 0 block {hot_sb} on the media"
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
