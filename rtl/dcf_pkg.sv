@@ -751,6 +751,16 @@ package dcf_pkg;
   localparam int MEMBER_MASK_W = MAX_DIES * MAX_PLANES;
   typedef logic [MEMBER_MASK_W-1:0] member_mask_t;
 
+  // where mount resumes a stream, with the member mask its superblock was opened with and the
+  // member dies that the stream passes over
+  typedef struct packed {
+    logic                open;
+    logic [WL_W-1:0]     wl;
+    logic [SB_W-1:0]     sb;
+    member_mask_t        members;
+    logic [MAX_DIES-1:0] skipped;
+  } resume_position_t;
+
   // scratch pages, offsets from SCRATCH_BASE in 4 KiB pages
   localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_ROOT = DRAM_PAGE_W'(12'h1fc);
   localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_SUMMARY = DRAM_PAGE_W'(12'h1fd);

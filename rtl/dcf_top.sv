@@ -428,7 +428,7 @@ module dcf_top
   logic                                                                   format_seq_load;
   logic             [                          SEQ_W-1:0]                 format_seq_start;
   logic                                                                   resume_load;
-  stream_position_t [                        STREAMS-1:0]                 resume;
+  resume_position_t [                        STREAMS-1:0]                 resume;
   logic                                                                   mount_root_valid;
   logic                                                                   mount_checkpoint_valid;
   root_position_t   [                        STREAMS-1:0]                 mount_positions;

@@ -13,11 +13,14 @@ module dcf_sb_opener
     input  logic                                          i_resume_valid,
     input  logic        [       SB_W-1:0]                 i_resume_sb,
     input  logic        [       WL_W-1:0]                 i_resume_wl,
+    input  logic        [   NUM_DIES-1:0][MAX_PLANES-1:0] i_resume_mask,
+    input  logic        [   NUM_DIES-1:0]                 i_resume_skipped,
     input  logic                                          i_take,
     output logic                                          o_held_valid,
     output logic        [       SB_W-1:0]                 o_held_sb,
     output logic        [   NUM_DIES-1:0][MAX_PLANES-1:0] o_held_mask,
     output logic        [       WL_W-1:0]                 o_held_wl,
+    output logic        [   NUM_DIES-1:0]                 o_held_skipped,
     output logic                                          o_pool_valid,
     input  logic                                          i_pool_taken,
     input  logic                                          i_grant_valid,
@@ -72,6 +75,7 @@ module dcf_sb_opener
   logic                                          retried_r;
   logic                                          resume_r;
   logic        [       WL_W-1:0]                 resume_wl_r;
+  logic        [   NUM_DIES-1:0]                 resume_skipped_r;
   logic        [   NUM_DIES-1:0]                 pending_r;
   logic        [   NUM_DIES-1:0]                 pending_nxt;
   logic        [   NUM_DIES-1:0]                 choice;
@@ -140,7 +144,7 @@ module dcf_sb_opener
 
   always_comb begin
     pending_nxt = pending_r;
-    if (read_end && !read_error && !resume_r) begin
+    if (read_end && !read_error) begin
       for (int die = 0; die < NUM_DIES; die++) begin
         pending_nxt[die] = mask_nxt[die] != '0;
       end
@@ -154,9 +158,12 @@ module dcf_sb_opener
 
   assign bbt_bits = {i_r.data, low_word_r};
 
+  // A resumed superblock keeps the mask it was opened with, because mount scans it with that mask.
   always_comb begin
     mask_nxt = mask_r;
-    if (read_end) begin
+    if (state_r == OPEN_IDLE && i_resume_valid) begin
+      mask_nxt = i_resume_mask;
+    end else if (read_end) begin
       for (int die = 0; die < NUM_DIES; die++) begin
         for (int plane = 0; plane < MAX_PLANES; plane++) begin
           mask_nxt[die][plane] = plane < NUM_PLANES && !bbt_bits[die*MAX_PLANES+plane];
@@ -172,8 +179,9 @@ module dcf_sb_opener
     state_nxt = state_r;
     case (state_r)
       OPEN_IDLE: begin
+        // a resumed superblock already holds data and is neither read nor erased
         if (i_resume_valid) begin
-          state_nxt = OPEN_ADDR;
+          state_nxt = OPEN_HELD;
         end else if (i_start || i_request) begin
           state_nxt = OPEN_POOL;
         end
@@ -198,8 +206,7 @@ module dcf_sb_opener
           if (read_error) begin
             state_nxt = retried_r ? OPEN_STOP : OPEN_ADDR;
           end else begin
-            // a resumed superblock already holds data and is not erased
-            state_nxt = resume_r ? OPEN_HELD : OPEN_ERASE;
+            state_nxt = OPEN_ERASE;
           end
         end
       end
@@ -271,6 +278,7 @@ module dcf_sb_opener
     end else if (state_r == OPEN_IDLE && i_resume_valid) begin
       sb_r <= i_resume_sb;
       resume_wl_r <= i_resume_wl;
+      resume_skipped_r <= i_resume_skipped;
     end
     mask_r <= mask_nxt;
     die_r  <= die_pick;
@@ -281,6 +289,7 @@ module dcf_sb_opener
   assign o_held_sb = sb_r;
   assign o_held_mask = mask_r;
   assign o_held_wl = resume_r ? resume_wl_r : '0;
+  assign o_held_skipped = resume_r ? resume_skipped_r : '0;
 
   // reports
   assign o_erase_fail_valid = status_fail;

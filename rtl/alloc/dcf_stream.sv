@@ -13,6 +13,7 @@ module dcf_stream
     input  logic            [       SB_W-1:0]                 i_held_sb,
     input  logic            [   NUM_DIES-1:0][MAX_PLANES-1:0] i_held_mask,
     input  logic            [       WL_W-1:0]                 i_held_wl,
+    input  logic            [   NUM_DIES-1:0]                 i_held_skipped,
     output logic                                              o_take,
     output logic                                              o_successor_request,
     output logic                                              o_running,
@@ -231,7 +232,7 @@ module dcf_stream
   logic      [        DIE_W:0]                  next_die;
   logic      [        DIE_W:0]                  first_die;
   /* verilator lint_off UNUSEDSIGNAL */
-  // an erased superblock always has a good die, so the not-found bit is never set
+  // a superblock taken with no die left ends at its first skip, so the not-found bit is not needed
   logic      [        DIE_W:0]                  held_first_die;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                         assign_fire;
@@ -370,7 +371,7 @@ module dcf_stream
   assign advance = seal_now || skip_now;
   assign next_die = good_die_from(die_good, (DIE_W + 1)'(cursor_die_r) + 1'b1);
   assign first_die = good_die_from(die_good, '0);
-  assign held_first_die = good_die_from(good_dies(i_held_mask), '0);
+  assign held_first_die = good_die_from(good_dies(i_held_mask) & ~i_held_skipped, '0);
 
   // the successor starts only once both sets of its OPEN records are durable
   assign switch_now = i_held_valid && (!running_r || (sb_end_r && !closing_r &&
@@ -516,9 +517,12 @@ module dcf_stream
     end
   end
 
+  // a resumed superblock starts with the dies that mount found retired in it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || switch_now) begin
+    if (!i_rst_n) begin
       skipped_r <= '0;
+    end else if (switch_now) begin
+      skipped_r <= i_held_skipped;
     end else if (status_fail && die_index_r[status_die] == current_index_r) begin
       skipped_r[status_die] <= 1'b1;
     end

@@ -10,7 +10,10 @@ module dcf_write_alloc
     input  logic                                                i_rst_n,
     input  logic                                                i_start,
     input  logic                                                i_resume_load,
-    input  stream_position_t [     STREAMS-1:0]                 i_resume,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // mask and skipped bits of dies beyond the configured ones are not used
+    input  resume_position_t [     STREAMS-1:0]                 i_resume,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [ DRAM_PAGE_W-1:0]                 i_bbt_page,
     input  logic             [       SEQ_W-1:0]                 i_seq_next,
     output logic                                                o_running,
@@ -129,6 +132,8 @@ module dcf_write_alloc
   localparam int GC_CONTEXT_W = PPA_W + HOLD_INDEX_W + 1;
   localparam int HOLDING = STREAMS;
 
+  typedef logic [NUM_DIES-1:0][MAX_PLANES-1:0] die_planes_t;
+
   typedef struct packed {
     ppa_t                   ppa;
     logic [HANDLE_W-1:0]    handle;
@@ -147,6 +152,7 @@ module dcf_write_alloc
   logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] held_mask;
   logic            [        STREAMS-1:0][   NUM_DIES-1:0][MAX_PLANES-1:0] stream_members;
   logic            [        STREAMS-1:0][       WL_W-1:0]                 held_wl;
+  logic            [        STREAMS-1:0][   NUM_DIES-1:0]                 held_skipped;
   logic            [        STREAMS-1:0]                                  take;
   logic            [        STREAMS-1:0]                                  successor_request;
   logic            [        STREAMS-1:0]                                  running;
@@ -385,11 +391,14 @@ module dcf_write_alloc
         .i_resume_valid    (i_resume_load && i_resume[stream].open),
         .i_resume_sb       (i_resume[stream].sb),
         .i_resume_wl       (i_resume[stream].wl),
+        .i_resume_mask     (die_planes_t'(i_resume[stream].members[NUM_DIES*MAX_PLANES-1:0])),
+        .i_resume_skipped  (i_resume[stream].skipped[NUM_DIES-1:0]),
         .i_take            (take[stream]),
         .o_held_valid      (held_valid[stream]),
         .o_held_sb         (held_sb[stream]),
         .o_held_mask       (held_mask[stream]),
         .o_held_wl         (held_wl[stream]),
+        .o_held_skipped    (held_skipped[stream]),
         .o_pool_valid      (pool_valid[stream]),
         .i_pool_taken      (pool_taken[stream]),
         .i_grant_valid     (grant_valid[stream]),
@@ -424,6 +433,7 @@ module dcf_write_alloc
         .i_held_sb(held_sb[stream]),
         .i_held_mask(held_mask[stream]),
         .i_held_wl(held_wl[stream]),
+        .i_held_skipped(held_skipped[stream]),
         .o_take(take[stream]),
         .o_successor_request(successor_request[stream]),
         .o_running(running[stream]),

@@ -59,7 +59,7 @@ module dcf_mount
     output logic                            o_seq_load,
     output logic             [   SEQ_W-1:0] o_seq_start,
     output logic                            o_resume_load,
-    output stream_position_t [ STREAMS-1:0] o_resume,
+    output resume_position_t [ STREAMS-1:0] o_resume,
     output logic                            o_mount_root_valid,
     output logic                            o_mount_checkpoint_valid,
     output root_position_t   [ STREAMS-1:0] o_mount_positions,
@@ -224,6 +224,7 @@ module dcf_mount
   logic                                                  seq_load_r;
   logic                                                  resume_load_r;
   logic             [         WL_W:0]                    continue_wl            [STREAMS];
+  stream_position_t [    STREAMS-1:0]                    continue_at;
   logic                                                  load_start_r;
   logic                                                  cursor_load_r;
   logic                                                  committed_load_r;
@@ -535,7 +536,7 @@ module dcf_mount
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .i_start                 (state_r == MOUNT_REBUILD && rebuild_done),
-      .i_resume                (o_resume),
+      .i_resume                (continue_at),
       .i_members               (resume_members),
       .i_dropped               (resume_dropped),
       .i_skipped               (resume_skipped),
@@ -842,9 +843,21 @@ module dcf_mount
     for (int stream = 0; stream < STREAMS; stream++) begin
       continue_wl[stream] = resume_written[stream] + (WL_W + 1)'(2'd2);
       in_place[stream] = continue_wl[stream] <= (WL_W + 1)'(unsigned'(NUM_WLS - 2)) && !resume_torn[stream];
-      o_resume[stream].open = 1'b1;
-      o_resume[stream].sb = in_place[stream] ? resume_sb[stream] : fresh_sb[stream];
-      o_resume[stream].wl = in_place[stream] ? continue_wl[stream][WL_W-1:0] : '0;
+      continue_at[stream].open = 1'b1;
+      continue_at[stream].sb = in_place[stream] ? resume_sb[stream] : fresh_sb[stream];
+      continue_at[stream].wl = in_place[stream] ? continue_wl[stream][WL_W-1:0] : '0;
+    end
+  end
+
+  // The allocator resumes with the mask and the skipped dies that the mount pads used, so the next
+  // mount scans what the stream writes.
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      o_resume[stream].open = continue_at[stream].open;
+      o_resume[stream].sb = continue_at[stream].sb;
+      o_resume[stream].wl = continue_at[stream].wl;
+      o_resume[stream].members = o_mount_positions[stream].members;
+      o_resume[stream].skipped = in_place[stream] ? resume_skipped[stream] : '0;
     end
   end
 

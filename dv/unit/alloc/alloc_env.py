@@ -112,6 +112,7 @@ class Stream:
         self.sbs = []
         self.held = set()
         self.position = 0
+        self.start_wl = 0
         self.current = None
         self.last_open = None
         self.assigned = deque()
@@ -180,6 +181,8 @@ class AllocEnv:
         self.counter = 0
         self.recycle_hold = False
         self.close = None
+        self.resume_word = None
+        self.opened = []
         self.reset_state()
 
     # model state that a reset forfeits
@@ -189,6 +192,8 @@ class AllocEnv:
         self.grants = deque()
         self.granted = deque()
         self.sb_mask = {}
+        self.resumed = set()
+        self.opened_members = {}
         self.opening = {}
         self.ar_beats = deque()
         self.error_reads = set()
@@ -248,6 +253,9 @@ class AllocEnv:
         rng = self.rng
         dut.i_start.value = int(self.start_pulse)
         self.start_pulse = False
+        dut.i_resume_load.value = int(self.resume_word is not None)
+        dut.i_resume.value = self.resume_word or 0
+        self.resume_word = None
         dut.i_bbt_page.value = BBT_PAGE
         dut.i_seq_next.value = self.seq_next
         self.seq_driven = self.seq_next
@@ -816,7 +824,7 @@ class AllocEnv:
         starts the next superblock."""
         if stream.last_open is None:
             sb = stream.sbs[0]
-            return sb, 0, self.good_dies(sb)[0], False
+            return sb, stream.start_wl, self.good_dies(sb)[0], False
         last_die, last_wl, last_sb = stream.last_open
         if stream.close_early and stream.open_sets == 2:
             sb = stream.sbs[stream.position + 1]
@@ -914,6 +922,7 @@ class AllocEnv:
         stream.last_open = (die, wl, sb)
         stream.current = dwl
         stream.inflight[die] = dwl
+        self.opened.append(dwl.key)
         self.opens.append((self.cycle, stream.index))
         if stream.index == m.STREAM_GC:
             return
@@ -992,7 +1001,8 @@ class AllocEnv:
                                              "resp": 2 if error and beat == 0 else 0,
                                              "last": beat})
                 self.ar_beats.append((due + beat, word))
-            if not error:
+            # a resumed superblock keeps the mask of its resume position, whatever the table says
+            if not error and sb not in self.resumed:
                 self.sb_mask[sb] = [(~bad >> (4 * die)) & ((1 << self.planes) - 1)
                                     for die in range(self.dies)]
                 self.opening[sb] = ("erase", stream, set(), set(self.good_dies(sb)))
@@ -1016,6 +1026,7 @@ class AllocEnv:
             stream.gated_sbs.discard(sb)
             stream.durable_sbs.discard(sb)
             self.opening.pop(sb)
+            self.resumed.discard(sb)
             self.recycle.append((self.cycle + self.rng.randint(1, 50), sb))
             self.stats["closed"] += 1
 
@@ -1061,6 +1072,35 @@ class AllocEnv:
             bad &= ~(1 << (4 * keep))
             self.bbt[sb] = bad
         return self.bbt[sb]
+
+    def resume(self, plan):
+        """Start the streams from mount's resume positions instead of format. The plan gives each
+        stream's superblock, word line and the planes that failed there after the open. The member
+        mask is the one the superblock was opened with, and a die with a failed plane is skipped."""
+        word = 0
+        width = sum(bits for _, bits in m.RESUME_POSITION)
+        for index, (sb, wl, failed) in plan.items():
+            stream = self.streams[index]
+            self.free.remove(sb)
+            bad = self.bad_bits(sb)
+            mask = [(~bad >> (4 * die)) & ((1 << self.planes) - 1) for die in range(self.dies)]
+            skipped = 0
+            for die, planes in failed.items():
+                assert mask[die] & planes == planes, f"plane {planes:#x} of die {die} not a member of {sb}"
+                self.bbt[sb] |= planes << (4 * die)
+                skipped |= 1 << die
+            members = sum(planes << (4 * die) for die, planes in enumerate(mask))
+            self.opened_members[index] = members
+            self.sb_mask[sb] = [0 if skipped >> die & 1 else planes for die, planes in enumerate(mask)]
+            self.resumed.add(sb)
+            self.opening[sb] = "held"
+            stream.sbs.append(sb)
+            stream.held.add(sb)
+            stream.start_wl = wl
+            position = {"open": 1, "wl": wl, "sb": sb, "members": members, "skipped": skipped}
+            word |= m.pack(m.RESUME_POSITION, position) << (width * index)
+        self.resume_word = word
+        self.start_pulse = False
 
     # die port side
     def check_die(self, where):

@@ -49,6 +49,7 @@ DWL_REF = [("stream", 2), ("die", 6)]
 CONTROL = [("seq", 32), ("control", 1), ("kind", 4), ("stream", 2), ("sb", 10), ("chunk", 2),
            ("die", 6), ("plane", 2), ("reserved", 5), ("payload", 64)]
 MEDIA_FAIL = DWL + [("planes", 4)]
+RESUME_POSITION = [("open", 1), ("wl", 10), ("sb", 10), ("members", 256), ("skipped", 64)]
 ANSWER = [("hit", 1), ("handle", 16)]
 
 

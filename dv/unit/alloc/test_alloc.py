@@ -483,6 +483,71 @@ async def redrive_takes_reserve(dut):
     env.check_end(failures_allowed=True)
 
 
+def pick_superblock(env, wanted):
+    """The first free superblock whose member mask from the bad-block table passes wanted."""
+    for sb in list(env.free):
+        bad = env.bad_bits(sb)
+        mask = [(~bad >> (4 * die)) & ((1 << env.planes) - 1) for die in range(env.dies)]
+        if wanted(mask):
+            return sb, mask
+    raise AssertionError("no superblock fits the case")
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def resume_keeps_opened_mask(dut):
+    # Mount resumes the hot stream at word line W-2 of a superblock in which the highest plane of
+    # one die failed a program before the cut, and the cold stream in one in which a die lost
+    # every member block. Both keep the mask they were opened with, which the checkpoint records,
+    # and pass over those dies for the rest of the superblock although the die of the hot stream
+    # still has a good plane. The GC stream starts in a fresh superblock that mount erased.
+    env = await start(dut, Config(program_fail_rate=0.0, bad_die_rate=0.0), seed=31)
+    wl = env.wls - 2
+
+    def split_die(mask):
+        return any(bin(planes).count("1") >= 2 for planes in mask) and \
+            len([planes for planes in mask if planes]) >= 2
+
+    hot_sb, hot_mask = pick_superblock(env, split_die)
+    hot_die = next(die for die, planes in enumerate(hot_mask) if bin(planes).count("1") >= 2)
+    failed_plane = 1 << (hot_mask[hot_die].bit_length() - 1)
+    env.free.remove(hot_sb)
+    cold_sb, cold_mask = pick_superblock(env, lambda mask: len([planes for planes in mask if planes]) >= 2)
+    cold_die = next(die for die, planes in enumerate(cold_mask) if planes)
+    env.free.remove(cold_sb)
+    gc_sb, _ = pick_superblock(env, any)
+    env.free.extend([hot_sb, cold_sb])
+    env.resume({m.STREAM_HOT: (hot_sb, wl, {hot_die: failed_plane}),
+                m.STREAM_COLD: (cold_sb, wl, {cold_die: cold_mask[cold_die]}),
+                m.STREAM_GC: (gc_sb, 0, {})})
+
+    # the checkpoint sees the mask as opened from the first die word line on
+    checked = set()
+    for _ in range(3000):
+        await env.step()
+        for index in m.STREAMS:
+            if index not in checked and env.streams[index].last_open is not None:
+                members = env.value("o_stream_members") >> (256 * index) & (2**256 - 1)
+                assert members == env.opened_members[index], \
+                    f"stream {index} members {members:#x}, opened with {env.opened_members[index]:#x}"
+                checked.add(index)
+        if len(checked) == len(m.STREAMS):
+            break
+    assert len(checked) == len(m.STREAMS), f"streams opened: {sorted(checked)}, {env.stats}"
+
+    await env.run(5000)
+    await env.drain(10000)
+    env.check_end()
+    dut._log.info(f"resumed: {env.stats}")
+    for index, sb, skipped in ((m.STREAM_HOT, hot_sb, hot_die), (m.STREAM_COLD, cold_sb, cold_die)):
+        mask = hot_mask if index == m.STREAM_HOT else cold_mask
+        expected = {die for die, planes in enumerate(mask) if planes and die != skipped}
+        for line in range(wl, env.wls):
+            dies = {die for stream, die, opened_sb, opened_wl in env.opened
+                    if stream == index and opened_sb == sb and opened_wl == line}
+            assert dies == expected, f"stream {index} wrote dies {dies} of {sb} word line {line}, expected {expected}"
+        assert env.streams[index].position >= 1, f"stream {index} never left superblock {sb}"
+
+
 GEOMETRIES = {
     "d4p2w4": {"NUM_DIES": 4, "NUM_PLANES": 2, "NUM_SBS": 16, "NUM_WLS": 4},
     "d3p4w3": {"NUM_DIES": 3, "NUM_PLANES": 4, "NUM_SBS": 12, "NUM_WLS": 3},
@@ -492,4 +557,4 @@ GEOMETRIES = {
 @pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
 def test_write_alloc(geometry):
     run_unit("dcf_write_alloc", "test_alloc", f"unit_alloc/{geometry}", ["alloc.f"], parameters=GEOMETRIES[geometry],
-             expected=25)
+             expected=26)

@@ -49,7 +49,7 @@ module tb_mount
     output logic                                        seq_load,
     output logic [                           SEQ_W-1:0] seq_start,
     output logic                                        resume_load,
-    output logic [$bits(stream_position_t)*STREAMS-1:0] resume,
+    output logic [$bits(resume_position_t)*STREAMS-1:0] resume,
     output logic                                        mount_root_valid,
     output logic                                        mount_checkpoint_valid,
     output logic [  $bits(root_position_t)*STREAMS-1:0] mount_positions,

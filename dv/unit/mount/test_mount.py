@@ -55,6 +55,9 @@ def geometry():
     return {name: int(os.environ[name]) for name in GEOMETRIES["small"]}
 
 
+RESUME_W = 1 + 10 + 10 + 256 + 64
+
+
 def field(value, high, low):
     return (value >> low) & ((1 << (high - low + 1)) - 1)
 
@@ -184,6 +187,7 @@ class Bench:
         self.seq_loads = []
         self.replays = []
         self.resumes = []
+        self.resume_masks = []
         self.lost = 0
         self.start_cycle = None
         self.done_cycle = None
@@ -317,8 +321,12 @@ class Bench:
                 self.seq_loads.append(int(dut.seq_start.value))
             if int(dut.resume_load.value):
                 value = int(dut.resume.value)
-                self.resumes.append([(field(value, 21 * s + 20, 21 * s + 20), field(value, 21 * s + 9, 21 * s),
-                                      field(value, 21 * s + 19, 21 * s + 10)) for s in range(3)])
+                # resume_position_t: open, wl, sb, member mask, skipped dies
+                self.resumes.append([(field(value, RESUME_W * s + 340, RESUME_W * s + 340),
+                                      field(value, RESUME_W * s + 329, RESUME_W * s + 320),
+                                      field(value, RESUME_W * s + 339, RESUME_W * s + 330)) for s in range(3)])
+                self.resume_masks.append([(field(value, RESUME_W * s + 319, RESUME_W * s + 64),
+                                           field(value, RESUME_W * s + 63, RESUME_W * s)) for s in range(3)])
 
     def is_bitmap(self, addr):
         return BITMAP_PAGE * PAGE <= addr < BITMAP_PAGE * PAGE + self.g["NUM_SBS"] * 256 * 1024
@@ -852,7 +860,10 @@ def scan_scenario(bench, s0):
     pads = [(0, 14, 2, 0, 0b11, 0), (0, 14, 2, 2, 0b11, 0), (0, 14, 2, 3, 0b01, 0),
             (1, 12, 2, 0, 0b01, 0), (1, 12, 2, 1, 0b01, 1), (1, 12, 2, 2, 0b10, 0), (1, 12, 2, 3, 0b10, 0),
             (2, 13, 2, 1, 0b10, 0), (2, 13, 2, 2, 0b01, 0)]
-    return journal, {"resume": resume, "scanned": {11, 14, 12, 13}, "lost": 1, "pads": pads}
+    # die 1 of superblock 14 is skipped, and the others keep their member planes
+    resume_masks = [(successor_members, 1 << 1), (cold_members, 0), (members_of([(1, 1), (2, 0)]), 0)]
+    return journal, {"resume": resume, "resume_masks": resume_masks, "scanned": {11, 14, 12, 13}, "lost": 1,
+                     "pads": pads}
 
 
 MAPPED_PPA = 0x0123_4567
@@ -942,6 +953,9 @@ async def scan_chains_tails_and_sort_area(dut):
     newest = max(record >> 96 for record in journal.kept + journal.dropped)
     assert bench.seq_loads == [newest + 1], (bench.seq_loads, newest)
     assert bench.resumes == [outcome["resume"]], bench.resumes
+    # Each stream keeps the mask its superblock was opened with and skips the dies that got no mount
+    # pad, so the next mount scans what it writes.
+    assert bench.resume_masks == [outcome["resume_masks"]], bench.resume_masks
 
     # replay in sequence order over the holes, records below S0 left out
     operations, entries = reference_replay(sorted_kept.values(), image_map)
@@ -1449,6 +1463,7 @@ async def fresh_superblock_for_full_stream(dut):
         bench.erase_failures = {(1, 3)} if case == "erase fails" else set()
         bench.events, bench.replays, bench.rebuilt, bench.seq_loads, bench.resumes = [], [], [], [], []
         bench.root_requests, bench.reads, bench.erases, bench.programs = [], [], [], []
+        bench.resume_masks = []
         await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
         await ClockCycles(dut.clk, 20, rising=False)
         if case == "erase fails":
@@ -1471,6 +1486,8 @@ async def fresh_superblock_for_full_stream(dut):
             bench.erases)
         assert {field(program["header"], 97, 88) for program in bench.programs} == {13}, "pad outside GC stream"
         assert bench.resumes == [[(1, 3, 0), (1, 4, 0), (1, 13, 1)]], bench.resumes
+        # a fresh superblock resumes with its good blocks and no skipped die
+        assert bench.resume_masks == [[(fresh_members, 0), (EVERY_MEMBER, 0), (GC_MEMBERS, 0)]], bench.resume_masks
         states = {sb: (count, state, protected) for sb, count, state, protected, _ in bench.rebuilt}
         assert states[3] == (0, SB_OPEN, 1) and states[4] == (0, SB_OPEN, 1), states
         assert states[11][1:] == (SB_CLOSED, 1) and states[12][1:] == (SB_CLOSED, 1), states
