@@ -229,13 +229,6 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
        busy, and each wake-up that finds the plane busy again schedules one more, so with many
        reads queued to the two dies of this geometry the queue fills with duplicates. That is the
        likely cause of the slow end checks and is not yet fixed
-   * - ``dv/top/test_top_soak.py`` ``soak_cuts`` seed 3
-     - in the end reads after mount 3, a read of LBA 0x140 gave tag 0xd68 where the model
-       expects tag 0x1109. That write was flushed after mount 2 and lies on die 1 of superblock
-       15, whose plane 1 failed a program before cut 2. The hot stream resumed superblock 15
-       with a member mask built from the bad-block table, so it went on writing die 1 on plane 0
-       alone, while mount 3 scans the superblock with the mask as opened, reads the die's
-       summary at plane 1 and finds it erased (see the weaknesses below)
    * - ``dv/top/test_top_cut.py`` ``full_size_cut``
      - a full-size mount from the format root, whose image is fresh, first writes zero to the
        whole 7.5 GB map and to the bitmap of every superblock (design specification, Checkpoint
@@ -274,15 +267,6 @@ Weaknesses found and not yet fixed
 
    * - weakness
      - reason and effect
-   * - A stream that resumes in place after a mount writes the good planes of a die whose other
-       plane failed a program in that superblock before the cut.
-     - The opener builds the resumed member mask from the bad-block table and the stream clears
-       its skipped dies, while a later mount scans the superblock with the mask as opened. That
-       mount reads the die's primary summary at the failed plane, finds it erased and keeps none
-       of the die's later records, and the tail check would drop them anyway because the table
-       names a member block of the die. Flushed writes there are lost at the next cut
-       (``soak_cuts`` seed 3 after mount 3). Keeping the mask as opened and starting the stream
-       with those dies skipped, as mount already does for its pads, would mend it.
    * - The end-of-case buffer check waits for every die to be idle, not for GC to stop.
      - A GC walk can leave every die idle while its relocations still hold read buffers, which
        the check then reports (``soak_failures`` seed 3). A wait for GC to stop before the check

@@ -975,10 +975,10 @@ ready output is low during reset.
      - map cache and journal (``i_seq_load``, ``i_seq_start``), one pulse when the rebuild ends
    * - ``o_resume_load``, ``o_resume``
      - out
-     - 1, ``stream_position_t`` x 3
-     - write allocator, where each stream continues, one pulse with ``o_done``. ``open`` is set
-       for every stream, and a stream that continues in a fresh superblock names it at word
-       line 0, already erased
+     - 1, ``resume_position_t`` x 3
+     - write allocator, where each stream continues, with its member mask and skipped dies (see
+       `Resume`_), one pulse with ``o_done``. ``open`` is set for every stream, and a stream that
+       continues in a fresh superblock names it at word line 0, already erased
    * - ``o_mount_root_valid``, ``i_mount_root_ready``
      - out, in
      - 1, 1
@@ -1551,7 +1551,9 @@ Opening and closing
 
 A stream opens a superblock by taking one from the free pool, reading its member planes from the
 bad-block table, erasing every member block and dropping from the members any block whose erase
-fails (see `Erase failure`_). The per-block read counts of the superblock restart at 0.
+fails (see `Erase failure`_). The per-block read counts of the superblock restart at 0. A
+superblock that mount gives a stream is neither read from the table nor erased by the allocator,
+because it comes with its member mask (see `Resume`_).
 
 Above the reserve the pool keeps a checkpoint allowance of A superblocks, the number that a
 checkpoint image (not that of format) fills at nominal capacity:
@@ -2336,7 +2338,8 @@ Program failure
 When a die reports a program failure on a die word line of a stream superblock S:
 
 #. The failing plane's block is marked bad in the bad-block table and a RETIRE record (die,
-   plane, block) is journaled. The die is skipped by its stream for the rest of S.
+   plane, block) is journaled. The die is skipped by its stream for the rest of S, also when
+   the stream resumes in S after a mount (see `Resume`_).
 #. The records of that die word line that set one of its slots are not journaled again.
 #. Each such slot whose LBA still maps to it is re-driven: the allocator assigns a GC-stream slot
    and issues a compare-and-swap with expected = the failed PPA and new = the fresh slot. The
@@ -3053,7 +3056,7 @@ as in `Bad-block updates`_. The records wait in the journal until a mount succee
 keeps the report until reset, because the next mount loads the checkpoint's bad-block table over
 the marks. That mount sets the bits again, by read-modify-write, after the sort area is cleared
 and before the first pass of the scan. The tail check then counts the die as skipped, so it gets
-no mount pad, and the allocator leaves the blocks out of the member mask when the stream resumes.
+no mount pad, and the stream skips the die when it resumes.
 Only the last failed mount pad is kept, and a reset before a mount succeeds loses it.
 
 Mount then commits a root and waits for its program before it reports mounted. The root copies
@@ -3077,6 +3080,14 @@ takes its first resume position that is not valid, with die 0 and the member mas
 superblock. Mount then raises ``o_mount_root_valid``, and the checkpoint unit fills in
 ``root_seq`` and entry 94, programs the root at the cursor and answers with ``i_root_done`` or
 ``i_root_fail``. Done sets ``MOUNTED`` and gives the allocator the resume positions.
+
+Each resume position carries the superblock, the word line, the member mask and the skipped dies
+(``resume_position_t``). A stream that continues in place keeps the mask that its superblock was
+opened with, which is the mask the next mount scans it with, and skips every die that got no
+mount pad for the rest of the superblock. The good planes of a die whose other plane failed are
+not written again, because the next scan reads the die's summary at its highest member plane,
+which may be the failed one. A stream in a fresh superblock takes the good blocks that mount
+erased and skips no die.
 
 .. list-table::
    :header-rows: 1
