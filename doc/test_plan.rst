@@ -446,6 +446,12 @@ Media errors
        set of OPEN records fails on plane 0; ``STOPPED``, ``FATAL_CAUSE`` 1, ``FATAL`` and
        ``o_irq``, no hot write completes after the interrupt, the completed ones read back and a
        flush completes, and every flushed LBA reads back after a cut and mount
+   * - ``resume_beside_failed_plane_die_1``, ``resume_beside_failed_plane_last_die`` (``dv/top/test_top_program_fail.py``)
+     - CHECKPOINT_OPENS 0, 184 hot writes from LBA 0x100 whose program of word line 0 on die 1
+       (on die 3 in the second case) fails on plane 1, a flush, a cut and a mount that resumes the
+       hot stream in that superblock, then 184 writes from LBA 0x400, a flush, a second cut and
+       mount with no checkpoint since format. Every flushed LBA reads back, and the superblock's
+       ``SB_INFO`` count equals the flushed LBAs whose newest copy it holds
    * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)

@@ -33,6 +33,14 @@ KNOWN_FAILURES = {
         "in the end reads after mount 3, a read of LBA 0x140 gave tag 0xd68 where the model expects tag 0x1109, "
         "flushed after mount 2 in die 1 of superblock 15, which the hot stream resumed on plane 0 alone after "
         "plane 1 failed before cut 2; mount 3 reads that die's summary at plane 1 and finds it erased",
+    ("test_top_program_fail", "resume_beside_failed_plane_die_1"):
+        "after the second mount SB_INFO of superblock 3 counts 299 valid slots where the model maps 321 flushed "
+        "LBAs to it, and a read of LBA 0x418, written and flushed after the first mount, gives UNWRITTEN; the hot "
+        "stream resumed superblock 3 writing die 1 on plane 0 alone after plane 1 failed at word line 0, and the "
+        "second mount reads that die's summary at plane 1 and finds it erased",
+    ("test_top_program_fail", "resume_beside_failed_plane_last_die"):
+        "the same on die 3: SB_INFO of superblock 3 counts 299 valid slots where the model maps 321 flushed LBAs "
+        "to it, and a read of LBA 0x448, written and flushed after the first mount, gives UNWRITTEN",
     ("test_top_soak", "soak_failures", 3):
         "after a program failure of die 0, block 13, word line 4, which holds the hot stream's OPEN records for "
         "superblock 15, the end checks find 47 GC read buffers still held with every die idle, e.g. handle 0x214f; "

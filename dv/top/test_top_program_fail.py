@@ -2,13 +2,24 @@ import pytest
 import cocotb
 
 from tb.env import Environment
-from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC
-from tb.model import CONTROL_OPEN, Geometry, slot_entries
+from tb.formats import CONTROL_RECORD, DIE_PROGRAM, OP_FLUSH, OP_READ, OP_WRITE, SOURCE_HANDLE, STATUS_OK, SUMMARY_HEADER, SUMMARY_MAGIC, UNIT_ALLOC
+from tb.model import CONTROL_OPEN, Geometry, seq_newer, slot_entries
 from tb.regs import int_bit, status_bit, stream_fields
 from tb.roots import good_members, newest_root, read_roots
 from tb.runner import cocotb_cases, run_top
-from test_top_cut import FATAL_NO_OPEN_PLACE, may_read_unwritten, mount_and_check, open_record_copies, report
-from test_top_health import read_one, slot_of
+from test_top_cut import (
+    FATAL_NO_OPEN_PLACE,
+    MOUNT_CYCLES,
+    arrivals,
+    failed_status,
+    formatted,
+    may_read_unwritten,
+    mount_and_check,
+    open_record_copies,
+    report,
+    submit,
+)
+from test_top_health import read_one, retire_records, slot_of
 
 GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 HOT = 0
@@ -27,6 +38,12 @@ CORRECTED_LIMIT = 40
 ONE_DIE_LBAS = 160
 # cycles after the stop in which no hot write may complete, below the progress watchdog's limit
 STOP_WINDOW = 8_000
+# hot writes before each cut, two word lines of data slots over every die, from two separate ranges
+RESUME_LBAS = 2 * GEOMETRY.dies * (12 * GEOMETRY.planes - 1)
+RESUME_FIRST_LBA = 0x100
+RESUME_SECOND_LBA = 0x400
+RESUME_CHUNK = 4
+RESUME_FAILED_PLANE = 1
 
 
 def programs_holding(env, handle):
@@ -316,6 +333,115 @@ async def open_records_no_place_stops(dut):
     await env.power_cut()
     await mount_and_check(env)
     await env.finish()
+
+
+def fail_first_word_line(env, die, plane):
+    """Fails one plane of the first stream program of word line 0 on a die."""
+    failed = []
+
+    def listener(command, cycle):
+        header = command.header
+        if failed or command.kind != DIE_PROGRAM or header["unit"] != UNIT_ALLOC or command.die != die or header["page"] // 3:
+            return
+        env.nand.fail_program(die, 1 << plane, block=header["block"], wl=0)
+        failed.append(command)
+
+    env.channels.listeners["command"].append(listener)
+    return failed, listener
+
+
+def lbas_mapped_to(env, sb, lbas):
+    """LBAs among lbas whose data, as the model expects it after a cut, sits in a superblock.
+
+    A slot of a failed die word line on a plane that programmed still holds its data, so of the
+    readable slots holding an LBA's expected data the one with the newest sequence counts.
+    """
+    expected = {}
+    for lba in lbas:
+        tags = {tag for status, tag in env.model.current(lba).read_outcomes() if status == STATUS_OK}
+        assert len(tags) == 1, f"LBA {lba:#x} may read data tags {sorted(tags)} after the cut, though its write was flushed"
+        expected[lba] = tags.pop()
+    newest = {}
+    for (_, _, block, _), page in env.nand.pages.items():
+        if page.uncorrectable:
+            continue
+        for content in page.slots:
+            if content is None or content[0] is None or content[0].tag is None or expected.get(content[1]) != content[0].tag:
+                continue
+            _, lba, seq = content
+            if lba not in newest or seq_newer(seq, newest[lba][0]):
+                newest[lba] = (seq, block)
+    return {lba for lba, (_, block) in newest.items() if block == sb}
+
+
+async def write_and_flush(env, first):
+    for lba in range(first, first + RESUME_LBAS, RESUME_CHUNK):
+        await submit(env, OP_WRITE, lba, RESUME_CHUNK)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    return list(range(first, first + RESUME_LBAS))
+
+
+async def resume_beside_failed_plane(dut, die):
+    """One plane of a die fails at word line 0 of the hot superblock, a cut and mount resume the stream in that
+    superblock, and the writes and flush after the mount must survive a second cut and mount."""
+    thresholds = {"CHECKPOINT_OPENS": 0}
+    env = await formatted(dut, thresholds, needs_checkpoint=False)
+    format_root = await env.regs.read("ROOT_SEQ")
+
+    # writes over a failed plane, then a flush
+    failed, listener = fail_first_word_line(env, die, RESUME_FAILED_PLANE)
+    written = await write_and_flush(env, RESUME_FIRST_LBA)
+    await failed_status(env, failed)
+    env.channels.listeners["command"].remove(listener)
+    await env.flush(STALL_CYCLES)
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))["sb"]
+    block = failed[0].header["block"]
+    assert block == hot, f"the failed program of die {die} word line 0 is in superblock {block}, the hot stream writes superblock {hot}"
+    assert (die, RESUME_FAILED_PLANE, hot) in retire_records(env), f"no RETIRE record of die {die} plane {RESUME_FAILED_PLANE} block {hot} on the media"
+    assert await env.regs.read("ROOT_SEQ") == format_root, "a checkpoint committed before the first cut"
+    env.log.info(f"die {die} plane {RESUME_FAILED_PLANE} of superblock {hot} failed at word line 0, {len(written)} LBAs flushed")
+
+    # first cut, and the stream resumes in the same superblock
+    await env.power_cut()
+    await mount_and_check(env, thresholds)
+    mount_root = await env.regs.read("ROOT_SEQ")
+    resumed = stream_fields(await env.regs.read("STREAM_HOT"))
+    since = env.cycle
+    written += await write_and_flush(env, RESUME_SECOND_LBA)
+    programs = arrivals(env, since, UNIT_ALLOC, block=hot)
+    assert programs, f"no stream program in superblock {hot} after the mount, so the hot stream did not resume there"
+    assert await env.regs.read("ROOT_SEQ") == mount_root, "a checkpoint committed between the mount and the second cut"
+    on_die = [(command.header["page"] // 3, command.header["planes"]) for command in programs if command.die == die]
+    env.log.info(
+        f"STREAM_HOT after mount 1: superblock {resumed['sb']} word line {resumed['wl']}; after it {len(programs)} stream programs "
+        f"in superblock {hot}, those of die {die} at (word line, planes) {on_die}"
+    )
+
+    # second cut; the count and every flushed LBA come from the model
+    await env.power_cut()
+    problems = await env.mount_checked(thresholds, MOUNT_CYCLES)
+    count = (await env.read_sb_info())[hot]["count"]
+    mapped = lbas_mapped_to(env, hot, written)
+    env.log.info(f"after mount 2 SB_INFO of superblock {hot} counts {count}, the model maps {len(mapped)} LBAs to it")
+    if count != len(mapped):
+        problems.append(f"SB_INFO of superblock {hot} counts {count} valid slots, the model maps {len(mapped)} flushed LBAs to it")
+
+    # logged before the end reads, which stop at the first read that the model does not allow
+    for problem in problems:
+        env.log.error(problem)
+    await env.finish(method="reads")
+    assert not problems, f"{len(problems)} problems after mount 2, first: {problems[0]}"
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def resume_beside_failed_plane_die_1(dut):
+    await resume_beside_failed_plane(dut, die=1)
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def resume_beside_failed_plane_last_die(dut):
+    await resume_beside_failed_plane(dut, die=GEOMETRY.dies - 1)
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
