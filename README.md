@@ -55,7 +55,11 @@ error response to any of its reads, and retires the block of a failed mount pad.
 successor's OPEN records whose program fails is journaled again in the same superblock, also
 twice in a row, on the last member die of a word line and after an early close, and mount follows
 the successor through it after a cut. A stream left with no die word line for a set stops with
-`FATAL_CAUSE` 1, and a mount after a cut still reads every flushed write. A full-size mount
+`FATAL_CAUSE` 1, and a mount after a cut still reads every flushed write. A second program
+failure while the trims of a failed die word line wait to be journaled again is handled with every
+die status taken. A stream that resumes after a mount in a superblock where a die lost a plane
+skips that die, and its flushed writes read back after the next cut. Format ends at the highest
+legal `RESERVE`, with `FREE_LOW` set at mount. A full-size mount
 cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
