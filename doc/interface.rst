@@ -872,14 +872,19 @@ Scratch
    rebuilds the rest (design specification, Rebuild). The last four 4 KiB pages of the region are
    working pages (``SCRATCH_*`` in ``dcf_pkg``): mount's root reads at
    offset 0x1F_C000, mount's summary reads at 0x1F_D000, the root being programmed at 0x1F_E000 and
-   the health manager's summary reads at 0x1F_F000. The remainder of the region is the block's own.
+   the health manager's summary reads at 0x1F_F000. The page at offset 0x1F_7000 holds the list of
+   failed mount pads (design specification, Resume). The remainder of the region is the block's own.
 
 Before it sets ``FORMAT``, firmware writes the factory bad blocks into the bad-block table. Format clears
 the map entries of LBAs 0 to ``NUM_LBAS`` - 1, the bitmap words that hold slots of the configured dies,
 planes and word lines, and the read counts, then clears the on-chip counts and superblock state. Firmware
 whose DRAM already reads as zero (for example after the DRAM controller's own initialization) sets
 ``PRECLEARED`` in the same write as ``FORMAT``, and format then skips the DRAM clearing, which takes about
-1.5 s at full size. Mount loads every region it needs from the checkpoint and relies on no DRAM content.
+1.5 s at full size. Before it sets ``FORMAT``, firmware also writes zero to the first 16 bytes of the
+failed-pad list at offset 0x1F_7000 of the scratch region, because a list left by a mount before the
+format would otherwise match the new checkpoint. Mount loads every region it needs from the
+checkpoint and relies on no other DRAM content than that list, whose entries are taken only when they
+name the S0 of the checkpoint being mounted.
 
 Records and summaries
 =====================

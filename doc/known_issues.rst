@@ -21,12 +21,11 @@ Deviations
        word line of each stream's mount pad in full, because a torn program can leave the summary
        page erased and other pages written, and a pad programmed there would meet pages that are
        not erased.
-   * - A block retired after a failed mount pad is programmed again by a mount that follows a
-       reset, or by a mount after a second failed pad elsewhere.
-     - Mount keeps only the last failed pad, and only until reset, because a mount that fails
-       writes nothing to the media. The RETIRE records wait in the journal until a mount succeeds,
-       and the checkpoint's bad-block table that each mount loads does not hold the marks. A pad
-       on a block that fails again fails that mount in the same way and is reported again.
+   * - A block retired after a failed mount pad is programmed again by a mount after a power cut
+       that came before a mount succeeded, or after more than 256 failed pads under one checkpoint.
+     - The failed pads are kept in a list in DRAM, which a power cut loses, because a mount that
+       fails writes nothing to the media. A pad on a block that fails again fails that mount in the
+       same way and is reported again.
    * - Mount also reads in full the word line below a tail word line whose summary is
        uncorrectable.
      - A PREV_DROPPED flag in an unreadable summary cannot be trusted, so the word line it would

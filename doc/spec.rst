@@ -3049,12 +3049,21 @@ slot beat of the highest member position. Every other position is padding with o
 The blocks of the failing planes of a failed mount pad are retired when its status transfers.
 Mount reports the die word line and the failing planes to the health manager in that cycle, and
 the manager marks the blocks bad in the bad-block table in DRAM and journals their RETIRE records
-as in `Bad-block updates`_. The records wait in the journal until a mount succeeds. Mount also
-keeps the report until reset, because the next mount loads the checkpoint's bad-block table over
-the marks. That mount sets the bits again, by read-modify-write, after the sort area is cleared
-and before the first pass of the scan. The tail check then counts the die as skipped, so it gets
-no mount pad, and the allocator leaves the blocks out of the member mask when the stream resumes.
-Only the last failed mount pad is kept, and a reset before a mount succeeds loses it.
+as in `Bad-block updates`_. The records wait in the journal until a mount succeeds, and a reset
+loses them, while every mount loads the checkpoint's bad-block table over the marks. Before it
+reports the failure, mount therefore appends the report to the retired-pad list in DRAM (scratch
+page 0x1F_7000), which a reset keeps. Entry *k* of the list is the 16-byte ``retired_pad_t`` at
+offset 16\ *k*, holding ``RETIRED_MAGIC`` (0xD5F3), the S0 of the committed checkpoint, the
+``media_fail_t`` of the pad and zero in its remaining bits. After the sort area is cleared and
+before the first pass of the scan, every mount reads the list from entry 0 up to the first entry
+that does not hold the magic, its own S0 and zero bits, and sets the bad bits of each entry's
+failing planes again by read-modify-write. The next failed pad is written at that entry. The tail
+check then counts the die as skipped, so it gets no mount pad, and the allocator leaves the blocks
+out of the member mask when the stream resumes. The list holds up to 256 pads, and a pad that
+fails with the list full is not kept. The S0 ends the list at the next committed checkpoint, whose
+bad-block table, programmed from DRAM after a mount that set the bits, holds the marks. A power cut
+loses the list as it loses any RETIRE record not yet in NAND, and the block is programmed again by
+the next mount pad that reaches it.
 
 Mount then commits a root and waits for its program before it reports mounted. The root copies
 the checkpoint superblocks, S0 and stream positions of the root it mounted from, keeps that

@@ -86,6 +86,7 @@ module dcf_mount
     MOUNT_REPLAY,
     MOUNT_REBUILD,
     MOUNT_RESUME,
+    MOUNT_NOTE,
     MOUNT_MOUNTED,
     MOUNT_FAIL
   } mount_state_e;
@@ -99,9 +100,14 @@ module dcf_mount
   logic                                                  fail_r;
   logic                                                  info_error_r;
 
-  // the last failed mount pad, kept until reset
-  logic                                                  retired_valid_r;
-  media_fail_t                                           retired_r;
+  // list of failed mount pads in DRAM
+  logic             [DRAM_PAGE_W-1:0]                    retired_page_r;
+  logic             [RETIRED_COUNT_W-1:0]                retired_count;
+  logic                                                  pad_failed_r;
+  retired_pad_t                                          note_r;
+  logic                                                  note_aw_sent_r;
+  logic                                                  note_w_sent_r;
+  logic                                                  note_full;
 
   // working pages
   logic             [DRAM_PAGE_W-1:0]                    root_page_r;
@@ -246,11 +252,13 @@ module dcf_mount
       summary_page_r <= '0;
       tail_page_r <= '0;
       staging_page_r <= '0;
+      retired_page_r <= '0;
     end else if (root_start) begin
       root_page_r <= config_r.scratch_base + SCRATCH_MOUNT_ROOT;
       summary_page_r <= config_r.scratch_base + SCRATCH_MOUNT_SUMMARY;
       tail_page_r <= config_r.scratch_base + SCRATCH_MOUNT_TAIL;
       staging_page_r <= config_r.scratch_base + SCRATCH_ROOT_STAGING;
+      retired_page_r <= config_r.scratch_base + SCRATCH_MOUNT_RETIRED;
     end
   end
 
@@ -361,8 +369,8 @@ module dcf_mount
       .i_sort_page     (config_r.sort_base),
       .i_sort_size     (config_r.sort_size),
       .i_bad_block_page(config_r.bad_block_base),
-      .i_retired_valid (retired_valid_r),
-      .i_retired       (retired_r),
+      .i_retired_page  (retired_page_r),
+      .o_retired_count (retired_count),
       .o_done          (scan_done),
       .o_fail          (scan_fail),
       .o_summary_lost  (summary_lost),
@@ -449,6 +457,12 @@ module dcf_mount
       o_dram_aw = resume_aw;
       o_dram_w_valid = resume_w_valid;
       o_dram_w = resume_w;
+    end else if (state_r == MOUNT_NOTE) begin
+      o_dram_aw_valid = !note_aw_sent_r && !note_full;
+      o_dram_aw = '{tag: '0, addr: page_address(retired_page_r) +
+          (AXI_ADDR_W'(retired_count) << ENTRY_BYTES_W), len: '0};
+      o_dram_w_valid = !note_w_sent_r && !note_full;
+      o_dram_w = '{data: note_r, strb: '1, last: 1'b1};
     end
     o_dram_aw_valid = o_dram_aw_valid && i_rst_n;
     o_dram_w_valid  = o_dram_w_valid && i_rst_n;
@@ -625,7 +639,7 @@ module dcf_mount
         o_dram_ar_valid = resume_ar_valid;
         o_dram_ar = resume_ar;
       end
-      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_CLEAR, MOUNT_MOUNTED, MOUNT_FAIL: ;
+      MOUNT_IDLE, MOUNT_INFO_TAKE, MOUNT_CLEAR, MOUNT_NOTE, MOUNT_MOUNTED, MOUNT_FAIL: ;
       default: ;
     endcase
     o_dram_ar.tag = DRAM_TAG_W'(0);
@@ -780,9 +794,20 @@ module dcf_mount
             state_r <= MOUNT_MOUNTED;
             resume_load_r <= 1'b1;
             done_r <= 1'b1;
+          end else if (resume_fail && pad_failed_r) begin
+            state_r <= MOUNT_NOTE;
+            cause_r <= resume_cause;
           end else if (resume_fail) begin
             state_r <= MOUNT_FAIL;
             cause_r <= resume_cause;
+            fail_r  <= 1'b1;
+          end
+        end
+
+        // the failed pad joins the list before mount reports the failure
+        MOUNT_NOTE: begin
+          if (note_full || (i_dram_b_valid && note_aw_sent_r && note_w_sent_r)) begin
+            state_r <= MOUNT_FAIL;
             fail_r  <= 1'b1;
           end
         end
@@ -793,13 +818,35 @@ module dcf_mount
     end
   end
 
+  // A reset keeps DRAM but the next load puts back the checkpoint's bad-block table, and the
+  // RETIRE records of the pad reach NAND only after a mount succeeds. The list keeps the pad for
+  // every mount under the same checkpoint, whose S0 marks its entries.
+  assign note_full = retired_count == RETIRED_COUNT_W'(unsigned'(RETIRED_ENTRIES));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retired_valid_r <= 1'b0;
-      retired_r <= '0;
-    end else if (o_pad_fail_valid) begin
-      retired_valid_r <= 1'b1;
-      retired_r <= o_pad_fail;
+      pad_failed_r <= 1'b0;
+      note_r <= '0;
+      note_aw_sent_r <= 1'b0;
+      note_w_sent_r <= 1'b0;
+    end else begin
+      if (root_start) begin
+        pad_failed_r <= 1'b0;
+      end else if (o_pad_fail_valid) begin
+        pad_failed_r <= 1'b1;
+        note_r <= '{reserved: '0, fail: o_pad_fail, s0: committed_r.s0, magic: RETIRED_MAGIC};
+      end
+      if (state_r != MOUNT_NOTE) begin
+        note_aw_sent_r <= 1'b0;
+        note_w_sent_r  <= 1'b0;
+      end else begin
+        if (o_dram_aw_valid && i_dram_aw_ready) begin
+          note_aw_sent_r <= 1'b1;
+        end
+        if (o_dram_w_valid && i_dram_w_ready) begin
+          note_w_sent_r <= 1'b1;
+        end
+      end
     end
   end
 

@@ -5,6 +5,12 @@ package dcf_mount_pkg;
   // full tail-check reads land in the four scratch pages below the working pages
   localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_TAIL = DRAM_PAGE_W'(12'h1f8);
 
+  // failed mount pads under the committed checkpoint, one entry per 16 bytes
+  localparam logic [DRAM_PAGE_W-1:0] SCRATCH_MOUNT_RETIRED = DRAM_PAGE_W'(12'h1f7);
+  localparam int RETIRED_ENTRIES = 256;
+  localparam int RETIRED_COUNT_W = $clog2(RETIRED_ENTRIES + 1);
+  localparam logic [15:0] RETIRED_MAGIC = 16'hd5f3;
+
   // root slot entries
   localparam int ROOT_CHECKPOINT_ENTRY = 1;
   localparam int ROOT_STREAM_ENTRY = 13;
@@ -24,6 +30,13 @@ package dcf_mount_pkg;
     logic             fresh;
     logic [12:0]      reserved;
   } root_header_t;
+
+  typedef struct packed {
+    logic [RECORD_W-16-SEQ_W-$bits(media_fail_t)-1:0] reserved;
+    media_fail_t                                      fail;
+    logic [SEQ_W-1:0]                                 s0;
+    logic [15:0]                                      magic;
+  } retired_pad_t;
 
   typedef struct packed {
     logic [SB_W-1:0]  sb;

@@ -17,8 +17,8 @@ module dcf_mount_scan
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_page,
     input  logic           [DRAM_PAGE_W-1:0]                    i_sort_size,
     input  logic           [DRAM_PAGE_W-1:0]                    i_bad_block_page,
-    input  logic                                                i_retired_valid,
-    input  media_fail_t                                         i_retired,
+    input  logic           [DRAM_PAGE_W-1:0]                    i_retired_page,
+    output logic           [RETIRED_COUNT_W-1:0]                o_retired_count,
     output logic                                                o_done,
     output logic                                                o_fail,
     output logic                                                o_summary_lost,
@@ -98,6 +98,7 @@ module dcf_mount_scan
     SCAN_HEADER,
     SCAN_RECORD,
     SCAN_RECORD_TAKE,
+    SCAN_LIST_READ,
     SCAN_RETIRE_READ,
     SCAN_RETIRE_WRITE,
     SCAN_SORT_READ,
@@ -238,6 +239,9 @@ module dcf_mount_scan
   // retire marks
   logic            [   BAD_INDEX_W-1:0] retire_index;
   logic            [   BAD_INDEX_W-1:0] retired_index;
+  retired_pad_t                         retired_entry;
+  logic                                 retired_match;
+  logic            [RETIRED_COUNT_W-1:0] retired_count_r;
   logic            [    AXI_ADDR_W-1:0] retire_word_r;
   logic            [               6:0] retire_bit_r;
   logic            [    MAX_PLANES-1:0] retire_planes_r;
@@ -295,7 +299,10 @@ module dcf_mount_scan
   assign control_entry = control_record_t'(entry_r);
   assign index = map_entry.seq - i_s0;
   assign retire_index = {control_entry.sb, control_entry.die, PLANE_W'(0)};
-  assign retired_index = {i_retired.dwl.sb, i_retired.dwl.die, PLANE_W'(0)};
+  assign retired_entry = retired_pad_t'(i_dram_r.data);
+  assign retired_index = {retired_entry.fail.dwl.sb, retired_entry.fail.dwl.die, PLANE_W'(0)};
+  assign retired_match = retired_entry.magic == RETIRED_MAGIC && retired_entry.s0 == i_s0 &&
+      retired_entry.reserved == '0;
   assign sort_entries = {i_sort_size, 8'h00};
   assign position_index = 8'(unsigned'(ROOT_RESUME_ENTRY)) + 8'({stream_r, 4'h0}) + 8'({stream_r, 3'h0}) +
       8'({position_r, 1'b0}) + 8'(position_r);
@@ -348,6 +355,9 @@ module dcf_mount_scan
     fetch_len   = '0;
     if (state_r == SCAN_SUMMARY) begin
       fetch_valid = read_ok_r;
+    end else if (state_r == SCAN_LIST_READ) begin
+      fetch_valid = write_clear && retired_count_r != RETIRED_COUNT_W'(unsigned'(RETIRED_ENTRIES));
+      fetch_addr  = page_address(i_retired_page) + (AXI_ADDR_W'(retired_count_r) << ENTRY_BYTES_W);
     end else if (state_r == SCAN_RETIRE_READ) begin
       fetch_valid = write_clear;
       fetch_addr  = page_address(i_bad_block_page) + retire_word_r;
@@ -511,6 +521,7 @@ module dcf_mount_scan
       retire_bit_r <= '0;
       retire_planes_r <= '0;
       remark_r <= 1'b0;
+      retired_count_r <= '0;
       after_release_tail_r <= 1'b0;
       o_resume_sb <= '0;
       o_resume_written <= '0;
@@ -569,16 +580,9 @@ module dcf_mount_scan
         // every sort entry starts as a hole
         SCAN_CLEAR_ADDRESS: begin
           clear_beat_r <= '0;
-          // The load has put back the checkpoint's bad-block table, so the blocks of a mount pad
-          // that failed in an earlier mount are marked bad again before the scan reads the table.
-          if (clear_left_r == '0 && pending_r == '0 && i_retired_valid) begin
-            state_r <= SCAN_RETIRE_READ;
-            remark_r <= 1'b1;
-            retire_word_r <= AXI_ADDR_W'(retired_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
-            retire_bit_r <= retired_index[6:0];
-            retire_planes_r <= i_retired.planes & PLANES;
-          end else if (clear_left_r == '0 && pending_r == '0) begin
-            state_r <= SCAN_STREAM;
+          retired_count_r <= '0;
+          if (clear_left_r == '0 && pending_r == '0) begin
+            state_r <= SCAN_LIST_READ;
           end else if (aw_take) begin
             state_r <= SCAN_CLEAR_DATA;
           end
@@ -757,6 +761,28 @@ module dcf_mount_scan
           end
         end
 
+        // The load has put back the checkpoint's bad-block table, so the blocks of mount pads that
+        // failed under this checkpoint are marked bad again from the list before the first pass.
+        SCAN_LIST_READ: begin
+          if (retired_count_r == RETIRED_COUNT_W'(unsigned'(RETIRED_ENTRIES))) begin
+            state_r <= SCAN_STREAM;
+          end else if (fetch_sent_r && response) begin
+            fetch_sent_r <= 1'b0;
+            if (read_error) begin
+              state_r <= SCAN_DRAIN;
+            end else if (retired_match) begin
+              state_r <= SCAN_RETIRE_READ;
+              remark_r <= 1'b1;
+              retired_count_r <= retired_count_r + 1'b1;
+              retire_word_r <= AXI_ADDR_W'(retired_index[BAD_INDEX_W-1:7]) << ENTRY_BYTES_W;
+              retire_bit_r <= retired_index[6:0];
+              retire_planes_r <= retired_entry.fail.planes & PLANES;
+            end else begin
+              state_r <= SCAN_STREAM;
+            end
+          end
+        end
+
         // RETIRE sets the block's bit in the bad-block table
         SCAN_RETIRE_READ: begin
           if (fetch_sent_r && response) begin
@@ -791,7 +817,7 @@ module dcf_mount_scan
             aw_sent_r <= 1'b0;
             w_sent_r  <= 1'b0;
             remark_r  <= 1'b0;
-            state_r   <= remark_r ? SCAN_STREAM : SCAN_RECORD;
+            state_r   <= remark_r ? SCAN_LIST_READ : SCAN_RECORD;
           end
         end
 
@@ -1126,6 +1152,7 @@ module dcf_mount_scan
   assign o_seq_resume = seen_r ? i_s0 + top_index_r + 1'b1 : i_s0;
   assign o_replay_count = replay_count_r;
   assign o_repeated = repeated_r;
+  assign o_retired_count = retired_count_r;
   assign o_protect_valid = state_r == SCAN_SB_END && !control_pass_r;
   assign o_protect_sb = sb_r;
 

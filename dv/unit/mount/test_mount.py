@@ -1081,6 +1081,44 @@ async def mount_pad_fails(dut):
     assert marked == [sb * 256 + die * 4 + 1, 14 * 256 + 1 * 4 + 1], marked
 
 
+
+@cocotb.test(timeout_time=80000, timeout_unit="us")
+async def mount_pads_fail_across_resets(dut):
+    """The first pad fails, and after a reset the first pad on another die fails too. The mount after
+    a second reset, with DRAM kept, marks both blocks bad again and pads around both."""
+    bench = await start(dut)
+    g = bench.g
+    checkpoint = scan_checkpoint()
+    roots, excluded = standard_roots()
+    place_roots(bench, roots, excluded, checkpoint, spoil_excluded={1})
+    place_image(bench, checkpoint, zero_parts=("bad blocks",))
+    _, outcome = scan_scenario(bench, checkpoint["s0"])
+    failed = []
+    for attempt in range(2):
+        programs = len(bench.programs)
+        left = [pad for pad in outcome["pads"] if (pad[1], pad[3]) not in failed]
+        stream, sb, wl, die, planes, _ = left[0]
+        bench.program_failures[(die, sb)] = 0b01
+        bench.events.clear()
+        await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+        await ClockCycles(dut.clk, 20, rising=False)
+        assert "fail" in bench.events and bench.fail_cause == FATAL_NO_OPEN_PLACE, (attempt, bench.events, bench.fail_cause)
+        assert pads_programmed(bench, programs) == left[:1], (attempt, pads_programmed(bench, programs))
+        failed.append((sb, die))
+        await bench.reset()
+
+    programs = len(bench.programs)
+    bench.events.clear()
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    assert "done" in bench.events and int(dut.mounted.value), (bench.events, bench.fail_cause)
+    expected = [pad for pad in outcome["pads"] if (pad[1], pad[3]) not in failed]
+    assert pads_programmed(bench, programs) == expected, pads_programmed(bench, programs)
+    table = bench.ram.mem.read(BAD_BLOCK_PAGE * PAGE, g["NUM_SBS"] * 32)
+    marked = [bit for bit in range(8 * len(table)) if table[bit // 8] >> (bit % 8) & 1]
+    want = sorted([sb * 256 + die * 4 for sb, die in failed] + [14 * 256 + 1 * 4 + 1])
+    assert marked == want, (marked, want)
+
 def redrive_scenario(bench, s0, retire):
     """Records of a die word line in cold superblock 12 journaled again in hot superblock 11.
 
@@ -1598,4 +1636,4 @@ def test_mount(name):
     parameters = GEOMETRIES[name]
     shell = Path(__file__).with_name("tb_mount.sv")
     run_unit("tb_mount", "test_mount", f"unit_mount/mount_{name}", ["mount.f", "port.f"], [shell], parameters, seed=SEED,
-             extra_env={key: str(value) for key, value in parameters.items()}, expected=20)
+             extra_env={key: str(value) for key, value in parameters.items()}, expected=21)
