@@ -521,6 +521,13 @@ A checkpoint that has not ended after 200,000 cycles fails, besides the progress
    * - ``format_root_excluded_die``
      - the same with plane 0 of die 0 factory bad in root superblock 0; root 1 goes to die 1 and
        the exclusion mask has bit 0 set
+   * - ``format_high_reserve``
+     - format with ``PRECLEARED`` at RESERVE 26, GC_START 28, GC_STOP 30, SEQ_SPAN_MARK 1,500 and
+       CHECKPOINT_OPENS 0 ends with ``MOUNT_DONE`` and ``FREE_LOW``, and FREE_POOL is NUM_SBS less
+       the root superblocks and those format takes. Hot and cold writes, a flush and their read-back
+       complete, and FREE_POOL does not change
+   * - ``format_highest_reserve``
+     - the same at RESERVE NUM_SBS - 5, GC_START NUM_SBS - 3 and GC_STOP NUM_SBS - 2
    * - ``checkpoint_in_traffic``
      - a checkpoint requested in random reads, writes, trims and flushes over 2,048 LBAs; the
        next root sequence and an image that matches the model
@@ -684,6 +691,14 @@ does a wait of a case for its cut point after 200,000 cycles.
      - 64 writes, a flush and a cut, then the first mount pad fails on its lowest plane. Mount
        must fail with ``FATAL_CAUSE`` 1, and no later program may reach the failed block through a
        second mount and the end checks
+   * - ``mount_pad_fail_reset``
+     - as ``mount_pad_program_fail`` with a reset before the second mount, then hot and cold
+       writes. No program may reach the failed block
+   * - ``mount_pads_fail_twice``
+     - two mounts in a row whose pads fail in two places, then a mount with no failure and hot and
+       cold writes. No program may reach either failed block
+   * - ``mount_pads_fail_twice_reset``
+     - the same with a reset before the mount with no failure
    * - ``reused_superblock_after_trim``
      - superblocks 2 to 14 with die 0 alone and 15 to 31 bad, CHECKPOINT_OPENS 0,
        ERASE_GATE_TIMEOUT 2,000, then GC_START 4 and GC_STOP 5. Hot writes fill superblocks A and B

@@ -535,6 +535,17 @@ def checkpoint_pages(geometry, fresh=False):
     return -(-checkpoint_slots(geometry, fresh) // 4)
 
 
+def image_superblocks(geometry, fresh=False):
+    """Superblocks that a checkpoint image fills with every plane good."""
+    pages_per_sb = 3 * geometry.planes * geometry.dies * geometry.wls
+    return -(-checkpoint_pages(geometry, fresh) // pages_per_sb)
+
+
+def format_superblocks(geometry):
+    """Superblocks that format takes with every plane good: the first of each stream and those of its image."""
+    return len(STREAM_NAMES) + image_superblocks(geometry, fresh=True)
+
+
 @dataclass(eq=False)
 class TraceSuperblock:
     number: int
@@ -910,7 +921,7 @@ class WriteAmplificationRun:
         pages = checkpoint_pages(self.geometry, fresh)
         pages_per_dwl = 3 * self.geometry.planes
         pages_per_sb = pages_per_dwl * self.dwls_per_sb
-        needed = -(-pages // pages_per_sb)
+        needed = image_superblocks(self.geometry, fresh)
         taken = min(needed, CHECKPOINT_SUPERBLOCK_LIMIT)
         if self.free - taken <= self.policy.reserve:
             self.checkpoint_problem = f"the free pool holds {self.free}, too few for {taken} checkpoint superblocks"

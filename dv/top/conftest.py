@@ -33,6 +33,20 @@ KNOWN_FAILURES = {
         "in the end reads after mount 3, a read of LBA 0x140 gave tag 0xd68 where the model expects tag 0x1109, "
         "flushed after mount 2 in die 1 of superblock 15, which the hot stream resumed on plane 0 alone after "
         "plane 1 failed before cut 2; mount 3 reads that die's summary at plane 1 and finds it erased",
+    ("test_top_checkpoint", "format_high_reserve"):
+        "format never ends: the GC stream and the hot stream take the pool down to the hot stream's low-water "
+        "mark and the cold stream waits above it, and the case ends at the progress watchdog waiting for MOUNTED",
+    ("test_top_checkpoint", "format_highest_reserve"):
+        "format never ends, as in format_high_reserve, and the case ends at the progress watchdog waiting for MOUNTED",
+    ("test_top_cut", "mount_pad_fail_reset"):
+        "the mount after the reset programs die 0, plane 0, block 3 at word line 2, whose mount pad failed at word "
+        "line 1, because the failed pad is kept only until reset",
+    ("test_top_cut", "mount_pads_fail_twice"):
+        "the third mount programs die 0, plane 0, block 3 at word line 3, whose mount pad failed in the first mount, "
+        "because only the last failed pad is kept",
+    ("test_top_cut", "mount_pads_fail_twice_reset"):
+        "the mount after the reset programs die 0, plane 0, block 3 at word line 3, whose mount pad failed in the "
+        "first mount, because the failed pads are not kept over a reset",
     ("test_top_soak", "soak_failures", 3):
         "after a program failure of die 0, block 13, word line 4, which holds the hot stream's OPEN records for "
         "superblock 15, the end checks find 47 GC read buffers still held with every die idle, e.g. handle 0x214f; "

@@ -3,7 +3,7 @@ import cocotb
 
 from tb.env import SB_INFO_BUSY, SB_INFO_POLLS, SB_INFO_STATE_LOW, SB_STATES, Environment
 from tb.formats import DIE_ERASE, DIE_PROGRAM, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
-from tb.model import Geometry, checkpoint_pages
+from tb.model import ROOT_SUPERBLOCKS, Geometry, checkpoint_pages, format_superblocks
 from tb.regs import int_bit, status_bit, stream_fields
 from tb.roots import (
     check_image,
@@ -23,6 +23,7 @@ GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 
 # a small checkpoint takes an erase, two image programs, the barrier and a root program
 CHECKPOINT_CYCLES = 200_000
+FORMAT_CYCLES = 200_000
 GATE_CYCLES = 100_000
 ALL_INTERRUPTS = 0xFFFF
 
@@ -117,6 +118,56 @@ async def format_root(dut):
 async def format_root_excluded_die(dut):
     # plane 0 of die 0 is bad in root superblock 0, so that die is excluded there
     await format_case(dut, bad=[(0, 0, 0)], first_die=1, excluded=(0b1, 0))
+
+
+async def format_at_reserve(dut, reserve, gc_start, gc_stop):
+    env = Environment(dut)
+    await env.start()
+    await env.reset()
+    thresholds = {"GC_STOP": gc_stop, "GC_START": gc_start, "RESERVE": reserve, "SEQ_SPAN_MARK": 1_500, "CHECKPOINT_OPENS": 0}
+    await env.format(thresholds, FORMAT_CYCLES, precleared=True)
+    geometry = env.geometry
+    pool = geometry.sbs - ROOT_SUPERBLOCKS - format_superblocks(geometry)
+    assert pool <= reserve, f"format leaves {pool} superblocks in the pool, above RESERVE {reserve}"
+
+    problems = []
+    interrupts = await env.regs.read("INT_STATUS")
+    if not interrupts & int_bit("MOUNT_DONE") or interrupts & int_bit("MOUNT_FAIL"):
+        problems.append(f"INT_STATUS {interrupts:#06x} after format, not MOUNT_DONE without MOUNT_FAIL")
+    if not interrupts & int_bit("FREE_LOW"):
+        problems.append(f"INT_STATUS {interrupts:#06x} lacks FREE_LOW with {pool} superblocks left by format and RESERVE {reserve}")
+    free = await env.regs.read("FREE_POOL")
+    if free != pool:
+        problems.append(f"FREE_POOL reads {free} after format, expected {pool}")
+    if not read_roots(env.nand, env.geometry):
+        problems.append("format reported mounted with no readable root")
+    report(env, problems, f"format at RESERVE {reserve}")
+
+    # The pool stays at or below RESERVE, so GC stays active and the checkpoint that it asks for
+    # waits at the reserve. The end checks wait for both to stop, so the case reads back its own
+    # writes instead, and no superblock may leave or join the pool meanwhile.
+    lbas = list(range(0, 32)) + list(range(4096, 4112))
+    await write_blocks(env, lbas[:32])
+    await write_blocks(env, lbas[32:], cold=True)
+    await env.drain()
+    await env.flush()
+    await env.read_back(lbas)
+    problems = await env.settle()
+    free = await env.regs.read("FREE_POOL")
+    if free != pool:
+        problems.append(f"FREE_POOL reads {free} after the traffic, {pool} after format")
+    report(env, problems, f"traffic at RESERVE {reserve}")
+
+
+@cocotb.test()
+async def format_high_reserve(dut):
+    await format_at_reserve(dut, reserve=26, gc_start=28, gc_stop=30)
+
+
+@cocotb.test()
+async def format_highest_reserve(dut):
+    sbs = GEOMETRY.sbs
+    await format_at_reserve(dut, reserve=sbs - 5, gc_start=sbs - 3, gc_stop=sbs - 2)
 
 
 @cocotb.test()
