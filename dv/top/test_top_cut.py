@@ -1060,6 +1060,40 @@ async def mount_pad_bad_planes(dut):
     await env.finish()
 
 
+def fail_pad_listener(env, retired, failed):
+    """Fails the first mount pad program on its lowest plane, unless that block is already retired."""
+
+    def listener(command, cycle):
+        header = command.header
+        if failed or command.kind != DIE_PROGRAM or header["unit"] != UNIT_MOUNT:
+            return
+        plane = (header["planes"] & -header["planes"]).bit_length() - 1
+        if any((command.die, plane, header["block"]) == place[:3] for place in retired):
+            return
+        env.nand.fail_program(command.die, 1 << plane, block=header["block"], wl=header["page"] // 3)
+        failed.append((command.die, plane, header["block"], header["page"] // 3))
+
+    return listener
+
+
+def guard_retired(env, retired):
+    """Fails the case at any program of a block in retired, given as (die, plane, block, word line)."""
+
+    def listener(command, cycle):
+        header = command.header
+        if command.kind != DIE_PROGRAM:
+            return
+        for die, plane, block, wl in retired:
+            if command.die == die and header["block"] == block and header["planes"] >> plane & 1:
+                raise AssertionError(
+                    f"cycle {cycle}: program of die {die} plane {plane} block {block} word line {header['page'] // 3} "
+                    f"by unit {header['unit']}, whose mount pad failed at word line {wl}"
+                )
+
+    env.channels.listeners["command"].append(listener)
+    return listener
+
+
 @cocotb.test()
 async def mount_pad_program_fail(dut):
     env = await formatted(dut)
@@ -1070,18 +1104,10 @@ async def mount_pad_program_fail(dut):
 
     # the first mount pad fails on its lowest plane
     failed = []
-
-    def fail_pad(command, cycle):
-        header = command.header
-        if failed or command.kind != DIE_PROGRAM or header["unit"] != UNIT_MOUNT:
-            return
-        plane = (header["planes"] & -header["planes"]).bit_length() - 1
-        env.nand.fail_program(command.die, 1 << plane, block=header["block"], wl=header["page"] // 3)
-        failed.append((command.die, plane, header["block"], header["page"] // 3))
-
-    env.channels.listeners["command"].append(fail_pad)
+    listener = fail_pad_listener(env, [], failed)
+    env.channels.listeners["command"].append(listener)
     ended, status, interrupts, cause = await mount_failed(env)
-    env.channels.listeners["command"].remove(fail_pad)
+    env.channels.listeners["command"].remove(listener)
     assert failed, "mount programmed no pad"
     die, plane, block, wl = failed[0]
     assert ended and not status & status_bit("MOUNTED") and cause == FATAL_NO_OPEN_PLACE, (
@@ -1090,18 +1116,63 @@ async def mount_pad_program_fail(dut):
     env.log.info(f"mount pad at die {die} plane {plane} block {block} word line {wl} failed")
 
     # the failed block is retired, so no later program may reach it
-    def retired_block(command, cycle):
-        header = command.header
-        if command.kind == DIE_PROGRAM and command.die == die and header["block"] == block and header["planes"] >> plane & 1:
-            raise AssertionError(
-                f"cycle {cycle}: program of die {die} plane {plane} block {block} word line {header['page'] // 3}, "
-                f"whose mount pad failed at word line {wl}"
-            )
-
-    env.channels.listeners["command"].append(retired_block)
+    guard = guard_retired(env, failed)
     await mount_and_check(env)
     await env.finish()
-    env.channels.listeners["command"].remove(retired_block)
+    env.channels.listeners["command"].remove(guard)
+
+
+async def failed_pads(dut, failures, reset):
+    """After a cut, failures mounts each fail at a mount pad in another place, and a mount with no
+    failure follows, after a reset if asked. No later program may reach a block whose pad failed."""
+    env = await formatted(dut)
+    await write_blocks(env, range(0, 64))
+    await env.drain()
+    await env.flush()
+    await env.power_cut()
+
+    retired = []
+    guard = guard_retired(env, retired)
+    for attempt in range(failures):
+        failed = []
+        listener = fail_pad_listener(env, retired, failed)
+        env.channels.listeners["command"].append(listener)
+        ended, status, interrupts, cause = await mount_failed(env)
+        env.channels.listeners["command"].remove(listener)
+        assert failed, f"mount {attempt + 1} programmed no pad outside the retired blocks"
+        assert ended and not status & status_bit("MOUNTED") and interrupts & int_bit("MOUNT_FAIL") and cause == FATAL_NO_OPEN_PLACE, (
+            f"a mount whose pad failed ended with STATUS {status:#x}, INT_STATUS {interrupts:#06x} and FATAL_CAUSE {cause}, "
+            f"not unmounted with MOUNT_FAIL and {FATAL_NO_OPEN_PLACE}"
+        )
+        retired += failed
+        die, plane, block, wl = failed[0]
+        env.log.info(f"mount {attempt + 1}: pad at die {die} plane {plane} block {block} word line {wl} failed")
+    if reset:
+        await env.reset()
+    await mount_and_check(env)
+
+    # hot and cold writes reach the resumed superblocks
+    await write_blocks(env, range(64, 256))
+    await write_blocks(env, range(4096, 4160), cold=True)
+    await env.drain()
+    await env.flush()
+    await env.finish()
+    env.channels.listeners["command"].remove(guard)
+
+
+@cocotb.test()
+async def mount_pad_fail_reset(dut):
+    await failed_pads(dut, failures=1, reset=True)
+
+
+@cocotb.test()
+async def mount_pads_fail_twice(dut):
+    await failed_pads(dut, failures=2, reset=False)
+
+
+@cocotb.test()
+async def mount_pads_fail_twice_reset(dut):
+    await failed_pads(dut, failures=2, reset=True)
 
 
 def lbas_held(env, sb):
