@@ -86,6 +86,9 @@ FULL_DIES_PER_CHANNEL = 64 // CHANNELS
 FULL_DWL_SLOTS = 48
 
 
+# offset of the failed mount pad list in the scratch region (interface specification, DRAM layout)
+FAILED_PAD_LIST = 0x1F_7000
+
 def progress_limit(timing, queue_limit):
     """Cycles that work may stay outstanding with no completion, die status or DRAM response.
 
@@ -572,6 +575,8 @@ class Environment:
             else:
                 self.garble_regions()
             self.write_bad_blocks()
+            # an empty failed-pad list, so that no list of an earlier drive matches the new checkpoint
+            self.dram.write(self.layout.SCRATCH_BASE + FAILED_PAD_LIST, bytes(16))
         await self.program_layout(thresholds)
         await self.regs.write("CONTROL", control)
         reads = len(self.channels.page_reads)
