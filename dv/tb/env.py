@@ -84,10 +84,9 @@ EXCHANGE_INPUTS = (
 # hang watchdog
 FULL_DIES_PER_CHANNEL = 64 // CHANNELS
 FULL_DWL_SLOTS = 48
-
-
 # offset of the failed mount pad list in the scratch region (interface specification, DRAM layout)
 FAILED_PAD_LIST = 0x1F_7000
+
 
 def progress_limit(timing, queue_limit):
     """Cycles that work may stay outstanding with no completion, die status or DRAM response.
