@@ -306,6 +306,16 @@ Weaknesses found and not yet fixed
      - That is ``SORT_SIZE`` x 256 beats, 2,097,152 with the 8,192 pages that the testbench sets
        to stay above the reset value of ``SEQ_SPAN_MARK``, so each mount at the top level is a
        long simulation.
+   * - Mount takes an entry of the failed-pad list as its own when the entry holds the magic, the
+       S0 of the checkpoint being mounted and zero in its other bits.
+     - After a power cut the list is whatever the DRAM holds, so a stale or random entry that
+       matches by chance (about 98 bits must agree) would mark a good block bad. A reset while
+       mount writes an entry loses that entry.
+   * - The two format cases at a high ``RESERVE`` read back only their own writes and skip the
+       usual end check.
+     - At those thresholds the pool stays at the reserve after format, so GC stays active and a
+       checkpoint it asks for can never take a superblock, and the usual end check waits for both
+       to stop.
    * - A duplicate write's handles cannot be told apart from the original's.
      - Both carry the same tag, and the host must send none for the duplicate.
    * - The map cache pipeline model grants a client at most every other slot.
