@@ -51,9 +51,8 @@ trim in a failed word line, a lost record that leaves an orphan and a die retire
 checkpoint pass the check of the pages that mount reads, and so do nine cut and mount cycles with
 no checkpoint between them, the ninth of which takes a checkpoint in place of its root. Random cuts
 on seed 3 pass too. Mount passes over a torn root whose root slot reads erased, fails on a DRAM
-error response to any of its reads, and retires the block of a failed mount pad, which no later mount programs, also after a reset
-or a second failed pad. A set of a
-successor's OPEN records whose program fails is journaled again in the same superblock, also
+error response to any of its reads, and retires the block of a failed mount pad, which no later
+mount programs, also after a reset or a second failed pad. A set of a successor's OPEN records whose program fails is journaled again in the same superblock, also
 twice in a row, on the last member die of a word line and after an early close, and mount follows
 the successor through it after a cut. A stream left with no die word line for a set stops with
 `FATAL_CAUSE` 1, and a mount after a cut still reads every flushed write. A second program
