@@ -1561,6 +1561,8 @@ reports mounted. The steps are given in the design specification (Format). Mount
 loads its checkpoint into DRAM, scans and replays the streams, resumes them and commits a root, and only
 then sets ``MOUNTED``. Both end with ``MOUNT_DONE``, or
 with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case the block stays unmounted.
+After ``FATAL_CAUSE`` 2 the request that found no superblock still waits, so firmware resets the
+block before it writes ``FORMAT`` or ``MOUNT`` again.
 
 .. list-table:: ``STATUS``
    :header-rows: 1
@@ -1619,7 +1621,7 @@ the last word line the register keeps its value until the stream takes its succe
      - A stream had no die word line left for its ``OPEN`` records, or mount found no place to resume
        a stream
    * - 2
-     - A stream found no superblock it may take
+     - A stream, or the checkpoint of format or mount, found no superblock it may take
    * - 3
      - Mount found no readable root
    * - 4

@@ -182,9 +182,6 @@ Not yet built
 
    * - feature
      - reason
-   * - ``FATAL_CAUSE`` 2, a stream found no superblock it may take
-     - not raised. A pool request that finds the pool empty, for example in format with many
-       quarantined superblocks, waits until a superblock returns
    * - Mount: retirement of a block whose erase fails in a fresh superblock
      - not built; such a mount fails with ``FATAL_NO_OPEN_PLACE``
    * - The GC stream does not take a superblock from the reserve for records that have no

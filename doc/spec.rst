@@ -784,6 +784,10 @@ Valid tracker
    * - ``gated_count``
      - to registers
      - superblocks in state ``GATED``, NUM_SBS + 1 values
+   * - ``no_superblock``
+     - to top level and mount
+     - high while a request made before ``MOUNTED`` finds the pool empty and no superblock
+       queued in the gate (see `Opening and closing`_)
    * - count and state read port
      - registers and checkpoint unit, health manager, GC engine
      - 22-bit counts and per-superblock state
@@ -996,6 +1000,11 @@ ready output is low during reset.
      - 1, 1
      - checkpoint unit, one pulse when the mount root or the checkpoint in its place has
        committed or has failed
+   * - ``i_no_superblock``
+     - in
+     - 1
+     - valid tracker (``no_superblock``), the checkpoint in place of the mount root can take no
+       superblock, which fails mount with ``FATAL_NO_SUPERBLOCK``
 
 Mount writes the map in DRAM itself during replay and has no map arbiter client. The
 map cache holds no line during mount, because no map operation is accepted before ``MOUNTED``.
@@ -1580,10 +1589,14 @@ GC-stream slot, and the tracker then grants it while the pool holds any superblo
 checkpoint waits at the reserve.
 
 These rules apply while the block is mounted. Before that, the tracker grants every request
-while the pool holds any superblock, because nothing can return one to the pool until the block
-is mounted. The requests are those of the streams' first superblocks at format and of the
-checkpoint that format or mount takes, so the pool can start below the low-water mark or the
-reserve, which ``FREE_LOW`` then reports.
+while the pool holds any superblock. The requests are those of the streams' first superblocks at
+format and of the checkpoint that format or mount takes, so the pool can start below the
+low-water mark or the reserve, which ``FREE_LOW`` then reports. Until the block is mounted only the
+erase gate can add a superblock to the pool, from the ``GATED`` records of a mount's rebuild. A
+request that finds the pool empty while no superblock is queued in the gate can therefore never
+be granted. The tracker raises ``no_superblock`` for as long as such a request waits, which ends
+format or mount with ``FATAL_NO_SUPERBLOCK`` (see `Format`_ and `Mount`_), and the request
+itself waits until reset.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2. It
 asks the free pool for T only once its cursor has reached the last member die of word line W-3 (or
@@ -3129,6 +3142,9 @@ erased and skips no die.
    * - ``FATAL_NO_OPEN_PLACE`` (1)
      - a mount pad failed to program, or a stream without room for one found no free superblock
        with a good block, or the erase of its fresh superblock failed
+   * - ``FATAL_NO_SUPERBLOCK`` (2)
+     - the checkpoint taken in place of the mount root found no superblock (see `Opening and
+       closing`_)
    * - ``FATAL_ROOT_WRITE`` (6)
      - the mount root, or the checkpoint taken in its place, failed, or a DRAM access of the
        resume step returned an error
@@ -3161,7 +3177,9 @@ readable root, so mount fails and the drive is formatted again.
 
 The streams' first superblocks and the checkpoint's superblocks are taken whatever the thresholds,
 so format ends at every legal setting of them and ``FREE_LOW`` reports a pool left at or below
-``RESERVE``.
+``RESERVE``. When the factory bad blocks leave fewer usable superblocks than the streams and the
+checkpoint take, format ends with ``MOUNT_FAIL`` and ``FATAL_NO_SUPERBLOCK`` (2) as soon as one of
+them finds the pool empty (see `Opening and closing`_).
 
 
 Reset

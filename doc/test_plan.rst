@@ -967,7 +967,7 @@ Cover points
    * - valid tracker
      - repeated set or clear leaves the count; gate waits on protection, on durability, on a
        read epoch and on the holding table; gate timeout barrier; checkpoint grant inside the
-       checkpoint allowance
+       checkpoint allowance; request before ``MOUNTED`` with no superblock to come
    * - victim selector
      - splice at epoch end; enrolment into the oldest generation; bucket move; tie decided by
        generation; no eligible victim
@@ -982,8 +982,8 @@ Cover points
      - checkpoint abandoned; root superblock switch; excluded root die; uncorrectable summary
        skipped; tail dropped; tail kept over an uncorrectable slot beside good ones; PREV_DROPPED
        applied; resume in place; fresh superblock named by a resume position; ninth resume
-       position replaced by a checkpoint; sort-area hole; record journaled again after a program
-       failure; tail dropped for a retired block
+       position replaced by a checkpoint; that checkpoint without a superblock; sort-area hole;
+       record journaled again after a program failure; tail dropped for a retired block
 
 Formal properties
 =================

@@ -390,6 +390,7 @@ module dcf_top
   logic                                                                   format_root_ready;
   logic                                                                   root_done;
   logic                                                                   root_fail;
+  logic                                                                   no_superblock;
   /* verilator lint_off UNUSEDSIGNAL */
   // the registers show the root superblock, the root sequence and S0
   root_cursor_t                                                           root_cursor;
@@ -1109,6 +1110,7 @@ module dcf_top
       .i_checkpoint_pool_valid (checkpoint_pool_valid),
       .o_checkpoint_pool_ready (checkpoint_pool_ready),
       .o_checkpoint_grant_valid(checkpoint_grant_valid),
+      .o_no_superblock         (no_superblock),
       .i_sb_closed_valid       (sb_closed_valid),
       .o_sb_closed_ready       (sb_closed_ready),
       .i_sb_closed_sb          (sb_closed_sb),
@@ -1223,7 +1225,8 @@ module dcf_top
   assign dram_b_ready[PORT_MOUNT] = format_busy ? format_b_ready : mount_b_ready;
 
   // Format ends with the checkpoint unit's first root, asked for once every stream has opened
-  // its first superblock so that the root names them.
+  // its first superblock so that the root names them. A stream or the checkpoint that finds no
+  // superblock ends it at once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       format_request_r <= 1'b0;
@@ -1232,18 +1235,20 @@ module dcf_top
       if (format_engine_done) begin
         format_request_r <= 1'b1;
         format_root_r <= 1'b1;
-      end else if (format_request_r && alloc_running && format_root_ready) begin
+      end else if (no_superblock || (format_request_r && alloc_running && format_root_ready)) begin
         format_request_r <= 1'b0;
       end
-      if (format_root_r && !format_request_r && (root_done || root_fail)) begin
+      if (format_root_r && (no_superblock || (!format_request_r && (root_done || root_fail)))) begin
         format_root_r <= 1'b0;
       end
     end
   end
 
-  assign format_done  = format_root_r && !format_request_r && root_done;
-  assign format_fail  = format_engine_fail || (format_root_r && !format_request_r && root_fail);
-  assign format_cause = format_engine_fail ? format_engine_cause : FATAL_ROOT_WRITE;
+  assign format_done = format_root_r && !format_request_r && root_done;
+  assign format_fail = format_engine_fail ||
+      (format_root_r && (no_superblock || (!format_request_r && root_fail)));
+  assign format_cause = format_engine_fail ? format_engine_cause :
+      (no_superblock ? FATAL_NO_SUPERBLOCK : FATAL_ROOT_WRITE);
 
   // The register reader is shared with the checkpoint unit's table reads and changes hands only
   // while no report is outstanding.
@@ -1472,6 +1477,7 @@ module dcf_top
       .i_mount_root_ready      (mount_root_ready),
       .i_root_done             (root_done && !format_root_r),
       .i_root_fail             (root_fail && !format_root_r),
+      .i_no_superblock         (no_superblock),
       .o_rebuild_valid         (rebuild_valid),
       .i_rebuild_ready         (rebuild_ready),
       .o_rebuild               (rebuild)

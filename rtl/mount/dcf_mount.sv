@@ -66,6 +66,7 @@ module dcf_mount
     input  logic                            i_mount_root_ready,
     input  logic                            i_root_done,
     input  logic                            i_root_fail,
+    input  logic                            i_no_superblock,
     output logic                            o_rebuild_valid,
     input  logic                            i_rebuild_ready,
     output sb_report_t                      o_rebuild
@@ -568,6 +569,7 @@ module dcf_mount
       .i_mount_root_ready      (i_mount_root_ready),
       .i_root_done             (i_root_done),
       .i_root_fail             (i_root_fail),
+      .i_no_superblock         (i_no_superblock),
       .o_die_valid             (resume_die_valid),
       .i_die_ready             (i_die_ready),
       .o_die                   (resume_die),

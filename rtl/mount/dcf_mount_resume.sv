@@ -26,6 +26,7 @@ module dcf_mount_resume
     input  logic                                                  i_mount_root_ready,
     input  logic                                                  i_root_done,
     input  logic                                                  i_root_fail,
+    input  logic                                                  i_no_superblock,
     output logic                                                  o_die_valid,
     input  logic                                                  i_die_ready,
     output die_beat_t                                             o_die,
@@ -530,6 +531,9 @@ module dcf_mount_resume
           if (i_root_fail) begin
             state_r <= RESUME_FAIL;
             cause_r <= FATAL_ROOT_WRITE;
+          end else if (i_no_superblock) begin
+            state_r <= RESUME_FAIL;
+            cause_r <= FATAL_NO_SUPERBLOCK;
           end else if (i_root_done) begin
             state_r <= RESUME_DONE;
           end
@@ -595,6 +599,10 @@ module dcf_mount_resume
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_die_valid && state_r == RESUME_PROGRAM && !o_die.first |-> die_planes[plane_r])
   else $error("mount pad slot beat outside the member planes");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == RESUME_WAIT && i_no_superblock |-> checkpoint_r)
+  else $error("mount root waits for a superblock");
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ module dcf_erase_gate
     output logic                            o_epoch_flip,
     input  logic                            i_epoch_drained,
     output logic      [             SB_W:0] o_gated_count,
+    output logic                            o_queued,
     output logic                            o_busy
 );
 
@@ -305,6 +306,7 @@ module dcf_erase_gate
   end
 
   assign o_gated_count = gated_r;
+  assign o_queued = count_r != '0;
   assign o_busy = leave_pending_r;
 
 `ifndef SYNTHESIS

@@ -44,7 +44,7 @@ module dcf_free_pool
   assign o_low = count_r <= host_floor;
 
   // A GC request for a re-drive destination may empty the reserve. Format and mount take their
-  // superblocks whatever the thresholds, because nothing returns one to the pool before mounted.
+  // superblocks whatever the thresholds, so they end at every legal setting of them.
   always_comb begin
     if (!i_mounted) begin
       allowed = count_r != '0;

@@ -40,6 +40,7 @@ module dcf_valid_tracker
     input  logic                                    i_checkpoint_pool_valid,
     output logic                                    o_checkpoint_pool_ready,
     output logic                                    o_checkpoint_grant_valid,
+    output logic                                    o_no_superblock,
     input  logic                                    i_sb_closed_valid,
     output logic                                    o_sb_closed_ready,
     input  logic        [       SB_W-1:0]           i_sb_closed_sb,
@@ -160,6 +161,7 @@ module dcf_valid_tracker
   logic        [           SB_W-1:0] leave_sb;
   logic        [SB_GENERATION_W-1:0] leave_generation;
   logic                              gate_busy;
+  logic                              gate_queued;
   logic                              leave_freed;
 
   // close epochs
@@ -398,6 +400,11 @@ module dcf_valid_tracker
   assign o_checkpoint_grant_valid = pool_grant_valid && checkpoint_grant_r && i_rst_n;
   assign o_pool_grant_sb = pool_grant_sb;
 
+  // Before MOUNTED only the gate can still free a superblock, so a request that finds the pool
+  // and the gate's queue empty is never granted and format or mount gives up.
+  assign o_no_superblock = i_rst_n && !i_mounted && pool_req_valid && o_pool_count == '0 &&
+      !gate_queued;
+
   // Every operation but a read makes an event for the victim selector, which has no room for
   // it while i_sb_event_room is low. Those sources and the pool wait at issue, so an event is
   // never held inside the state pipeline. Nothing issues until the state table is cleared.
@@ -561,6 +568,7 @@ module dcf_valid_tracker
       .o_epoch_flip        (o_epoch_flip),
       .i_epoch_drained     (i_epoch_drained),
       .o_gated_count       (o_gated_count),
+      .o_queued            (gate_queued),
       .o_busy              (gate_busy)
   );
 
@@ -698,18 +706,33 @@ module dcf_valid_tracker
   assert property (close_issue |=> epoch_r == $past(epoch_r) + CLOSE_EPOCH_W'($past(epoch_end)))
   else $error("epoch counter skipped");
 
+  // once a request has found no superblock, nothing fills the pool until reset or the next format
+  logic no_superblock_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || table_clear) begin
+      no_superblock_r <= 1'b0;
+    end else if (o_no_superblock) begin
+      no_superblock_r <= 1'b1;
+    end
+  end
+
+  assert property (no_superblock_r |-> !pool_push)
+  else $error("superblock %0d reached the pool after a request found none", pool_push_sb);
+
   assert property (disable iff (1'b0) !i_rst_n |-> !o_valid_op_ready && !o_victim_clear_ready &&
                    !o_pool_req_ready && !o_sb_closed_ready && !o_sb_update_ready &&
                    o_sb_read_ready == '0 && !o_format_ready && !o_sb_event_valid &&
                    o_sb_report_valid == '0 && !o_pool_grant_valid && !o_gate_barrier_valid &&
                    !o_epoch_flip && !o_replay_ready && !o_rebuild_ready &&
-                   !o_checkpoint_pool_ready && !o_checkpoint_grant_valid)
+                   !o_checkpoint_pool_ready && !o_checkpoint_grant_valid && !o_no_superblock)
   else $error("tracker port open during reset");
 
   cover property (map_bit_issue && victim_pending_r);
   cover property (pool_grant_valid && source_request == '0 && count_valid);
   cover property (i_sb_closed_valid && !event_room && state_ready);
   cover property (close_issue && epoch_end && $past(close_issue));
+  cover property (o_no_superblock && i_checkpoint_pool_valid);
 `endif
 
 endmodule

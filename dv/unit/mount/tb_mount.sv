@@ -56,6 +56,7 @@ module tb_mount
     input  logic                                        mount_root_ready,
     input  logic                                        root_done,
     input  logic                                        root_fail,
+    input  logic                                        no_superblock,
     output logic                                        rebuild_valid,
     input  logic                                        rebuild_ready,
     output logic [              $bits(sb_report_t)-1:0] rebuild,
@@ -194,6 +195,7 @@ module tb_mount
       .i_mount_root_ready      (mount_root_ready),
       .i_root_done             (root_done),
       .i_root_fail             (root_fail),
+      .i_no_superblock         (no_superblock),
       .o_rebuild_valid         (rebuild_valid),
       .i_rebuild_ready         (rebuild_ready),
       .o_rebuild               (rebuild)

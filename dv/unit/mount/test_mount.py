@@ -44,6 +44,7 @@ DIE_ERASE = 2
 PROGRAM_FAIL = 1
 ERASE_FAIL = 2
 FATAL_NO_OPEN_PLACE = 1
+FATAL_NO_SUPERBLOCK = 2
 SOURCE_DRAM, SOURCE_PAD = 1, 2
 STAGING_PAGE = SCRATCH_PAGE + 0x1FE
 SB_FREE, SB_OPEN, SB_CLOSED, SB_COLLECTING, SB_CHECKPOINT, SB_ROOT, SB_QUARANTINE = 0, 1, 2, 3, 5, 6, 7
@@ -149,7 +150,7 @@ class Bench:
         ):
             getattr(dut, name).value = value
         for name in ("start", "ar_hold", "die_ready", "die_ready_bits", "die_open", "status_valid", "status", "rebuild_ready", "mount_root_ready",
-                     "root_done", "root_fail",
+                     "root_done", "root_fail", "no_superblock",
                      "replay_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
@@ -227,7 +228,10 @@ class Bench:
             dut.mount_root_ready.value = int(random.random() < 0.3)
             dut.root_done.value = 0
             dut.root_fail.value = 0
-            if self.answer_at == self.cycle:
+            # the valid tracker holds no_superblock for as long as the checkpoint's request waits
+            if self.root_answer == "no_superblock":
+                dut.no_superblock.value = int(self.answer_at is not None and self.cycle >= self.answer_at)
+            elif self.answer_at == self.cycle:
                 getattr(dut, "root_" + self.root_answer).value = 1
             dut.replay_ready.value = int(random.random() < 0.6)
             dut.ar_hold.value = int(self.stalls.random() < 0.3)
@@ -1610,9 +1614,8 @@ async def chains_from_resume_positions(dut):
         assert got == position_entries(*position), (index, [hex(value) for value in got])
 
 
-@cocotb.test(timeout_time=100000, timeout_unit="us")
-async def ninth_resume_position(dut):
-    bench = await start(dut)
+def ninth_position_scenario(bench):
+    """Eight resume positions in use for the hot stream, whose last chain needs a fresh superblock."""
     checkpoint = scan_checkpoint()
     checkpoint["streams"] = [(11, 3, 0, True, EVERY_MEMBER), (12, 0, 0, True, COLD_MEMBERS),
                              (13, 0, 0, True, GC_MEMBERS)]
@@ -1628,6 +1631,12 @@ async def ninth_resume_position(dut):
     journal.write(0, 11, EVERY_MEMBER, 3, 0, [map_record(next(seq), 1, 0, FIRST_PPA)])
     for wl in range(6):
         journal.write(0, 6, SIX_MEMBERS, wl, 0, [map_record(next(seq), 2 + wl, 0, FIRST_PPA + 1 + wl)])
+
+
+@cocotb.test(timeout_time=100000, timeout_unit="us")
+async def ninth_resume_position(dut):
+    bench = await start(dut)
+    ninth_position_scenario(bench)
     await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
     await ClockCycles(dut.clk, 20, rising=False)
     assert "done" in bench.events, (bench.events, getattr(bench, "fail_cause", None))
@@ -1648,9 +1657,26 @@ async def ninth_resume_position(dut):
         assert got == want, (stream, got, want)
 
 
+@cocotb.test(timeout_time=100000, timeout_unit="us")
+async def checkpoint_without_superblock(dut):
+    """The checkpoint that mount takes in place of its root finds no superblock (the valid tracker's
+    no_superblock while the request waits), so mount fails with FATAL_NO_SUPERBLOCK and never
+    reports mounted."""
+    bench = await start(dut)
+    bench.root_answer = "no_superblock"
+    ninth_position_scenario(bench)
+    await bench.run(lambda: "done" in bench.events or "fail" in bench.events, limit=3_000_000)
+    await ClockCycles(dut.clk, 20, rising=False)
+    assert len(bench.checkpoint_requests) == 1 and not bench.root_requests, (bench.checkpoint_requests, bench.root_requests)
+    assert bench.events.count("fail") == 1 and "done" not in bench.events, bench.events
+    assert bench.fail_cause == FATAL_NO_SUPERBLOCK, f"mount failed with cause {bench.fail_cause}"
+    assert "resume_load" not in bench.events and not int(dut.mounted.value), bench.events
+    assert not int(dut.busy.value), "busy after the failure"
+
+
 @pytest.mark.parametrize("name", sorted(GEOMETRIES))
 def test_mount(name):
     parameters = GEOMETRIES[name]
     shell = Path(__file__).with_name("tb_mount.sv")
     run_unit("tb_mount", "test_mount", f"unit_mount/mount_{name}", ["mount.f", "port.f"], [shell], parameters, seed=SEED,
-             extra_env={key: str(value) for key, value in parameters.items()}, expected=21)
+             extra_env={key: str(value) for key, value in parameters.items()}, expected=22)

@@ -931,6 +931,96 @@ async def format_takes_below_reserve(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def pool_empty_before_mounted(dut):
+    """Before mounted, a request that finds the pool empty and no superblock queued in the erase
+    gate raises o_no_superblock for as long as it waits, a superblock still queued in the gate
+    keeps it low until it leaves and is granted, and a protected one in the gate does not. Once
+    mounted, the same requests wait without it. A request is never withdrawn while it waits."""
+    dead = range(ROOT_SBS, NUM_SBS - 5)
+    harness = await start(dut, 46, dead=dead)
+    pool = list(harness.format_order)
+    samples = []
+
+    async def sample():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            samples.append((int(dut.no_superblock.value), int(dut.checkpoint_pool_ready.value)))
+
+    cocotb.start_soon(sample())
+
+    # one superblock queued in the gate and one held there by protection, both shut
+    queued, protected = await harness.open_sbs(2)
+    pool = pool[2:]
+    await harness.close(queued)
+    await harness.close(protected)
+    await harness.update(UPDATE_UNPROTECT, queued)
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.gated_count.value) == 2
+    assert not any(flag for flag, _ in samples), "o_no_superblock raised while mounted"
+
+    # unmounted, the streams take the rest of the pool
+    await FallingEdge(dut.clk)
+    dut.mounted.value = 0
+    for stream in (STREAM_GC, STREAM_HOT, STREAM_COLD):
+
+        def drive(stream=stream):
+            dut.pool_req_stream.value = stream
+
+        await harness.handshake(dut.pool_req_valid, dut.pool_req_ready, drive)
+    await ClockCycles(dut.clk, 4)
+    assert harness.grants[-3:] == pool, f"grants {harness.grants}, expected {pool} last"
+    assert int(dut.pool_count.value) == 0
+    assert not any(flag for flag, _ in samples), "o_no_superblock raised while the pool held superblocks"
+
+    # a checkpoint request waits for the queued superblock, and is granted it once the gate opens
+    shut = []
+
+    async def open_later():
+        await ClockCycles(dut.clk, 50, rising=False)
+        shut.extend(samples)
+        await harness.open_gate()
+
+    cocotb.start_soon(open_later())
+    await harness.handshake(dut.checkpoint_pool_valid, dut.checkpoint_pool_ready, lambda: None)
+    assert len(shut) >= 50 and not any(flag or ready for flag, ready in shut), "checkpoint request not waiting for the gate"
+    assert harness.freed_order() == [queued], f"superblocks freed {harness.freed_order()}"
+    await ClockCycles(dut.clk, 4)
+    assert harness.checkpoint_grants == [queued], f"checkpoint grants {harness.checkpoint_grants}, expected [{queued}]"
+    assert not any(flag for flag, _ in samples), "o_no_superblock raised while the gate held a queued superblock"
+
+    # pool and gate queue empty, with a protected superblock still gated: nothing can come
+    await ClockCycles(dut.clk, 20)
+    assert int(dut.gated_count.value) == 1
+    await FallingEdge(dut.clk)
+    dut.checkpoint_pool_valid.value = 1
+    mark = len(samples)
+    await ClockCycles(dut.clk, 20, rising=False)
+    held = samples[mark:]
+    assert held and all(flag and not ready for flag, ready in held), f"checkpoint request with nothing to come: {held}"
+    dut.pool_req_stream.value = STREAM_HOT
+    dut.pool_req_valid.value = 1
+    mark = len(samples)
+    await ClockCycles(dut.clk, 20, rising=False)
+    held = samples[mark:]
+    assert held and all(flag and not ready for flag, ready in held), f"stream and checkpoint requests with nothing to come: {held}"
+
+    # once mounted, both wait without it
+    dut.mounted.value = 1
+    mark = len(samples)
+    await ClockCycles(dut.clk, 20, rising=False)
+    held = samples[mark:]
+    assert held and not any(flag or ready for flag, ready in held), f"requests once mounted: {held}"
+    await ReadOnly()
+    assert int(dut.pool_req_ready.value) == 0, "stream request granted from an empty pool"
+    assert harness.grants[-3:] == pool and harness.checkpoint_grants == [queued]
+
+    # the requests end with a reset, because a waiting request is never withdrawn
+    await FallingEdge(dut.clk)
+    await harness.reset()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def gate_waits_for_holding_table(dut):
     # A gated superblock that a holding-table entry names stays in the gate, and the ones queued
     # behind it wait too. The table's answer is registered, as in the allocator.
@@ -1696,4 +1786,4 @@ def test_valid_tracker():
     parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_SBS": NUM_SBS, "WORDS": WORDS,
                   "CHECKPOINT_ALLOWANCE": CHECKPOINT_ALLOWANCE}
     shell = Path(__file__).with_name("tb_valid_tracker.sv")
-    run_unit("tb_valid_tracker", "test_valid_tracker", "unit_valid", ["valid.f"], [shell], parameters, seed=7, expected=15)
+    run_unit("tb_valid_tracker", "test_valid_tracker", "unit_valid", ["valid.f"], [shell], parameters, seed=7, expected=16)
