@@ -1,10 +1,23 @@
 import pytest
 import cocotb
 
-from tb.env import SB_INFO_BUSY, SB_INFO_POLLS, SB_INFO_STATE_LOW, SB_STATES, Environment
-from tb.formats import DIE_ERASE, DIE_PROGRAM, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
-from tb.model import ROOT_SUPERBLOCKS, Geometry, checkpoint_pages, format_superblocks
-from tb.regs import int_bit, status_bit, stream_fields
+from tb.env import (
+    FAILED_PAD_LIST,
+    SB_INFO_BUSY,
+    SB_INFO_POLLS,
+    SB_INFO_STATE_LOW,
+    SB_STATES,
+    Environment,
+)
+from tb.formats import DIE_ERASE, DIE_PROGRAM, OP_READ, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
+from tb.model import (
+    ROOT_SUPERBLOCKS,
+    STREAM_NAMES,
+    Geometry,
+    checkpoint_pages,
+    format_superblocks,
+)
+from tb.regs import CONTROL_FORMAT, CONTROL_PRECLEARED, int_bit, status_bit, stream_fields
 from tb.roots import (
     check_image,
     check_root,
@@ -25,7 +38,11 @@ GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 CHECKPOINT_CYCLES = 200_000
 FORMAT_CYCLES = 200_000
 GATE_CYCLES = 100_000
+# DRAM and register work of a format besides its erases
+FORMAT_OVERHEAD_CYCLES = 30_000
 ALL_INTERRUPTS = 0xFFFF
+FATAL_NO_SUPERBLOCK = 2
+LOW_THRESHOLDS = {"RESERVE": 2, "GC_START": 4, "GC_STOP": 6, "SEQ_SPAN_MARK": 1_500, "CHECKPOINT_OPENS": 0}
 
 
 async def formatted(dut, thresholds=None, bad=()):
@@ -168,6 +185,84 @@ async def format_high_reserve(dut):
 async def format_highest_reserve(dut):
     sbs = GEOMETRY.sbs
     await format_at_reserve(dut, reserve=sbs - 5, gc_start=sbs - 3, gc_stop=sbs - 2)
+
+
+def mark_bad_superblocks(env, superblocks):
+    for sb in superblocks:
+        for die in range(env.geometry.dies):
+            for plane in range(env.geometry.planes):
+                env.nand.add_factory_bad(die, plane, sb)
+
+
+async def check_failed_start(env, what, cause):
+    """Registers, interrupt and host port of a format or mount that gave up (interface specification,
+    Control and status, Interrupts and Reset)."""
+    problems = []
+    status = await env.regs.read("STATUS")
+    for name in ("MOUNTED", "FORMATTING", "MOUNTING", "CHECKPOINTING"):
+        if status & status_bit(name):
+            problems.append(f"STATUS {status:#x} has {name} after {what} gave up")
+    interrupts = await env.regs.read("INT_STATUS")
+    if not interrupts & int_bit("MOUNT_FAIL") or interrupts & int_bit("MOUNT_DONE"):
+        problems.append(f"INT_STATUS {interrupts:#06x} after {what}, not MOUNT_FAIL without MOUNT_DONE")
+    if interrupts & int_bit("FREE_LOW"):
+        problems.append(f"INT_STATUS {interrupts:#06x} has FREE_LOW, which is raised only once the block is mounted")
+    if interrupts & int_bit("COMMAND_ERROR"):
+        problems.append(f"INT_STATUS {interrupts:#06x} has COMMAND_ERROR, so the request was refused")
+    fatal = await env.regs.read("FATAL_CAUSE")
+    if fatal != cause:
+        problems.append(f"FATAL_CAUSE reads {fatal} after {what}, expected {cause}")
+    await env.cycles(2)
+    if env.value("o_irq") != 1:
+        problems.append("o_irq low with MOUNT_FAIL set and enabled")
+
+    # the host model expects NOT_READY while the block is unmounted
+    env.host.submit(OP_READ, 0, 1)
+    await env.drain(FORMAT_OVERHEAD_CYCLES)
+    return problems
+
+
+async def failed_format(env, thresholds, cause):
+    """Format with PRECLEARED that must end with MOUNT_FAIL. Before a request can find the pool empty,
+    format reads the bad-block table, erases both root superblocks and opens at most one superblock
+    per stream, so the bound takes an erase per die for each of them, one after another."""
+    env.clear_regions()
+    env.write_bad_blocks()
+    env.dram.write(env.layout.SCRATCH_BASE + FAILED_PAD_LIST, bytes(16))
+    await env.program_layout(thresholds)
+    await env.regs.write("INT_STATUS", ALL_INTERRUPTS)
+    await env.regs.write("INT_ENABLE", int_bit("MOUNT_FAIL"))
+    erases = (ROOT_SUPERBLOCKS + len(STREAM_NAMES)) * env.geometry.dies
+    bound = erases * env.channels.timing.erase + FORMAT_OVERHEAD_CYCLES
+    start = env.cycle
+    await env.regs.write("CONTROL", CONTROL_FORMAT | CONTROL_PRECLEARED)
+    await env.wait_register("CONTROL", lambda value: not value & CONTROL_FORMAT, bound, f"format to end within {bound} cycles")
+    env.log.info(f"format ended after {env.cycle - start} cycles, bound {bound}")
+    return await check_failed_start(env, "format", cause)
+
+
+async def format_short_of_superblocks(dut, good):
+    """Every block of superblocks 2 to NUM_SBS - good - 1 is bad, so format leaves them in QUARANTINE and
+    the pool holds the last good superblocks alone (design specification, Format)."""
+    env = Environment(dut)
+    mark_bad_superblocks(env, range(ROOT_SUPERBLOCKS, env.geometry.sbs - good))
+    await env.start()
+    await env.reset()
+    problems = await failed_format(env, LOW_THRESHOLDS, FATAL_NO_SUPERBLOCK)
+    report(env, problems, f"a format with {good} good superblocks")
+    return env
+
+
+@cocotb.test()
+async def format_without_stream_superblocks(dut):
+    # two superblocks for three streams
+    await format_short_of_superblocks(dut, good=2)
+
+
+@cocotb.test()
+async def format_without_checkpoint_superblock(dut):
+    # the streams take all three, and the checkpoint of format finds none
+    await format_short_of_superblocks(dut, good=3)
 
 
 @cocotb.test()
