@@ -265,6 +265,46 @@ async def format_without_checkpoint_superblock(dut):
     await format_short_of_superblocks(dut, good=3)
 
 
+async def format_and_serve(env, thresholds):
+    await env.reset()
+    await env.format(thresholds, FORMAT_CYCLES, precleared=True)
+    geometry = env.geometry
+    problems = []
+    if not read_roots(env.nand, geometry):
+        problems.append("format reported mounted with no readable root")
+    left_out = {sb for die, plane, sb in env.format_bad}
+    good = [sb for sb in range(ROOT_SUPERBLOCKS, geometry.sbs) if sb not in left_out]
+    pool = len(good) - format_superblocks(geometry)
+    free = await env.regs.read("FREE_POOL")
+    if free != pool:
+        problems.append(f"FREE_POOL reads {free} after format, {len(good)} good superblocks less {format_superblocks(geometry)} taken")
+    report(env, problems, "the format after a failed one")
+
+    lbas = list(range(0, 64)) + list(range(4096, 4128))
+    await write_blocks(env, lbas[:64])
+    await write_blocks(env, lbas[64:], cold=True)
+    await env.drain()
+    await env.flush()
+    await env.read_back(lbas)
+    await env.finish()
+
+
+@cocotb.test()
+async def format_again_after_failure(dut):
+    """A failed format leaves nothing that the next one depends on: after a reset, format starts from
+    the bad-block table as firmware wrote it and clears the on-chip counts and superblock state
+    (design specification, Format and Reset). The first table marks superblocks 20 to 29 bad,
+    though only 2 to 19 are, so firmware resets the block, writes the corrected table and formats
+    again, and the block mounts and serves writes, a flush and reads."""
+    good = 2
+    env = await format_short_of_superblocks(dut, good)
+    for die in range(env.geometry.dies):
+        for plane in range(env.geometry.planes):
+            for sb in range(20, env.geometry.sbs - good):
+                env.nand.factory_bad.discard((die, plane, sb))
+    await format_and_serve(env, LOW_THRESHOLDS)
+
+
 @cocotb.test()
 async def checkpoint_in_traffic(dut):
     env, _ = await formatted(dut)
