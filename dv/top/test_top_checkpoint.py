@@ -3,6 +3,8 @@ import cocotb
 
 from tb.env import (
     FAILED_PAD_LIST,
+    MOUNT_PAGE_CYCLES,
+    MOUNT_RECORD_CYCLES,
     SB_INFO_BUSY,
     SB_INFO_POLLS,
     SB_INFO_STATE_LOW,
@@ -15,9 +17,10 @@ from tb.model import (
     STREAM_NAMES,
     Geometry,
     checkpoint_pages,
+    expected_mount_reads,
     format_superblocks,
 )
-from tb.regs import CONTROL_FORMAT, CONTROL_PRECLEARED, int_bit, status_bit, stream_fields
+from tb.regs import CONTROL_FORMAT, CONTROL_MOUNT, CONTROL_PRECLEARED, int_bit, status_bit, stream_fields
 from tb.roots import (
     check_image,
     check_root,
@@ -38,9 +41,11 @@ GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 CHECKPOINT_CYCLES = 200_000
 FORMAT_CYCLES = 200_000
 GATE_CYCLES = 100_000
+MOUNT_CYCLES = 400_000
 # DRAM and register work of a format besides its erases
 FORMAT_OVERHEAD_CYCLES = 30_000
 ALL_INTERRUPTS = 0xFFFF
+FATAL_NO_OPEN_PLACE = 1
 FATAL_NO_SUPERBLOCK = 2
 LOW_THRESHOLDS = {"RESERVE": 2, "GC_START": 4, "GC_STOP": 6, "SEQ_SPAN_MARK": 1_500, "CHECKPOINT_OPENS": 0}
 
@@ -303,6 +308,59 @@ async def format_again_after_failure(dut):
             for sb in range(20, env.geometry.sbs - good):
                 env.nand.factory_bad.discard((die, plane, sb))
     await format_and_serve(env, LOW_THRESHOLDS)
+
+
+@cocotb.test()
+async def mount_without_fresh_superblock(dut):
+    """Format takes every good superblock, so the pool is empty. The hot stream is written up to word
+    line W-3, which leaves no room for a mount pad, so after a cut mount must continue the stream in a
+    fresh superblock, which the rebuild chooses among the superblocks it would report FREE. It finds
+    none, so mount fails with FATAL_NO_OPEN_PLACE (design specification, Resume)."""
+    env = Environment(dut)
+    geometry = env.geometry
+    mark_bad_superblocks(env, range(ROOT_SUPERBLOCKS, geometry.sbs - format_superblocks(geometry)))
+    await env.start()
+    await env.reset()
+    await env.format(LOW_THRESHOLDS, FORMAT_CYCLES, precleared=True)
+    assert read_roots(env.nand, geometry), "format reported mounted with no readable root"
+    free = await env.regs.read("FREE_POOL")
+    assert free == 0, f"FREE_POOL reads {free} after a format that took every good superblock"
+
+    # STREAM_HOT reads 0 until the stream's first program
+    await write_blocks(env, [geometry.lbas - 1])
+    await env.drain()
+    await env.flush()
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))
+    assert hot["open"], "the hot stream shows no open superblock after a flushed write"
+
+    # With the pool empty the stream cannot take its successor, so it stops before word line W-2 and
+    # the writes stall. It is written only until it fills word line W-3, and the flush programs that.
+    highest = geometry.wls - 3
+    lba = 0
+    while stream_fields(await env.regs.read("STREAM_HOT"))["wl"] < highest:
+        assert lba < geometry.capacity, f"the hot stream did not reach word line {highest} of superblock {hot['sb']} in {lba} writes"
+        await write_blocks(env, [lba])
+        lba += 1
+    await write_blocks(env, range(lba, lba + 8))
+    await env.drain()
+    await env.flush()
+    written = max((program.wl for program in env.channels.programs if program.block == hot["sb"] and program.unit == UNIT_ALLOC), default=-1)
+    assert written >= highest, f"highest word line programmed in superblock {hot['sb']} is {written}, so a mount pad would fit"
+    env.log.info(f"hot stream at word line {written} of superblock {hot['sb']} after {lba + 9} writes, cut at cycle {env.cycle}")
+    await env.power_cut()
+
+    expected = expected_mount_reads(geometry, env.nand.peek)
+    pages = len(expected.summaries) + expected.tail_pages
+    bound = MOUNT_CYCLES + MOUNT_PAGE_CYCLES * pages + MOUNT_RECORD_CYCLES * expected.records
+    await env.program_layout(LOW_THRESHOLDS)
+    await env.regs.write("INT_STATUS", ALL_INTERRUPTS)
+    await env.regs.write("INT_ENABLE", int_bit("MOUNT_FAIL"))
+    start = env.cycle
+    await env.regs.write("CONTROL", CONTROL_MOUNT)
+    await env.wait_register("CONTROL", lambda value: not value & CONTROL_MOUNT, bound, f"mount to end within {bound} cycles")
+    env.log.info(f"mount ended after {env.cycle - start} cycles, bound {bound}")
+    problems = await check_failed_start(env, "mount", FATAL_NO_OPEN_PLACE)
+    report(env, problems, "a mount with no free superblock for the hot stream")
 
 
 @cocotb.test()
