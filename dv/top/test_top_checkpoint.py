@@ -1,10 +1,26 @@
 import pytest
 import cocotb
 
-from tb.env import SB_INFO_BUSY, SB_INFO_POLLS, SB_INFO_STATE_LOW, SB_STATES, Environment
-from tb.formats import DIE_ERASE, DIE_PROGRAM, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
-from tb.model import ROOT_SUPERBLOCKS, Geometry, checkpoint_pages, format_superblocks
-from tb.regs import int_bit, status_bit, stream_fields
+from tb.env import (
+    FAILED_PAD_LIST,
+    MOUNT_PAGE_CYCLES,
+    MOUNT_RECORD_CYCLES,
+    SB_INFO_BUSY,
+    SB_INFO_POLLS,
+    SB_INFO_STATE_LOW,
+    SB_STATES,
+    Environment,
+)
+from tb.formats import DIE_ERASE, DIE_PROGRAM, OP_READ, OP_WRITE, UNIT_ALLOC, UNIT_CKPT
+from tb.model import (
+    ROOT_SUPERBLOCKS,
+    STREAM_NAMES,
+    Geometry,
+    checkpoint_pages,
+    expected_mount_reads,
+    format_superblocks,
+)
+from tb.regs import CONTROL_FORMAT, CONTROL_MOUNT, CONTROL_PRECLEARED, int_bit, status_bit, stream_fields
 from tb.roots import (
     check_image,
     check_root,
@@ -25,7 +41,13 @@ GEOMETRY = Geometry(dies=4, planes=2, sbs=32, wls=6, lbas=8192)
 CHECKPOINT_CYCLES = 200_000
 FORMAT_CYCLES = 200_000
 GATE_CYCLES = 100_000
+MOUNT_CYCLES = 400_000
+# DRAM and register work of a format besides its erases
+FORMAT_OVERHEAD_CYCLES = 30_000
 ALL_INTERRUPTS = 0xFFFF
+FATAL_NO_OPEN_PLACE = 1
+FATAL_NO_SUPERBLOCK = 2
+LOW_THRESHOLDS = {"RESERVE": 2, "GC_START": 4, "GC_STOP": 6, "SEQ_SPAN_MARK": 1_500, "CHECKPOINT_OPENS": 0}
 
 
 async def formatted(dut, thresholds=None, bad=()):
@@ -168,6 +190,177 @@ async def format_high_reserve(dut):
 async def format_highest_reserve(dut):
     sbs = GEOMETRY.sbs
     await format_at_reserve(dut, reserve=sbs - 5, gc_start=sbs - 3, gc_stop=sbs - 2)
+
+
+def mark_bad_superblocks(env, superblocks):
+    for sb in superblocks:
+        for die in range(env.geometry.dies):
+            for plane in range(env.geometry.planes):
+                env.nand.add_factory_bad(die, plane, sb)
+
+
+async def check_failed_start(env, what, cause):
+    """Registers, interrupt and host port of a format or mount that gave up (interface specification,
+    Control and status, Interrupts and Reset)."""
+    problems = []
+    status = await env.regs.read("STATUS")
+    for name in ("MOUNTED", "FORMATTING", "MOUNTING", "CHECKPOINTING"):
+        if status & status_bit(name):
+            problems.append(f"STATUS {status:#x} has {name} after {what} gave up")
+    interrupts = await env.regs.read("INT_STATUS")
+    if not interrupts & int_bit("MOUNT_FAIL") or interrupts & int_bit("MOUNT_DONE"):
+        problems.append(f"INT_STATUS {interrupts:#06x} after {what}, not MOUNT_FAIL without MOUNT_DONE")
+    if interrupts & int_bit("FREE_LOW"):
+        problems.append(f"INT_STATUS {interrupts:#06x} has FREE_LOW, which is raised only once the block is mounted")
+    if interrupts & int_bit("COMMAND_ERROR"):
+        problems.append(f"INT_STATUS {interrupts:#06x} has COMMAND_ERROR, so the request was refused")
+    fatal = await env.regs.read("FATAL_CAUSE")
+    if fatal != cause:
+        problems.append(f"FATAL_CAUSE reads {fatal} after {what}, expected {cause}")
+    await env.cycles(2)
+    if env.value("o_irq") != 1:
+        problems.append("o_irq low with MOUNT_FAIL set and enabled")
+
+    # the host model expects NOT_READY while the block is unmounted
+    env.host.submit(OP_READ, 0, 1)
+    await env.drain(FORMAT_OVERHEAD_CYCLES)
+    return problems
+
+
+async def failed_format(env, thresholds, cause):
+    """Format with PRECLEARED that must end with MOUNT_FAIL. Before a request can find the pool empty,
+    format reads the bad-block table, erases both root superblocks and opens at most one superblock
+    per stream, so the bound takes an erase per die for each of them, one after another."""
+    env.clear_regions()
+    env.write_bad_blocks()
+    env.dram.write(env.layout.SCRATCH_BASE + FAILED_PAD_LIST, bytes(16))
+    await env.program_layout(thresholds)
+    await env.regs.write("INT_STATUS", ALL_INTERRUPTS)
+    await env.regs.write("INT_ENABLE", int_bit("MOUNT_FAIL"))
+    erases = (ROOT_SUPERBLOCKS + len(STREAM_NAMES)) * env.geometry.dies
+    bound = erases * env.channels.timing.erase + FORMAT_OVERHEAD_CYCLES
+    start = env.cycle
+    await env.regs.write("CONTROL", CONTROL_FORMAT | CONTROL_PRECLEARED)
+    await env.wait_register("CONTROL", lambda value: not value & CONTROL_FORMAT, bound, f"format to end within {bound} cycles")
+    env.log.info(f"format ended after {env.cycle - start} cycles, bound {bound}")
+    return await check_failed_start(env, "format", cause)
+
+
+async def format_short_of_superblocks(dut, good):
+    """Every block of superblocks 2 to NUM_SBS - good - 1 is bad, so format leaves them in QUARANTINE and
+    the pool holds the last good superblocks alone (design specification, Format)."""
+    env = Environment(dut)
+    mark_bad_superblocks(env, range(ROOT_SUPERBLOCKS, env.geometry.sbs - good))
+    await env.start()
+    await env.reset()
+    problems = await failed_format(env, LOW_THRESHOLDS, FATAL_NO_SUPERBLOCK)
+    report(env, problems, f"a format with {good} good superblocks")
+    return env
+
+
+@cocotb.test()
+async def format_without_stream_superblocks(dut):
+    # two superblocks for three streams
+    await format_short_of_superblocks(dut, good=2)
+
+
+@cocotb.test()
+async def format_without_checkpoint_superblock(dut):
+    # the streams take all three, and the checkpoint of format finds none
+    await format_short_of_superblocks(dut, good=3)
+
+
+async def format_and_serve(env, thresholds):
+    await env.reset()
+    await env.format(thresholds, FORMAT_CYCLES, precleared=True)
+    geometry = env.geometry
+    problems = []
+    if not read_roots(env.nand, geometry):
+        problems.append("format reported mounted with no readable root")
+    left_out = {sb for die, plane, sb in env.format_bad}
+    good = [sb for sb in range(ROOT_SUPERBLOCKS, geometry.sbs) if sb not in left_out]
+    pool = len(good) - format_superblocks(geometry)
+    free = await env.regs.read("FREE_POOL")
+    if free != pool:
+        problems.append(f"FREE_POOL reads {free} after format, {len(good)} good superblocks less {format_superblocks(geometry)} taken")
+    report(env, problems, "the format after a failed one")
+
+    lbas = list(range(0, 64)) + list(range(4096, 4128))
+    await write_blocks(env, lbas[:64])
+    await write_blocks(env, lbas[64:], cold=True)
+    await env.drain()
+    await env.flush()
+    await env.read_back(lbas)
+    await env.finish()
+
+
+@cocotb.test()
+async def format_again_after_failure(dut):
+    """A failed format leaves nothing that the next one depends on: after a reset, format starts from
+    the bad-block table as firmware wrote it and clears the on-chip counts and superblock state
+    (design specification, Format and Reset). The first table marks superblocks 20 to 29 bad,
+    though only 2 to 19 are, so firmware resets the block, writes the corrected table and formats
+    again, and the block mounts and serves writes, a flush and reads."""
+    good = 2
+    env = await format_short_of_superblocks(dut, good)
+    for die in range(env.geometry.dies):
+        for plane in range(env.geometry.planes):
+            for sb in range(20, env.geometry.sbs - good):
+                env.nand.factory_bad.discard((die, plane, sb))
+    await format_and_serve(env, LOW_THRESHOLDS)
+
+
+@cocotb.test()
+async def mount_without_fresh_superblock(dut):
+    """Format takes every good superblock, so the pool is empty. The hot stream is written up to word
+    line W-3, which leaves no room for a mount pad, so after a cut mount must continue the stream in a
+    fresh superblock, which the rebuild chooses among the superblocks it would report FREE. It finds
+    none, so mount fails with FATAL_NO_OPEN_PLACE (design specification, Resume)."""
+    env = Environment(dut)
+    geometry = env.geometry
+    mark_bad_superblocks(env, range(ROOT_SUPERBLOCKS, geometry.sbs - format_superblocks(geometry)))
+    await env.start()
+    await env.reset()
+    await env.format(LOW_THRESHOLDS, FORMAT_CYCLES, precleared=True)
+    assert read_roots(env.nand, geometry), "format reported mounted with no readable root"
+    free = await env.regs.read("FREE_POOL")
+    assert free == 0, f"FREE_POOL reads {free} after a format that took every good superblock"
+
+    # STREAM_HOT reads 0 until the stream's first program
+    await write_blocks(env, [geometry.lbas - 1])
+    await env.drain()
+    await env.flush()
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))
+    assert hot["open"], "the hot stream shows no open superblock after a flushed write"
+
+    # With the pool empty the stream cannot take its successor, so it stops before word line W-2 and
+    # the writes stall. It is written only until it fills word line W-3, and the flush programs that.
+    highest = geometry.wls - 3
+    lba = 0
+    while stream_fields(await env.regs.read("STREAM_HOT"))["wl"] < highest:
+        assert lba < geometry.capacity, f"the hot stream did not reach word line {highest} of superblock {hot['sb']} in {lba} writes"
+        await write_blocks(env, [lba])
+        lba += 1
+    await write_blocks(env, range(lba, lba + 8))
+    await env.drain()
+    await env.flush()
+    written = max((program.wl for program in env.channels.programs if program.block == hot["sb"] and program.unit == UNIT_ALLOC), default=-1)
+    assert written >= highest, f"highest word line programmed in superblock {hot['sb']} is {written}, so a mount pad would fit"
+    env.log.info(f"hot stream at word line {written} of superblock {hot['sb']} after {lba + 9} writes, cut at cycle {env.cycle}")
+    await env.power_cut()
+
+    expected = expected_mount_reads(geometry, env.nand.peek)
+    pages = len(expected.summaries) + expected.tail_pages
+    bound = MOUNT_CYCLES + MOUNT_PAGE_CYCLES * pages + MOUNT_RECORD_CYCLES * expected.records
+    await env.program_layout(LOW_THRESHOLDS)
+    await env.regs.write("INT_STATUS", ALL_INTERRUPTS)
+    await env.regs.write("INT_ENABLE", int_bit("MOUNT_FAIL"))
+    start = env.cycle
+    await env.regs.write("CONTROL", CONTROL_MOUNT)
+    await env.wait_register("CONTROL", lambda value: not value & CONTROL_MOUNT, bound, f"mount to end within {bound} cycles")
+    env.log.info(f"mount ended after {env.cycle - start} cycles, bound {bound}")
+    problems = await check_failed_start(env, "mount", FATAL_NO_OPEN_PLACE)
+    report(env, problems, "a mount with no free superblock for the hot stream")
 
 
 @cocotb.test()
