@@ -1561,8 +1561,8 @@ reports mounted. The steps are given in the design specification (Format). Mount
 loads its checkpoint into DRAM, scans and replays the streams, resumes them and commits a root, and only
 then sets ``MOUNTED``. Both end with ``MOUNT_DONE``, or
 with ``MOUNT_FAIL`` and ``FATAL_CAUSE`` when they cannot finish, in which case the block stays unmounted.
-After ``FATAL_CAUSE`` 2 the request that found no superblock still waits, so firmware resets the
-block before it writes ``FORMAT`` or ``MOUNT`` again.
+After ``FATAL_CAUSE`` 2 a stream's request for a superblock can still wait, so firmware resets
+the block before it writes ``FORMAT`` or ``MOUNT`` again.
 
 .. list-table:: ``STATUS``
    :header-rows: 1

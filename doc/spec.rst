@@ -657,6 +657,10 @@ Checkpoint unit
      - one superblock per request, taken while the pool holds more than ``RESERVE`` (any superblock
        before mounted) and ahead of a stream request in the same cycle. The grant opens the
        superblock straight into ``CHECKPOINT``, unprotected, and comes one cycle after the handshake.
+   * - ``i_no_superblock``
+     - valid tracker
+     - ``no_superblock``. While it is high the request is never granted, so the checkpoint is
+       abandoned
    * - ``o_sb_update_valid``, ``i_sb_update_ready``, ``o_sb_update``
      - to valid tracker
      - ``GATED`` for superseded or abandoned checkpoint superblocks, ``SB_UPDATE_UNPROTECT`` when
@@ -785,7 +789,7 @@ Valid tracker
      - to registers
      - superblocks in state ``GATED``, NUM_SBS + 1 values
    * - ``no_superblock``
-     - to top level and mount
+     - to top level, checkpoint unit and mount
      - high while a request made before ``MOUNTED`` finds the pool empty and no superblock
        queued in the gate (see `Opening and closing`_)
    * - count and state read port
@@ -1595,8 +1599,8 @@ low-water mark or the reserve, which ``FREE_LOW`` then reports. Until the block 
 erase gate can add a superblock to the pool, from the ``GATED`` records of a mount's rebuild. A
 request that finds the pool empty while no superblock is queued in the gate can therefore never
 be granted. The tracker raises ``no_superblock`` for as long as such a request waits, which ends
-format or mount with ``FATAL_NO_SUPERBLOCK`` (see `Format`_ and `Mount`_), and the request
-itself waits until reset.
+format or mount with ``FATAL_NO_SUPERBLOCK`` (see `Format`_ and `Mount`_). The checkpoint unit
+then abandons its checkpoint, while a stream's request waits until reset.
 
 A stream S acquires its successor T before it assigns its first die word line of word line W-2. It
 asks the free pool for T only once its cursor has reached the last member die of word line W-3 (or

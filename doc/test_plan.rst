@@ -541,6 +541,19 @@ A checkpoint that has not ended after 200,000 cycles fails, besides the progress
        complete, and FREE_POOL does not change
    * - ``format_highest_reserve``
      - the same at RESERVE NUM_SBS - 5, GC_START NUM_SBS - 3 and GC_STOP NUM_SBS - 2
+   * - ``format_without_stream_superblocks``
+     - every block of superblocks 2 to NUM_SBS - 3 factory bad, RESERVE 2, format with
+       ``PRECLEARED``; format ends within its erase bound with ``MOUNT_FAIL`` and not
+       ``MOUNT_DONE``, FATAL_CAUSE 2, ``o_irq`` high, STATUS neither ``MOUNTED`` nor busy, and a
+       host read completes not-ready
+   * - ``format_without_checkpoint_superblock``
+     - the same with three good superblocks, which the streams take, so the checkpoint finds none
+   * - ``format_again_after_failure``
+     - the first of these, then a reset, a corrected bad-block table and a second format, which
+       mounts with the expected FREE_POOL and serves hot and cold writes, a flush and read-back
+   * - ``mount_without_fresh_superblock``
+     - format takes every good superblock, the hot stream is filled past room for a mount pad,
+       and after a cut mount ends with ``MOUNT_FAIL`` and FATAL_CAUSE 1
    * - ``checkpoint_in_traffic``
      - a checkpoint requested in random reads, writes, trims and flushes over 2,048 LBAs; the
        next root sequence and an image that matches the model

@@ -1356,6 +1356,7 @@ module dcf_top
       .i_pool_req_ready        (checkpoint_pool_ready),
       .i_pool_grant_valid      (checkpoint_grant_valid),
       .i_pool_grant_sb         (pool_grant_sb),
+      .i_no_superblock         (no_superblock),
       .o_sb_update_valid       (checkpoint_update_valid),
       .i_sb_update_ready       (checkpoint_update_ready),
       .o_sb_update             (checkpoint_update),

@@ -45,6 +45,7 @@ module dcf_checkpoint
     input  logic                                         i_pool_req_ready,
     input  logic                                         i_pool_grant_valid,
     input  logic             [       SB_W-1:0]           i_pool_grant_sb,
+    input  logic                                         i_no_superblock,
     output logic                                         o_sb_update_valid,
     input  logic                                         i_sb_update_ready,
     output sb_update_t                                   o_sb_update,
@@ -560,8 +561,10 @@ module dcf_checkpoint
         end
 
         // image superblocks
+        // Before MOUNTED a request that finds no superblock is never granted, so the format or
+        // mount that asked for this checkpoint has given up.
         ST_POOL: begin
-          if (taken_r == MAX_TAKEN) begin
+          if (taken_r == MAX_TAKEN || i_no_superblock) begin
             state_r  <= ST_IMAGE_WAIT;
             failed_r <= 1'b1;
           end else if (i_pool_req_ready) begin
@@ -1053,7 +1056,7 @@ module dcf_checkpoint
 
   default disable iff (!i_rst_n);
 
-  assert property (o_pool_req_valid && !i_pool_req_ready |=> o_pool_req_valid)
+  assert property (o_pool_req_valid && !i_pool_req_ready && !i_no_superblock |=> o_pool_req_valid)
   else $error("checkpoint pool request withdrawn");
 
   assert property (o_sb_update_valid && !i_sb_update_ready |=> o_sb_update_valid && $stable(

@@ -625,7 +625,8 @@ module dcf_valid_tracker
   assert property (i_rebuild_valid |-> int'(i_rebuild.sb) < NUM_SBS && !i_format_valid)
   else $error("rebuild of an unknown superblock or during format");
 
-  assert property (i_checkpoint_pool_valid && !o_checkpoint_pool_ready |=> i_checkpoint_pool_valid)
+  assert property (i_checkpoint_pool_valid && !o_checkpoint_pool_ready && !o_no_superblock |=>
+                   i_checkpoint_pool_valid)
   else $error("checkpoint pool request withdrawn while stalled");
 
   assert property (i_victim_clear_valid |-> ppa_in_range(i_victim_clear))
@@ -706,7 +707,8 @@ module dcf_valid_tracker
   assert property (close_issue |=> epoch_r == $past(epoch_r) + CLOSE_EPOCH_W'($past(epoch_end)))
   else $error("epoch counter skipped");
 
-  // once a request has found no superblock, nothing fills the pool until reset or the next format
+  // Once a request has found no superblock, only the gate fills the pool until reset or the next
+  // format, with the superblocks of a checkpoint that gave up.
   logic no_superblock_r;
 
   always_ff @(posedge i_clk) begin
@@ -717,7 +719,7 @@ module dcf_valid_tracker
     end
   end
 
-  assert property (no_superblock_r |-> !pool_push)
+  assert property (no_superblock_r |-> !pool_push || leave_freed)
   else $error("superblock %0d reached the pool after a request found none", pool_push_sb);
 
   assert property (disable iff (1'b0) !i_rst_n |-> !o_valid_op_ready && !o_victim_clear_ready &&

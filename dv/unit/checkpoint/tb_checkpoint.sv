@@ -197,6 +197,7 @@ module tb_checkpoint
       .i_pool_req_ready        (pool_req_ready),
       .i_pool_grant_valid      (pool_grant_valid),
       .i_pool_grant_sb         (pool_grant_sb),
+      .i_no_superblock         (1'b0),
       .o_sb_update_valid       (sb_update_valid),
       .i_sb_update_ready       (sb_update_ready),
       .o_sb_update             (sb_update),

@@ -59,7 +59,9 @@ the successor through it after a cut. A stream left with no die word line for a 
 failure while the trims of a failed die word line wait to be journaled again is handled with every
 die status taken. A stream that resumes after a mount in a superblock where a die lost a plane
 skips that die, and its flushed writes read back after the next cut. Format ends at the highest
-legal `RESERVE`, with `FREE_LOW` set at mount. A full-size mount
+legal `RESERVE`, with `FREE_LOW` set at mount. A format whose factory bad blocks leave too few
+superblocks for the streams or for its checkpoint ends with `MOUNT_FAIL` and `FATAL_CAUSE` 2, and
+a format after a reset with a corrected table then mounts. A full-size mount
 cannot be simulated.
 `doc/known_issues.rst` lists every missing feature, every failing test and every target not yet
 measured.
