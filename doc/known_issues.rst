@@ -39,8 +39,8 @@ Deviations
    * - The free pool can drop below RESERVE when a re-drive needs a GC destination, when records
        that belong to no slot have no other place, when mount opens a fresh superblock for a
        stream that cannot resume in its old one, or when format or mount takes its superblocks.
-     - Each needs a superblock to make progress, and before ``MOUNTED`` nothing returns one to
-       the pool.
+     - Each needs a superblock to make progress, and before ``MOUNTED`` only the erase gate can
+       return one to the pool, for a superblock that mount's rebuild left gated.
    * - A checkpoint whose image superblocks have so many bad blocks that the image needs more
        than the checkpoint allowance waits at the reserve for the gate.
      - The allowance is counted at nominal capacity. If every closed superblock is protected
