@@ -503,8 +503,8 @@ Targets not yet measured or not met
        Synthesis and timing, Results), and so do the checkpoint unit (+555.2 ps) and the mount
        sequencer (+592.9 ps). The front end and the allocator miss it alone: the front end by
        208.6 ps on 7,884 endpoints, from ``i_trim_credit`` into the read tracker's state through
-       52 levels, and the allocator by 131.6 ps on 122 endpoints, from ``i_dies_ready`` to
-       ``o_die`` through 30 levels in the 1,200 ps that the input and output delays leave. The
+       52 levels, and the allocator by 67.7 ps on 121 endpoints, from ``i_dies_ready`` to
+       ``o_die`` through 31 levels in the 1,200 ps that the input and output delays leave. The
        journal's run has not finished after two attempts; the second was stopped after 74
        minutes, on its buffer table (Synthesis and timing, Technology mapping of the large
        units). The full-size ``dcf_top`` was not run again. The unit runs do
@@ -512,7 +512,7 @@ Targets not yet measured or not met
        misses 3.0 ns by 849.4 ps on 7,076 endpoints, worst from ``i_die_ready`` through the
        allocator's die choice and the die port to ``o_die_beat`` (``make synth SYN_TOP=dcf_top
        SYN_PARAMS=...``, Synthesis and timing, Results). At full size the unit runs give about
-       1,330 ps for the allocator's part and 930 ps for the die port's, within the 1,200 ps
+       1,270 ps for the allocator's part and 930 ps for the die port's, within the 1,200 ps
        that the port delays leave. Neither unit registers that path yet. The front
        end's handle queue now decides each handle's owner at its transfer, from ``i_handle`` through
        256-way selects of the command table into its per-entry count enables, and that path has not

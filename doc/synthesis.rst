@@ -125,7 +125,7 @@ combinationally. Inside ``dcf_top``, ``i_die_ready`` (900 ps input delay) reache
 die choice through one gate, the choice reaches ``o_die`` combinationally, and the die port takes
 that command to ``o_die_beat`` (900 ps output delay) combinationally as well. Both units' logic
 therefore lies in series within the 1,200 ps that the two delays leave. From the unit runs below,
-the allocator's part needs about 1,330 ps and the die port's about 930 ps at full size. Other
+the allocator's part needs about 1,270 ps and the die port's about 930 ps at full size. Other
 units that drive the die port from ``i_die_ready`` in the same cycle add their depth to the die
 port's in the same way.
 
@@ -206,12 +206,12 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - 592.9
      - ``i_die_ready_bits[31]`` to ``o_die_valid``, 15 levels
    * - ``dcf_write_alloc``
-     - 277,358
-     - not counted
+     - 281,605
+     - 35,451
      - 96
-     - 77,502
-     - -131.6
-     - ``i_dies_ready[25]`` to ``o_die[104]``, 30 levels
+     - 77,712
+     - -67.7
+     - ``i_dies_ready[7]`` to ``o_die[30]``, 31 levels
    * - ``dcf_cmd_frontend``
      - 610,447
      - not counted
@@ -220,19 +220,29 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - -208.6
      - ``i_trim_credit[4]`` to the read tracker's ``state_r[918]``, 52 levels
 
-Every unit above but the allocator and the front end meets 3.0 ns. Its worst path runs from
-an input port to an output port, in the 1,200 ps that the input and output delays leave. The
-allocator misses by 131.6 ps on 122 endpoints, all on such a path from a die's ready bit through
-the die choice to the die command. It was run with the streams' wait at word line W-1 for both
-sets of OPEN records and their stop output (design specification, Opening and closing). That
-logic starts at the stream's own registers and the program status, and none of it lies on the
-failing paths. The front end misses by 208.6 ps on 7,884 endpoints, from the
+A unit misses 3.0 ns when its worst slack is negative, and the miss is the amount by which its
+slowest path exceeds the time allowed. That time is the 3,000 ps period for a path between flops,
+2,100 ps for a path from an input port to a flop or from a flop to an output port, and 1,200 ps
+for a path from an input port to an output port. A failing endpoint is one whose worst path has
+negative slack.
+
+Every unit above but the allocator and the front end meets 3.0 ns. The allocator was run on main
+with the resume inputs from mount (the member mask as opened and the skipped dies of each stream,
+design specification, Resume) and with the streams' wait at word line W-1 for both sets of OPEN
+records (design specification, Opening and closing). It misses 3.0 ns by 67.7 ps on 121
+endpoints. OpenSTA on the same netlist and constraints lists every failing endpoint, and each one
+is a bit of ``o_die`` between bits 12 and 135, reached from ``i_dies_ready[7]`` through a
+stream's die request and the arbiter that selects the die command. That path takes 1,267.7 ps of
+the 1,200 ps that the port delays leave. The resume inputs are on none of these paths. The worst
+path from any of them (from ``i_resume_load`` into the state of the GC stream's superblock
+opener) has 1,381.0 ps of slack. The front end misses by 208.6 ps on 7,884 endpoints, from the
 trim credit input into the read tracker's 256-entry state update, and its 610,447 cells are
-mostly that tracker. Neither has been pipelined for it yet. The units with round-robin arbiters were
-run before the arbiter took prefix ORs (see `Round-robin arbiter`_), and the mount sequencer
-has none. The DRAM port had 3,442 cells and 759.5 ps of slack before it reported the id and
-burst address of every error response. The entries that keep the id, rank and burst address of
-each burst in flight (64 reads and 32 writes) make up most of its flops now.
+mostly that tracker. Neither has been pipelined for it yet. Both were run with the prefix-OR
+arbiter (see `Round-robin arbiter`_). The other units with round-robin arbiters were run before
+it, and the checkpoint unit and the mount sequencer have none. The DRAM port had 3,442 cells
+and 759.5 ps of slack before it reported the id and burst address of every error response. The
+entries that keep the id, rank and burst address of each burst in flight (64 reads and 32
+writes) make up most of its flops now.
 
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
 minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes. The
@@ -320,9 +330,9 @@ what was found and what was changed.
        (44,751 gates) in 9 minutes, and was on the second stream when the run was stopped
        after 64 minutes of wall time and 15 minutes of processor time. Run again with the
        prefix-OR arbiter, it finished in 77 minutes of wall time at a load average of 15 to
-       23. The run with the wait at word line W-1 for the OPEN records gave the figures under
-       Results. It took 15 minutes of wall time at a load average of 2 to 5, and Yosys used 14
-       minutes of processor time, 11 of them in ABC. It misses 3.0 ns.
+       23. The run of main with the resume inputs and the wait at word line W-1 for the OPEN
+       records gave the figures under Results. It took 11.5 minutes of wall time, and Yosys
+       used 10.6 minutes of processor time, 8.1 of them in ABC. It misses 3.0 ns.
    * - ``dcf_journal``
      - ``make synth SYN_TOP=dcf_journal``
      - Run with the packed table and the earlier arbiter. ABC began after 50 minutes of wall
