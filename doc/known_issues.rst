@@ -501,7 +501,7 @@ Targets not yet measured or not met
        (+831.6 ps, after its die offer was registered), die port (+273.2 ps), DRAM port
        (+690.2 ps) and health manager (+829.8 ps) meet 3.0 ns (``make synth SYN_TOP=<module>``,
        Synthesis and timing, Results), and so do the checkpoint unit (+555.2 ps) and the mount
-       sequencer (+592.9 ps). The front end and the allocator miss it alone: the front end by
+       sequencer (+683.8 ps). The front end and the allocator miss it alone: the front end by
        208.6 ps on 7,884 endpoints, from ``i_trim_credit`` into the read tracker's state through
        52 levels, and the allocator by 67.7 ps on 121 endpoints, from ``i_dies_ready`` to
        ``o_die`` through 31 levels in the 1,200 ps that the input and output delays leave. The

@@ -117,7 +117,9 @@ Results
 
 Every figure is at the slow corner before placement, with the settings above. Each unit was
 synthesized alone with ``make synth SYN_TOP=<module>``, so every port carries the board-level
-input and output delays of the SDC. Area includes the macros.
+input and output delays of the SDC. Area includes the macros. The rows of the allocator and the
+mount sequencer were measured on main with the resume inputs of the allocator and the failed-pad
+list of mount. The other rows come from earlier trees and were not run again.
 
 A unit run bounds the paths that begin and end at flops of that unit, and those between the
 unit and a flop on the other side of a port. It does not bound a path that crosses two units
@@ -199,12 +201,12 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - 555.2
      - ``i_bad_block_page[0]`` to ``o_dram_ar[41]``, 12 levels
    * - ``dcf_mount``
-     - 94,203
-     - 14,833
+     - 109,078
+     - 16,679
      - 0
-     - 12,611
-     - 592.9
-     - ``i_die_ready_bits[31]`` to ``o_die_valid``, 15 levels
+     - 14,433
+     - 683.8
+     - ``i_die_open[5]`` to ``o_die_valid``, 13 levels
    * - ``dcf_write_alloc``
      - 281,605
      - 35,451
@@ -247,13 +249,17 @@ writes) make up most of its flops now.
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
 minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes. The
 checkpoint unit was run after its stream positions took the member masks of their opens, and
-its run took 12 minutes. The mount sequencer's run took 36 minutes of wall time and 6.5 minutes
-of processor time, 4.9 minutes of it in ABC.
+its run took 12 minutes. The mount sequencer was run on main with the failed-pad list and the
+resume positions that it gives the allocator (design specification, Resume). Its worst path runs
+from ``i_die_open`` through the resume step to ``o_die_valid``, and the run took 3.9 minutes of
+wall time and 3.5 minutes of processor time, 2.6 of them in ABC.
 
-The build machine was shared with simulation runs at a load average of 20 to 35, and a
-synthesis run got 10 to 30% of one core. Run times are therefore given both as wall time and as
-processor time (the flow's Yosys process with its ABC children). Wall time was four to six
-times the processor time.
+Most runs were made while the build machine was shared with simulation runs at a load average of
+20 to 35, and a synthesis run got 10 to 30% of one core. Run times are therefore given both as
+wall time and as processor time (the flow's Yosys process with its ABC children). Wall time was
+four to six times the processor time in those runs. The runs of the allocator and the mount
+sequencer on main kept one core busy throughout, and their wall time is close to their
+processor time.
 
 Technology mapping of the large units
 -------------------------------------
@@ -320,8 +326,8 @@ what was found and what was changed.
      - state
    * - ``dcf_mount``
      - ``make synth SYN_TOP=dcf_mount``
-     - Finished, with the figures under Results. 36 minutes of wall time, 6.5 minutes of
-       processor time.
+     - Run on main with the failed-pad list, it finished with the figures under Results in 3.9
+       minutes of wall time and 3.5 minutes of processor time.
    * - ``dcf_write_alloc``
      - ``make synth SYN_TOP=dcf_write_alloc``
      - Run with the packed fields and the earlier arbiter. ABC began after 33 minutes of wall
