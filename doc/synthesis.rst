@@ -223,10 +223,10 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - ``i_trim_credit[4]`` to the read tracker's ``state_r[918]``, 52 levels
 
 A unit misses 3.0 ns when its worst slack is negative, and the miss is the amount by which its
-slowest path exceeds the time allowed. That time is the 3,000 ps period for a path between flops,
-2,100 ps for a path from an input port to a flop or from a flop to an output port, and 1,200 ps
-for a path from an input port to an output port. A failing endpoint is one whose worst path has
-negative slack.
+slowest path exceeds the time allowed. A path is allowed the 3,000 ps period, less 900 ps for
+each end that is a port and less the setup time of a flop at its end, so a path from an input
+port to an output port has 1,200 ps. A failing endpoint is one whose worst path has negative
+slack.
 
 Every unit above but the allocator and the front end meets 3.0 ns. The allocator was run on main
 with the resume inputs from mount (the member mask as opened and the skipped dies of each stream,
