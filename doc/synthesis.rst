@@ -231,19 +231,20 @@ slack.
 Every unit above but the allocator and the front end meets 3.0 ns. The allocator was run on main
 with the resume inputs from mount (the member mask as opened and the skipped dies of each stream,
 design specification, Resume) and with the streams' wait at word line W-1 for both sets of OPEN
-records (design specification, Opening and closing). It misses 3.0 ns by 67.7 ps on 121
-endpoints. OpenSTA on the same netlist and constraints lists every failing endpoint, and each one
-is a bit of ``o_die`` between bits 12 and 135, reached from ``i_dies_ready[7]`` through a
-stream's die request and the arbiter that selects the die command. That path takes 1,267.7 ps of
-the 1,200 ps that the port delays leave. The resume inputs are on none of these paths. The worst
-path from any of them (from ``i_resume_load`` into the state of the GC stream's superblock
-opener) has 1,381.0 ps of slack. The front end misses by 208.6 ps on 7,884 endpoints, from the
-trim credit input into the read tracker's 256-entry state update, and its 610,447 cells are
-mostly that tracker. Neither has been pipelined for it yet. Both were run with the prefix-OR
-arbiter (see `Round-robin arbiter`_). The other units with round-robin arbiters were run before
-it, and the checkpoint unit and the mount sequencer have none. The DRAM port had 3,442 cells
-and 759.5 ps of slack before it reported the id and burst address of every error response. The
-entries that keep the id, rank and burst address of each burst in flight (64 reads and 32
+records (design specification, Opening and closing). It misses 3.0 ns by 67.7 ps on 121 endpoints.
+OpenSTA on the same netlist and constraints lists every failing endpoint, and each one is a bit of
+``o_die`` between bits 12 and 135, reached from ``i_dies_ready[7]`` through a stream's die request
+and the arbiter that selects the die command. That path takes 1,267.7 ps of the 1,200 ps that the
+port delays leave. The resume inputs are on none of these paths. The worst path from any of them
+(from ``i_resume_load`` into the state of the GC stream's superblock opener) has 1,381.0 ps of
+slack. A run with the stream's wait for a journal staging buffer is compared with it under
+`Allocator with the wait for a journal staging buffer`_. The front end misses by 208.6 ps on 7,884
+endpoints, from the trim credit input into the read tracker's 256-entry state update, and its
+610,447 cells are mostly that tracker. Neither has been pipelined for it yet. Both were run with
+the prefix-OR arbiter (see `Round-robin arbiter`_). The other units with round-robin arbiters were
+run before it, and the checkpoint unit and the mount sequencer have none. The DRAM port had 3,442
+cells and 759.5 ps of slack before it reported the id and burst address of every error response.
+The entries that keep the id, rank and burst address of each burst in flight (64 reads and 32
 writes) make up most of its flops now.
 
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
@@ -260,6 +261,78 @@ wall time and as processor time (the flow's Yosys process with its ABC children)
 four to six times the processor time in those runs. The runs of the allocator and the mount
 sequencer on main kept one core busy throughout, and their wall time is close to their
 processor time.
+
+Allocator with the wait for a journal staging buffer
+----------------------------------------------------
+
+A stream waits at a die while the journal reports neither staging buffer of that stream and die
+free on ``dwl_open_full``, and offers the open of the die only once one is free (design
+specification, Streams). The allocator with that wait was synthesized with ``make synth
+SYN_TOP=dcf_write_alloc`` on a tree that differs from main in the wait and in changes to the
+journal. The journal was not synthesized. The table compares the run with the run of main
+under Results. The rows for each stream give the worst path from ``i_dies_ready`` through that
+stream to ``o_die``, found by OpenSTA on each netlist with the constraints and the reset
+exception of ``make synth``.
+
+.. list-table:: ``dcf_write_alloc`` on main and with the wait
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - main
+     - with the wait
+   * - cells
+     - 281,605
+     - 281,748
+   * - flops
+     - 35,451
+     - 35,451
+   * - macros
+     - 96
+     - 96
+   * - area (um2)
+     - 77,712
+     - 77,855
+   * - worst slack (ps)
+     - -67.7
+     - -109.0
+   * - total negative slack (ps)
+     - -6,826.5
+     - -12,279.8
+   * - failing endpoints
+     - 121
+     - 122
+   * - worst path
+     - ``i_dies_ready[7]`` to ``o_die[30]``, 31 levels
+     - ``i_dies_ready[4]`` to ``o_die[97]``, 31 levels
+   * - through the hot stream (ps)
+     - -5.2
+     - 25.9
+   * - through the cold stream (ps)
+     - -67.7
+     - -56.5
+   * - through the GC stream (ps)
+     - -20.4
+     - -109.0
+   * - worst path from ``i_dwl_open_full``
+     - no such input
+     - 308.3 ps, to ``o_dwl_open[17]``
+   * - wall time
+     - 11.5 minutes
+     - 10.0 minutes
+   * - processor time, of it in ABC
+     - 10.6 minutes, 8.1
+     - 9.6 minutes, 7.4
+
+With the wait the allocator misses 3.0 ns by 109.0 ps, 41.3 ps more than main. Every failing
+endpoint of both runs is a bit of ``o_die`` reached from ``i_dies_ready``, and the run with the
+wait adds ``o_die[129]`` to those of main. Its worst path runs through the GC stream's die
+request, where that of main runs through the cold stream's, and the GC stream's path is 88.6 ps
+longer than in main while those of the two host streams are shorter. ``i_dwl_open_full`` reaches
+no bit of ``o_die``. The hot and cold streams are instances of one module, and their worst paths
+of this kind differ by 62.5 ps in the run of main and by 82.4 ps in the run with the wait, which
+is a spread of the same size as the change. The path misses in both trees and must be registered
+either way.
 
 Technology mapping of the large units
 -------------------------------------
