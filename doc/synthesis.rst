@@ -117,7 +117,9 @@ Results
 
 Every figure is at the slow corner before placement, with the settings above. Each unit was
 synthesized alone with ``make synth SYN_TOP=<module>``, so every port carries the board-level
-input and output delays of the SDC. Area includes the macros.
+input and output delays of the SDC. Area includes the macros. The rows of the allocator and the
+mount sequencer were measured on main with the resume inputs of the allocator and the failed-pad
+list of mount. The other rows come from earlier trees and were not run again.
 
 A unit run bounds the paths that begin and end at flops of that unit, and those between the
 unit and a flop on the other side of a port. It does not bound a path that crosses two units
@@ -125,7 +127,7 @@ combinationally. Inside ``dcf_top``, ``i_die_ready`` (900 ps input delay) reache
 die choice through one gate, the choice reaches ``o_die`` combinationally, and the die port takes
 that command to ``o_die_beat`` (900 ps output delay) combinationally as well. Both units' logic
 therefore lies in series within the 1,200 ps that the two delays leave. From the unit runs below,
-the allocator's part needs about 1,330 ps and the die port's about 930 ps at full size. Other
+the allocator's part needs about 1,270 ps and the die port's about 930 ps at full size. Other
 units that drive the die port from ``i_die_ready`` in the same cycle add their depth to the die
 port's in the same way.
 
@@ -199,19 +201,19 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - 555.2
      - ``i_bad_block_page[0]`` to ``o_dram_ar[41]``, 12 levels
    * - ``dcf_mount``
-     - 94,203
-     - 14,833
+     - 109,078
+     - 16,679
      - 0
-     - 12,611
-     - 592.9
-     - ``i_die_ready_bits[31]`` to ``o_die_valid``, 15 levels
+     - 14,433
+     - 683.8
+     - ``i_die_open[5]`` to ``o_die_valid``, 13 levels
    * - ``dcf_write_alloc``
-     - 277,358
-     - not counted
+     - 281,605
+     - 35,451
      - 96
-     - 77,502
-     - -131.6
-     - ``i_dies_ready[25]`` to ``o_die[104]``, 30 levels
+     - 77,712
+     - -67.7
+     - ``i_dies_ready[7]`` to ``o_die[30]``, 31 levels
    * - ``dcf_cmd_frontend``
      - 610,447
      - not counted
@@ -220,30 +222,117 @@ full-size ``dcf_top`` has not finished in two attempts (see the known issues).
      - -208.6
      - ``i_trim_credit[4]`` to the read tracker's ``state_r[918]``, 52 levels
 
-Every unit above but the allocator and the front end meets 3.0 ns. Its worst path runs from
-an input port to an output port, in the 1,200 ps that the input and output delays leave. The
-allocator misses by 131.6 ps on 122 endpoints, all on such a path from a die's ready bit through
-the die choice to the die command. It was run with the streams' wait at word line W-1 for both
-sets of OPEN records and their stop output (design specification, Opening and closing). That
-logic starts at the stream's own registers and the program status, and none of it lies on the
-failing paths. The front end misses by 208.6 ps on 7,884 endpoints, from the
-trim credit input into the read tracker's 256-entry state update, and its 610,447 cells are
-mostly that tracker. Neither has been pipelined for it yet. The units with round-robin arbiters were
-run before the arbiter took prefix ORs (see `Round-robin arbiter`_), and the mount sequencer
-has none. The DRAM port had 3,442 cells and 759.5 ps of slack before it reported the id and
-burst address of every error response. The entries that keep the id, rank and burst address of
-each burst in flight (64 reads and 32 writes) make up most of its flops now.
+A unit misses 3.0 ns when its worst slack is negative, and the miss is the amount by which its
+slowest path exceeds the time allowed. A path is allowed the 3,000 ps period, less 900 ps for
+each end that is a port and less the setup time of a flop at its end, so a path from an input
+port to an output port has 1,200 ps. A failing endpoint is one whose worst path has negative
+slack.
+
+Every unit above but the allocator and the front end meets 3.0 ns. The allocator was run on main
+with the resume inputs from mount (the member mask as opened and the skipped dies of each stream,
+design specification, Resume) and with the streams' wait at word line W-1 for both sets of OPEN
+records (design specification, Opening and closing). It misses 3.0 ns by 67.7 ps on 121 endpoints.
+OpenSTA on the same netlist and constraints lists every failing endpoint, and each one is a bit of
+``o_die`` between bits 12 and 135, reached from ``i_dies_ready[7]`` through a stream's die request
+and the arbiter that selects the die command. That path takes 1,267.7 ps of the 1,200 ps that the
+port delays leave. The resume inputs are on none of these paths. The worst path from any of them
+(from ``i_resume_load`` into the state of the GC stream's superblock opener) has 1,381.0 ps of
+slack. A run with the stream's wait for a journal staging buffer is compared with it under
+`Allocator with the wait for a journal staging buffer`_. The front end misses by 208.6 ps on 7,884
+endpoints, from the trim credit input into the read tracker's 256-entry state update, and its
+610,447 cells are mostly that tracker. Neither has been pipelined for it yet. Both were run with
+the prefix-OR arbiter (see `Round-robin arbiter`_). The other units with round-robin arbiters were
+run before it, and the checkpoint unit and the mount sequencer have none. The DRAM port had 3,442
+cells and 759.5 ps of slack before it reported the id and burst address of every error response.
+The entries that keep the id, rank and burst address of each burst in flight (64 reads and 32
+writes) make up most of its flops now.
 
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
 minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes. The
 checkpoint unit was run after its stream positions took the member masks of their opens, and
-its run took 12 minutes. The mount sequencer's run took 36 minutes of wall time and 6.5 minutes
-of processor time, 4.9 minutes of it in ABC.
+its run took 12 minutes. The mount sequencer was run on main with the failed-pad list and the
+resume positions that it gives the allocator (design specification, Resume). Its worst path runs
+from ``i_die_open`` through the resume step to ``o_die_valid``, and the run took 3.9 minutes of
+wall time and 3.5 minutes of processor time, 2.6 of them in ABC.
 
-The build machine was shared with simulation runs at a load average of 20 to 35, and a
-synthesis run got 10 to 30% of one core. Run times are therefore given both as wall time and as
-processor time (the flow's Yosys process with its ABC children). Wall time was four to six
-times the processor time.
+Most runs were made while the build machine was shared with simulation runs at a load average of
+20 to 35, and a synthesis run got 10 to 30% of one core. Run times are therefore given both as
+wall time and as processor time (the flow's Yosys process with its ABC children). Wall time was
+four to six times the processor time in those runs. The runs of the allocator and the mount
+sequencer on main kept one core busy throughout, and their wall time is close to their
+processor time.
+
+Allocator with the wait for a journal staging buffer
+----------------------------------------------------
+
+A stream waits at a die while the journal reports neither staging buffer of that stream and die
+free on ``dwl_open_full``, and offers the open of the die only once one is free (design
+specification, Streams). The allocator with that wait was synthesized with ``make synth
+SYN_TOP=dcf_write_alloc`` on a tree that differs from main in the wait and in changes to the
+journal. The journal was not synthesized. The table compares the run with the run of main
+under Results. The rows for each stream give the worst path from ``i_dies_ready`` through that
+stream to ``o_die``, found by OpenSTA on each netlist with the constraints and the reset
+exception of ``make synth``.
+
+.. list-table:: ``dcf_write_alloc`` on main and with the wait
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - main
+     - with the wait
+   * - cells
+     - 281,605
+     - 281,748
+   * - flops
+     - 35,451
+     - 35,451
+   * - macros
+     - 96
+     - 96
+   * - area (um2)
+     - 77,712
+     - 77,855
+   * - worst slack (ps)
+     - -67.7
+     - -109.0
+   * - total negative slack (ps)
+     - -6,826.5
+     - -12,279.8
+   * - failing endpoints
+     - 121
+     - 122
+   * - worst path
+     - ``i_dies_ready[7]`` to ``o_die[30]``, 31 levels
+     - ``i_dies_ready[4]`` to ``o_die[97]``, 31 levels
+   * - through the hot stream (ps)
+     - -5.2
+     - 25.9
+   * - through the cold stream (ps)
+     - -67.7
+     - -56.5
+   * - through the GC stream (ps)
+     - -20.4
+     - -109.0
+   * - worst path from ``i_dwl_open_full``
+     - no such input
+     - 308.3 ps, to ``o_dwl_open[17]``
+   * - wall time
+     - 11.5 minutes
+     - 10.0 minutes
+   * - processor time, of it in ABC
+     - 10.6 minutes, 8.1
+     - 9.6 minutes, 7.4
+
+With the wait the allocator misses 3.0 ns by 109.0 ps, 41.3 ps more than main. Every failing
+endpoint of both runs is a bit of ``o_die`` reached from ``i_dies_ready``, and the run with the
+wait adds ``o_die[129]`` to those of main. Its worst path runs through the GC stream's die
+request, where that of main runs through the cold stream's, and the GC stream's path is 88.6 ps
+longer than in main while those of the two host streams are shorter. ``i_dwl_open_full`` reaches
+no bit of ``o_die``. The hot and cold streams are instances of one module, and their worst paths
+of this kind differ by 62.5 ps in the run of main and by 82.4 ps in the run with the wait, which
+is a spread of the same size as the change. The path misses in both trees and must be registered
+either way.
 
 Technology mapping of the large units
 -------------------------------------
@@ -310,8 +399,8 @@ what was found and what was changed.
      - state
    * - ``dcf_mount``
      - ``make synth SYN_TOP=dcf_mount``
-     - Finished, with the figures under Results. 36 minutes of wall time, 6.5 minutes of
-       processor time.
+     - Run on main with the failed-pad list, it finished with the figures under Results in 3.9
+       minutes of wall time and 3.5 minutes of processor time.
    * - ``dcf_write_alloc``
      - ``make synth SYN_TOP=dcf_write_alloc``
      - Run with the packed fields and the earlier arbiter. ABC began after 33 minutes of wall
@@ -320,9 +409,9 @@ what was found and what was changed.
        (44,751 gates) in 9 minutes, and was on the second stream when the run was stopped
        after 64 minutes of wall time and 15 minutes of processor time. Run again with the
        prefix-OR arbiter, it finished in 77 minutes of wall time at a load average of 15 to
-       23. The run with the wait at word line W-1 for the OPEN records gave the figures under
-       Results. It took 15 minutes of wall time at a load average of 2 to 5, and Yosys used 14
-       minutes of processor time, 11 of them in ABC. It misses 3.0 ns.
+       23. The run of main with the resume inputs and the wait at word line W-1 for the OPEN
+       records gave the figures under Results. It took 11.5 minutes of wall time, and Yosys
+       used 10.6 minutes of processor time, 8.1 of them in ABC. It misses 3.0 ns.
    * - ``dcf_journal``
      - ``make synth SYN_TOP=dcf_journal``
      - Run with the packed table and the earlier arbiter. ABC began after 50 minutes of wall
