@@ -327,14 +327,6 @@ Weaknesses found and not yet fixed
        records in flight.
      - Later failed die word lines wait for their turn, which lengthens the hold over the durable
        sequence. Program statuses are taken meanwhile.
-   * - Records read back after a program failure can only be placed in the filling die word line
-       of the host hot stream, or of the GC stream while the hot stream waits for a successor or
-       a grant.
-     - A hot stream whose two staging buffers for one die both hold failed die word lines cannot
-       open that die until one of their read-backs has ended. If the read-back then running waits
-       for a hot place, the block hangs. This needs two hot failures on one die while a single
-       read-back lasts through about two passes of the hot stream over its dies. No case has
-       been seen to fail this way.
    * - A read-back beat with a DRAM error response loses its record.
      - The journal raises its DRAM error and does not read the beat again, so a trim, poison or
        RETIRE in it is not journaled again.

@@ -514,8 +514,8 @@ Write allocator
    * - ``successor_wait``
      - to journal
      - one per stream, set while the stream waits for an erased successor, for its OPEN records
-       to become durable at word line W-1 or at the end of its superblock or, for a host stream,
-       for a pacing grant
+       to become durable at word line W-1 or at the end of its superblock, for a staging buffer
+       of the die it opens next (``dwl_open_full``) or, for a host stream, for a pacing grant
    * - ``throttle``
      - from top level
      - a level, no write block or relocation is taken while it is set (see `Throttle`_)
@@ -532,6 +532,10 @@ Write allocator
      - to journal
      - {stream, die, sb, wl} when a die word line is started, with ``records`` set when the die
        word line will hold the successor's OPEN records
+   * - ``dwl_open_full``
+     - from journal
+     - one bit per stream and die, registered, set while neither staging buffer of that stream
+       and die is free. A stream offers no open of such a die
    * - ``redrive_busy``
      - to journal
      - a level, set while a failed die word line waits for its walk to the holding table or a
@@ -585,6 +589,9 @@ Journal
    * - staging
      - DRAM client journal
      - two staging buffers per stream and die
+   * - ``dwl_open_full``
+     - to allocator
+     - see `Write allocator`_
    * - ``durable_seq``
      - out
      - the durable sequence, 32 bits
@@ -1519,6 +1526,12 @@ awaiting program status, so a stream that reaches a die whose previous die word 
 completed waits for it. The slot table of a stream is therefore indexed by die and position, 48
 positions for each of the 64 dies, which is 3,072 handles or 12 MiB per stream.
 
+The journal stages each stream's die word lines in two buffers per die (see `Records journaled
+again`_). A stream also waits at a die while the journal reports neither buffer of that stream and
+die free on ``dwl_open_full``, and offers the open only once one is free. The journal therefore
+takes every open in the cycle it is offered, and a stream that waits for a buffer never holds up
+the opens of the other streams on the shared ``dwl_open`` channel.
+
 Slot assignment
 ---------------
 
@@ -1679,9 +1692,12 @@ Record routing
 The record of a change that sets a slot goes to the summary of that slot's die word line. OPEN
 records go to the stream concerned as above. Every other record (a trim, a poison, a RETIRE, a
 record journaled again after a program failure) goes to the filling die word line of the host hot
-stream, or to that of the GC stream while the host hot stream is waiting for a successor, for
-its OPEN records to become durable or for a pacing grant. The GC stream may open a superblock from the reserve to hold them, because the
-superblocks that could be erased may be waiting at the gate for exactly those records.
+stream, or to that of the GC stream while the host hot stream asserts ``successor_wait``, that
+is while it waits for a successor, for its OPEN records to become durable, for a pacing grant or
+for a free staging buffer of the die it opens next. Records stay with the hot stream until the GC
+stream has opened its first die word line. The GC stream may open a superblock from the reserve to
+hold them, because the superblocks that could be erased may be waiting at the gate for exactly
+those records.
 
 The journal keeps records that set no slot (trims and poisons) in a side queue of
 NOSLOT_ENTRIES = 64 entries, so records that set a slot never wait behind them. A record
@@ -2646,6 +2662,15 @@ sequence. The hold waits until no buffer is unread, the read-back has ended, the
 and the oldest-record tree has seen every placed copy, 12 cycles after the last was placed. A
 read-back beat with a DRAM error response is dropped and raises the journal's DRAM error.
 
+When both buffers of a stream and die hold failed die word lines, the stream waits at that die
+without offering its open (see `Streams`_), and the read-back then running may be one of those
+buffers. A host hot stream that waits in this way sends the kept records to the GC stream
+(`Record routing`_), so the read-back ends, its buffer is freed and the stream opens the die. The
+GC stream's die word line that takes them is padded and programmed like any other that holds
+records below a barrier or a settled hold. A read-back still waits without end when the host hot
+stream waits and the GC stream at the same time waits for a free buffer of the die it opens next,
+or for a successor that the free pool does not grant, because the kept records then have no place.
+
 Barriers
 --------
 
@@ -2653,7 +2678,12 @@ A barrier with target t waits until every map operation accepted before it has r
 the filling die word line of every stream that holds a record numbered below t, and completes
 when the durable sequence is t or newer. Re-drive destinations are padded and issued at once, so a
 barrier also covers the copies of slots that failed. While a settled hold waits, the filling die
-word lines that hold records below its bound are padded as for a barrier. Flushes, the
+word lines that hold records below its bound are padded as for a barrier. While a failed buffer is
+unread or its read-back has not ended (records in the queue of 16 included), the durable sequence
+stays at or below the sequence number of the hold, so a filling die word line whose records are all
+numbered at or after it is not padded then. The records read back therefore fill die word lines,
+which seal when full, and are padded once the read-back has ended. Re-drive destinations are still
+padded at once. Flushes, the
 erase-gate timeout and the checkpoint use barriers.
 
 Checkpoint triggers

@@ -233,6 +233,7 @@ module dcf_top
   logic             [                           SB_W-1:0]                 sb_closed_sb;
   logic                                                                   dwl_open_valid;
   logic                                                                   dwl_open_ready;
+  logic             [                        STREAMS-1:0][  NUM_DIES-1:0] dwl_open_full;
   dwl_t                                                                   dwl_open;
   logic                                                                   dwl_open_records;
   logic                                                                   redrive_busy;
@@ -820,6 +821,7 @@ module dcf_top
       .o_tracker_done       (),
       .o_dwl_open_valid     (dwl_open_valid),
       .i_dwl_open_ready     (dwl_open_ready),
+      .i_dwl_open_full      (dwl_open_full),
       .o_dwl_open           (dwl_open),
       .o_dwl_open_records   (dwl_open_records),
       .i_close_valid        (refresh_valid && refresh_ready),
@@ -907,6 +909,7 @@ module dcf_top
       .i_poison_credit_return(poison_credit_return),
       .i_dwl_open_valid      (dwl_open_valid),
       .o_dwl_open_ready      (dwl_open_ready),
+      .o_dwl_open_full       (dwl_open_full),
       .i_dwl_open            (dwl_open),
       .i_dwl_open_records    (dwl_open_records),
       .i_redrive_busy        (redrive_busy),

@@ -79,6 +79,7 @@ module dcf_stream
     output logic                                              o_open_request,
     output logic            [ DWL_SLOT_W-1:0]                 o_open_slots,
     input  logic                                              i_open_allowed,
+    input  logic            [   NUM_DIES-1:0]                 i_open_full,
     output logic                                              o_seal_valid,
     input  logic                                              i_seal_ready,
     output dwl_seal_t                                         o_seal,
@@ -214,7 +215,9 @@ module dcf_stream
   logic      [ DWL_SLOT_W-1:0]                  summary_boost;
   logic                                         room_data;
   logic                                         open_due;
+  logic                                         open_startable;
   logic                                         open_possible;
+  logic                                         journal_wait;
   logic                                         open_hold;
   logic                                         set_stranded;
   logic                                         stopped_r;
@@ -316,9 +319,14 @@ module dcf_stream
   // Word line W-1 takes only die word lines that carry a set until both sets are durable, so a
   // failed set finds a die word line of S unless failures have taken every member die but one.
   assign open_hold = cursor_wl_r == LAST_WL && durable_pending_r && !open_due;
-  assign open_possible = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
+  assign open_startable = running_r && !cursor_open_r && !sb_end_r && die_good[cursor_index] &&
       die_state_r[cursor_index] == WL_IDLE && (!(near_end || close_early_r) || i_held_valid) &&
       !(close_early_r && open_sets_r == OPEN_SETS) && !open_hold;
+  // An open that the journal cannot take is not offered, so it never holds up the opens of the other
+  // streams on the shared port. That happens while both staging buffers of the die hold failed die
+  // word lines.
+  assign journal_wait = open_startable && i_open_full[cursor_index];
+  assign open_possible = open_startable && !i_open_full[cursor_index];
 
   // A host stream assigns its die word line in the cycle it first offers the open, which is when
   // the pacing grant is checked and taken. The offer is then held until the journal takes it.
@@ -951,13 +959,13 @@ module dcf_stream
   assign o_closed_sb = sb_r[!current_index_r];
 
   assign o_running = running_r;
-  // A stream held at word line W-1 or at the end of its superblock for its OPEN records, or a host
-  // stream short of a pacing grant, is reported as waiting too, so records that set no slot go to
-  // the GC stream instead of waiting. The grant part is a cycle late, which keeps the grant compare
-  // off the journal's paths.
+  // A stream held at word line W-1 or at the end of its superblock for its OPEN records, a host
+  // stream short of a pacing grant, or a stream waiting for a staging buffer of the journal is
+  // reported as waiting too, so records that set no slot go to the GC stream instead of waiting.
+  // The grant part is a cycle late, which keeps the grant compare off the journal's paths.
   assign o_successor_wait = (running_r && !cursor_open_r &&
                              (sb_end_r ? durable_pending_r : ((near_end && !i_held_valid) || open_hold))) ||
-      (grant_wait_r && !cursor_open_r);
+      (grant_wait_r && !cursor_open_r) || journal_wait;
   assign o_current_sb = sb_r[current_index_r];
   assign o_current_members = mask_r;
 

@@ -17,6 +17,8 @@ module dcf_journal_barrier
     input  logic     [ STREAMS-1:0][   SEQ_W-1:0] i_current_oldest,
     input  logic                                  i_hold_valid,
     input  logic     [   SEQ_W-1:0]               i_hold_target,
+    input  logic                                  i_again_valid,
+    input  logic     [   SEQ_W-1:0]               i_again_seq,
     output logic                                  o_pad_valid,
     input  logic                                  i_pad_ready,
     output dwl_ref_t                              o_pad,
@@ -80,7 +82,9 @@ module dcf_journal_barrier
 
   assign o_done = i_rst_n ? done_r : '0;
 
-  // a filling die word line is padded when it holds a record older than a waiting target
+  // A filling die word line is padded when it holds a record older than a waiting target. While a
+  // read-back runs, the durable sequence stays at or below its hold, so a die word line whose records
+  // are all at or after the hold's sequence is left to fill instead of being padded for each burst.
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
       need[stream] = i_hold_valid && seq_older(i_current_oldest[stream], i_hold_target);
@@ -89,7 +93,8 @@ module dcf_journal_barrier
           need[stream] = 1'b1;
         end
       end
-      need[stream] = need[stream] && i_current_filling[stream] && i_current_pending[stream];
+      need[stream] = need[stream] && i_current_filling[stream] && i_current_pending[stream] &&
+          !(i_again_valid && !seq_older(i_current_oldest[stream], i_again_seq));
     end
   end
 

@@ -13,6 +13,7 @@ module dcf_journal_table
     input  dwl_t                                            i_open,
     input  logic                                            i_open_records,
     output logic         [      BUFFER_W-1:0]               o_open_buffer,
+    output logic         [       STREAMS-1:0][NUM_DIES-1:0] o_open_full,
     input  logic                                            i_seal_valid,
     output logic                                            o_seal_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -90,6 +91,8 @@ module dcf_journal_table
   logic          [         TABLE-1:0]                    has_open_r;
   logic          [         TABLE-1:0]                    unread_r;
 
+  logic          [       STREAMS-1:0][     NUM_DIES-1:0] open_full;
+  logic          [       STREAMS-1:0][     NUM_DIES-1:0] open_full_r;
   logic          [       STREAMS-1:0]                    current_known_r;
   logic          [       STREAMS-1:0][     BUFFER_W-1:0] current_r;
 
@@ -136,6 +139,33 @@ module dcf_journal_table
     open_fire = i_open_valid && o_open_ready;
     o_open_buffer = open_buffer;
   end
+
+  // A stream and die whose two halves are both in use take no open. The allocator sees this a cycle
+  // late, which is safe because only an open of that stream and die takes a free half.
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      for (int die = 0; die < NUM_DIES; die++) begin
+        open_full[stream][die] = 1'b1;
+        for (int half = 0; half < HALVES; half++) begin
+          logic [BUFFER_W-1:0] buffer;
+          buffer = index(DIE_W'(unsigned'(die)), STREAM_W'(unsigned'(stream)), half[0]);
+          if (state_r[buffer] == BUFFER_FREE) begin
+            open_full[stream][die] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_full_r <= '0;
+    end else begin
+      open_full_r <= open_full;
+    end
+  end
+
+  assign o_open_full = open_full_r;
 
   // seal finds the filling half
   always_comb begin

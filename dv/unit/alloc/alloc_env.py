@@ -183,6 +183,8 @@ class AllocEnv:
         self.close = None
         self.resume_word = None
         self.opened = []
+        # stream and die pairs that the journal reports with no free staging buffer
+        self.full = set()
         self.reset_state()
 
     # model state that a reset forfeits
@@ -411,6 +413,8 @@ class AllocEnv:
                 self.statuses.remove(due[0])
         dut.i_status_valid.value = int(self.status_held is not None)
         dut.i_status.value = self.status_held[2] if self.status_held else 0
+
+        dut.i_dwl_open_full.value = sum(1 << (stream * self.dies + die) for stream, die in self.full)
 
         for name in ("i_buffer_ready", "i_sb_closed_ready", "i_tracker_done_ready",
                      "i_dwl_open_ready", "i_dwl_seal_ready", "i_journal_done_ready",
@@ -778,6 +782,12 @@ class AllocEnv:
     def check_journal(self, where):
         value = self.value
         dut = self.dut
+        # no stream offers an open of a die that the journal reports full
+        for stream in m.STREAMS:
+            unit = dut.g_stream[stream].u_stream
+            if int(unit.o_open_valid.value):
+                die = m.unpack(m.DWL, int(unit.o_open.value))["die"]
+                assert (stream, die) not in self.full, f"{where}: stream {stream} offers die {die}, which is full"
         if value("o_dwl_open_valid") and int(dut.i_dwl_open_ready.value):
             self.take_open(m.unpack(m.DWL, value("o_dwl_open")), where)
         if value("o_control_valid") and int(dut.i_control_ready.value):

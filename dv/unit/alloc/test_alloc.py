@@ -483,6 +483,40 @@ async def redrive_takes_reserve(dut):
     env.check_end(failures_allowed=True)
 
 
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def open_waits_for_a_journal_buffer(dut):
+    # The journal reports no free staging buffer for the hot stream's next die. The hot stream
+    # offers no open there and reports itself waiting, the GC stream goes on opening die word lines
+    # through the shared port, and the hot stream opens the die once a buffer is free.
+    config = Config(write_rate=0.6, reloc_rate=0.4, cold_rate=0.0, pad_rate=0.0, extra_rate=0.0)
+    env = await start(dut, config, seed=29)
+    await env.run(1500)
+    hot = env.streams[m.STREAM_HOT]
+    await wait_for(env, lambda: hot.current is not None and not hot.current.sealed, "filling hot die word line")
+    sb, wl, die, _ = env.next_open(hot)
+    env.full.add((m.STREAM_HOT, die))
+    filling = hot.current
+    await wait_for(env, lambda: filling.sealed, "seal of the hot die word line")
+    gc_opens = len([entry for entry in env.opens if entry[1] == m.STREAM_GC])
+    hot_opens = len([entry for entry in env.opens if entry[1] == m.STREAM_HOT])
+    waited = 0
+    for _ in range(2000):
+        await env.step()
+        waited += env.value("o_successor_wait") >> m.STREAM_HOT & 1
+    assert len([entry for entry in env.opens if entry[1] == m.STREAM_HOT]) == hot_opens, \
+        f"the hot stream opened a die word line while die {die} was full"
+    assert len([entry for entry in env.opens if entry[1] == m.STREAM_GC]) > gc_opens + 3, \
+        "the GC stream did not go on opening die word lines"
+    assert env.value("o_successor_wait") >> m.STREAM_HOT & 1, "the hot stream does not report its wait"
+    assert waited > 1500, f"the hot stream reported its wait in {waited} of 2000 cycles"
+
+    env.full.clear()
+    await wait_for(env, lambda: hot.last_open == (die, wl, sb), "hot open of the freed die")
+    await env.run(1000)
+    await env.drain(8000)
+    env.check_end()
+
+
 def pick_superblock(env, wanted):
     """The first free superblock whose member mask from the bad-block table passes wanted."""
     for sb in list(env.free):
@@ -557,4 +591,4 @@ GEOMETRIES = {
 @pytest.mark.parametrize("geometry", sorted(GEOMETRIES))
 def test_write_alloc(geometry):
     run_unit("dcf_write_alloc", "test_alloc", f"unit_alloc/{geometry}", ["alloc.f"], parameters=GEOMETRIES[geometry],
-             expected=26)
+             expected=27)

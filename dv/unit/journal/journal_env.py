@@ -110,6 +110,9 @@ class Dwl:
     status: bool = False
     seqs: list = field(default_factory=list)
     page: int = None
+    opened: bool = False
+    done_taken: bool = False
+    reported: bool = False
 
     @property
     def key(self):
@@ -144,6 +147,7 @@ class StreamModel:
         self.open_pending = None
         self.wait_open_durable = False
         self.hold = False
+        self.journal_wait = False
 
 
 class JournalEnv:
@@ -162,7 +166,7 @@ class JournalEnv:
                       "gc_extras": 0, "flushes": 0, "multi_summary": 0, "open_records": 0,
                       "open_durable": 0, "span_low_accepts": 0, "failed": 0, "stale_pads": 0, "again": 0,
                       "most_summaries": 0, "poisons": 0, "credit_returns": 0, "credit_waits": 0,
-                      "fewest_trim_credits": TRIM_CREDITS}
+                      "fewest_trim_credits": TRIM_CREDITS, "refused_opens": 0, "full_waits": 0}
         self.reset_state()
 
     def reset_state(self):
@@ -201,6 +205,11 @@ class JournalEnv:
         self.fail_stream = None
         self.dwls = []
         self.successor_wait = 0
+        self.driven_wait = 0
+        self.failed_hold = False
+        self.gc_opened = False
+        self.in_use = {}
+        self.buffer_history = deque(maxlen=2)
         self.seq_load = True
         self.s0 = self.seq_start
         self.s0_load = True
@@ -219,12 +228,18 @@ class JournalEnv:
 
     # ---------------------------------------------------------------- allocator stand-in
     def open_next(self, stream):
+        stream.journal_wait = False
         if stream.current is not None or stream.hold or stream.open_pending is not None:
             return
         if stream.wait_open_durable and stream.wl == 0:
             return
         previous = stream.inflight.get(stream.die)
         if previous is not None and not previous.status:
+            return
+        # as in the allocator, a die that the journal reports full is not offered, and the stream waits
+        if self.open_full(stream.index, stream.die):
+            stream.journal_wait = True
+            self.stats["full_waits"] += 1
             return
         dwl = Dwl(stream.index, stream.die, stream.sb, stream.wl)
         if stream.wl == NUM_WLS - 2 and stream.die == 0:
@@ -242,6 +257,48 @@ class JournalEnv:
         stream.current = dwl
         stream.inflight[stream.die] = dwl
         self.opens.append(dwl)
+
+    def open_full(self, stream, die):
+        return (self.value("open_full") >> (stream * NUM_DIES + die)) & 1
+
+    def waits(self):
+        return self.successor_wait | sum(1 << stream.index for stream in self.streams if stream.journal_wait)
+
+    def buffer_counts(self):
+        """Per stream and die, the staging buffers that may be in use and those that surely are: a
+        die word line whose open was taken holds its buffer until its status is taken, a failed one
+        until its read-back has been reported and has ended."""
+        upper = {key: len(dwls) for key, dwls in self.in_use.items()}
+        lower = {key: sum(1 for dwl in dwls if not dwl.done_taken or (dwl.fail and not dwl.reported))
+                 for key, dwls in self.in_use.items()}
+        return upper, lower
+
+    def take_open(self, dwl, where):
+        key = (dwl.stream, dwl.die)
+        held = self.in_use.get(key, [])
+        sure = [other for other in held if not other.done_taken or (other.fail and not other.reported)]
+        assert len(sure) <= 1, f"{where}: open of {dwl.key} taken with both buffers of {key} in use"
+        # a buffer whose read-back may have ended is kept only while it could be the other half
+        maybe = [other for other in held if other not in sure]
+        self.in_use[key] = sure + maybe[-1:][:1 - len(sure)] + [dwl]
+        dwl.opened = True
+        self.gc_opened = self.gc_opened or dwl.stream == GC
+
+    def check_full(self, where):
+        """open_full is registered from the buffer states, so it shows the handshakes of two cycles
+        ago."""
+        if len(self.buffer_history) < 2:
+            return
+        upper, lower = self.buffer_history[0]
+        full = self.value("open_full")
+        for stream in STREAMS:
+            for die in range(NUM_DIES):
+                bit = (full >> (stream * NUM_DIES + die)) & 1
+                key = (stream, die)
+                if bit:
+                    assert upper.get(key, 0) >= 2, f"{where}: {key} reported full with a buffer free"
+                if lower.get(key, 0) >= 2:
+                    assert bit, f"{where}: {key} not reported full with both buffers in use"
 
     def advance(self, stream):
         stream.die += 1
@@ -437,10 +494,11 @@ class JournalEnv:
             dut.done.value = (dwl_word(*dwl.key) << 1) | int(not dwl.fail)
         dut.done_valid.value = int(bool(self.dones))
 
-        dut.successor_wait.value = self.successor_wait
+        self.driven_wait = self.waits()
+        dut.successor_wait.value = self.driven_wait
         dut.extra_ready.value = 0
         dut.pad_ready.value = 1
-        dut.failed_ready.value = int(rng.random() < 0.5)
+        dut.failed_ready.value = int(rng.random() < 0.5 and not self.failed_hold)
         dut.release_valid.value = int(bool(self.releases))
         dut.release_dwl.value = dwl_word(*self.releases[0].key) if self.releases else 0
 
@@ -471,7 +529,9 @@ class JournalEnv:
     def sample(self):
         value = self.value
         where = f"cycle {self.cycle}"
-        successor_wait = self.successor_wait
+        successor_wait = self.driven_wait
+        gc_known = self.gc_opened
+        self.check_full(where)
 
         if self.records and value("record_valid") and value("record_ready"):
             record = self.records.popleft()
@@ -483,12 +543,16 @@ class JournalEnv:
         if self.retires and value("retire_ready"):
             self.retires.popleft()
         if self.opens and value("open_ready"):
-            self.opens.popleft()
+            self.take_open(self.opens.popleft(), where)
+        elif self.opens:
+            self.stats["refused_opens"] += 1
         if self.seals and value("seal_ready"):
             self.seals.popleft()
         if self.dones and value("done_ready"):
             dwl = self.dones.popleft()
+            dwl.done_taken = True
             if not dwl.fail:
+                self.in_use[(dwl.stream, dwl.die)].remove(dwl)
                 self.mark_durable(dwl)
                 if dwl.open_records:
                     self.expect_open_durable = dwl.stream
@@ -496,6 +560,9 @@ class JournalEnv:
                 self.failed_reports.append(dwl)
         if self.releases and value("release_ready"):
             dwl = self.releases.popleft()
+            held = self.in_use[(dwl.stream, dwl.die)]
+            if dwl in held:
+                held.remove(dwl)
             self.mark_durable(dwl)
 
         # Records that set no slot, from the side queue, the RETIRE channel or those journaled again
@@ -504,7 +571,8 @@ class JournalEnv:
         if value("extra_valid") and int(self.dut.extra_ready.value):
             word = value("extra")
             stream, die = word >> 6, word & 63
-            expected_stream = GC if successor_wait & 1 else HOT
+            # a GC stream that has not opened yet has no place
+            expected_stream = GC if successor_wait & 1 and gc_known else HOT
             assert stream == expected_stream, f"{where}: extra record for stream {stream}, expected {expected_stream}"
             dwl = self.streams[stream].current
             assert dwl is not None and dwl.die == die and not dwl.sealed, \
@@ -567,6 +635,7 @@ class JournalEnv:
             assert named, f"{where}: failure report without a failed program of that word line"
             dwl = named[0]
             self.failed_reports.remove(dwl)
+            dwl.reported = True
             assert value("failed_page") == dwl.page, f"{where}: failure report page"
             total = len(dwl.slot_records) + len(dwl.open_records) + dwl.extras
             assert value("failed_records") == total, f"{where}: failure report counts {value('failed_records')}"
@@ -599,6 +668,7 @@ class JournalEnv:
             assert not older(self.model_durable, durable), \
                 f"{where}: durable sequence {durable:#x} passed the model's {self.model_durable:#x}"
         self.last_dut_durable = durable
+        self.buffer_history.append(self.buffer_counts())
 
         # throttle, two cycles behind its inputs
         if self.span_skip:

@@ -2,7 +2,7 @@ from pathlib import Path
 
 import cocotb
 
-from journal_env import (COLD, DONE_DEPTH, GC, HOT, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config,
+from journal_env import (COLD, DONE_DEPTH, GC, HOT, LINE, NUM_DIES, NUM_PLANES, NUM_WLS, TRIM_CREDITS, Config,
                          is_control, older, record_seq, start)
 
 from tb.runner import run_unit
@@ -362,6 +362,66 @@ async def hot_die_with_both_buffers_failed(dut):
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
+async def read_back_while_its_die_has_no_free_buffer(dut):
+    """A hot die word line with many trims fails, and the next hot program of that die fails before
+    the first is read back. Neither buffer of that die is free, so the hot stream offers no open there
+    and counts as waiting, the trims read back go to the GC stream, and once the read-back has freed
+    its buffer the hot stream opens the die again."""
+    env = await start(dut, Config(slot_rate=0.0, trim_rate=0.0, cas_fail_rate=0.0, streams=(HOT, GC)), seed=101)
+    hot = env.streams[HOT]
+    last = NUM_DIES - 1
+    env.redrive_busy = True
+    env.failed_hold = True
+
+    async def other_dies():
+        dwls = [await program_one_slot(env, HOT) for _ in range(last)]
+        assert all(dwls), "a hot die word line did not open"
+        await wait_for(env, lambda: all(dwl.staged for dwl in dwls), 500, "the other dies to stage")
+
+    # the first failure holds far more trims than the read-back queue
+    await other_dies()
+    await wait_for(env, lambda: hot.current is not None and not hot.current.padded, 300, "the last die")
+    first = hot.current
+    assert first.die == last, "the hot stream is not at the last die"
+    await add_slots(env, HOT, 1)
+    trims = 0
+    while trims < 200:
+        # the credit count shows a take one cycle late
+        trims += env.trim(entries=LINE, changed=1.0)
+        await env.run(2)
+    await wait_for(env, lambda: len(first.extra_records) == trims, 2000, "the trims to be placed")
+    env.fail_stream = HOT
+    first.padded = True
+    await wait_for(env, lambda: first.done_taken, 3000, "the first failed status")
+
+    # the second failure on the same die, while the first waits for its read-back
+    await other_dies()
+    env.fail_stream = HOT
+    second = await program_one_slot(env, HOT)
+    assert second is not None and second.die == last, "the second hot program is not on the last die"
+    await wait_for(env, lambda: second.done_taken, 3000, "the second failed status")
+    await other_dies()
+    await env.run(50)
+    assert hot.current is None and hot.die == last and hot.journal_wait, "the hot stream does not wait at the last die"
+    assert env.open_full(HOT, last), "the journal does not report the last die full"
+
+    # the read-back of the first runs, its trims go to the GC stream, and the hot stream opens the die
+    env.failed_hold = False
+    env.hold_targets.append(env.seq_next)
+    env.redrive_busy = False
+    for dwl in (first, second):
+        env.settle_failed(dwl)
+    await wait_for(env, lambda: hot.current is not None and hot.current.die == last, 20000,
+                   "the hot stream to open the last die again")
+    await env.drain()
+    copies = [record for dwl in env.dwls if dwl.fail is False for record in dwl.again_records]
+    assert copies == first.extra_records, "records journaled again differ from those of the failed word line"
+    moved = [record for dwl in env.dwls if dwl.stream == GC for record in dwl.again_records]
+    assert len(moved) > 0, "no record read back went to the GC stream"
+    assert env.stats["refused_opens"] == 0, f"the journal refused {env.stats['refused_opens']} opens"
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
 async def reset_in_traffic(dut):
     """Reset with records, writes and barriers in flight, then traffic from the first cycle."""
     env = await start(dut, Config(slot_rate=0.5, trim_rate=0.1), seed=71)
@@ -380,4 +440,4 @@ async def reset_in_traffic(dut):
 def test_journal():
     extra = ["rtl/port/dcf_dram_port.sv", Path(__file__).with_name("tb_journal.sv")]
     parameters = {"NUM_DIES": NUM_DIES, "NUM_PLANES": NUM_PLANES, "NUM_WLS": NUM_WLS}
-    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=11)
+    run_unit("tb_journal", "test_journal", "unit_journal", ["journal.f"], extra, parameters, seed=7, expected=12)
