@@ -1,7 +1,7 @@
 import pytest
 import cocotb
 
-from tb.env import Environment
+from tb.env import Environment, plan_layout
 from tb.formats import (
     CONTROL_RECORD,
     DIE_PROGRAM,
@@ -12,6 +12,7 @@ from tb.formats import (
     OP_WRITE,
     SOURCE_HANDLE,
     STATUS_OK,
+    STATUS_UNWRITTEN,
     SUMMARY_HEADER,
     SUMMARY_MAGIC,
     UNIT_ALLOC,
@@ -617,6 +618,154 @@ async def resume_beside_failed_plane_die_1(dut):
 @cocotb.test(timeout_time=40_000, timeout_unit="us")
 async def resume_beside_failed_plane_last_die(dut):
     await resume_beside_failed_plane(dut, die=GEOMETRY.dies - 1)
+
+
+# trims of one die word line read back while the next program of its die fails too
+TWICE_TRIM_LBAS = 2400
+TWICE_WRITE_CHUNK = 4
+TWICE_TRIM_CHUNK = 8
+TWICE_IN_FLIGHT = 16
+TWICE_WL = 1
+# new single-block writes after the trims, two superblocks of data slots, so the hot stream passes the
+# second failure and comes back to the die in the superblock after it
+TWICE_NEW_LBAS = 2 * GEOMETRY.dies * GEOMETRY.wls * DWL_DATA_SLOTS
+TWICE_THRESHOLDS = {"SEQ_SPAN_MARK": 12_000, "CHECKPOINT_OPENS": 0, "RESERVE": 2, "GC_START": 4, "GC_STOP": 6}
+TWICE_LATENCY = (200, 260)
+TWICE_SORT_SIZE = (320, 335)
+
+
+def fail_twice_on_die(env, die, hot_sb):
+    """Fails plane 0 of the first hot program of a die that holds trim records, and of the hot stream's next
+    program of that die. Hot superblocks are followed through the hot OPEN records of their programs."""
+    failed = {}
+    hot_blocks = {hot_sb}
+    program = env.nand.program
+
+    def failing(program_die, planes, block, wl, contents):
+        if block in hot_blocks:
+            hot_blocks.update(open_successors(contents, HOT))
+            if program_die == die:
+                chosen = None
+                if "first" not in failed:
+                    trims = summary_trims(contents)
+                    chosen = "first" if trims else None
+                elif "second" not in failed:
+                    trims = set()
+                    chosen = "second"
+                elif "return" not in failed and block != failed["second"]["block"]:
+                    failed["return"] = {"block": block, "wl": wl, "cycle": env.channels.cycle}
+                if chosen and planes & 1:
+                    env.nand.fail_program(die, 1, block=block, wl=wl)
+                    failed[chosen] = {"block": block, "wl": wl, "trims": trims, "cycle": env.channels.cycle}
+                    env.log.info(f"{chosen} hot program of die {die} fails on plane 0: block {block} word line {wl}, {len(trims)} trims")
+        return program(program_die, planes, block, wl, contents)
+
+    env.nand.program = failing
+    return failed
+
+
+async def trims_with_two_failures(dut, die):
+    """Lands TWICE_TRIM_LBAS trim records in the hot die word line (word line 1, die), fails its program and
+    the hot stream's next program of that die, and writes on until the stream has come back to the die."""
+    env = Environment(dut)
+    env.dram.read_latency = env.rng.randint(*TWICE_LATENCY)
+    env.layout = plan_layout(GEOMETRY, sort_size=env.rng.randint(*TWICE_SORT_SIZE))
+    await env.start()
+    await env.reset()
+    await env.format(TWICE_THRESHOLDS, precleared=True)
+    host = env.host
+    env.log.info(f"DRAM read latency {env.dram.read_latency} cycles, SORT_SIZE {env.layout.SORT_SIZE}")
+
+    # LBAs to trim, then single writes until the hot stream moves to word line 1
+    for lba in range(0, TWICE_TRIM_LBAS, TWICE_WRITE_CHUNK):
+        await submit(env, OP_WRITE, lba, TWICE_WRITE_CHUNK)
+    await env.drain(STALL_CYCLES)
+    await env.flush(STALL_CYCLES)
+    lba = TWICE_TRIM_LBAS
+    previous = stream_fields(await env.regs.read("STREAM_HOT"))["wl"]
+    while True:
+        assert lba < TWICE_TRIM_LBAS + TWICE_NEW_LBAS, f"the hot stream did not move to word line {TWICE_WL} in {lba - TWICE_TRIM_LBAS} writes"
+        assert await complete(env, host.submit(OP_WRITE, lba, 1)) == STATUS_OK, f"write of LBA {lba} failed"
+        lba += 1
+        current = stream_fields(await env.regs.read("STREAM_HOT"))["wl"]
+        if current == TWICE_WL and previous != TWICE_WL:
+            break
+        previous = current
+    await env.flush(STALL_CYCLES)
+
+    # one write and a flush pad each die word line ahead of the chosen die
+    for _ in range(die):
+        assert await complete(env, host.submit(OP_WRITE, lba, 1)) == STATUS_OK, f"write of LBA {lba} failed"
+        lba += 1
+        await env.flush(STALL_CYCLES)
+    hot = stream_fields(await env.regs.read("STREAM_HOT"))
+    assert hot["wl"] == TWICE_WL, f"STREAM_HOT names word line {hot['wl']} after the pads, not {TWICE_WL}"
+    hot_sb = hot["sb"]
+    env.log.info(f"hot stream at superblock {hot_sb} word line {TWICE_WL} die {die} at cycle {env.cycle}, {lba - TWICE_TRIM_LBAS} single writes")
+
+    # trims into that die word line, then new writes until the stream has come back to the die
+    failed = fail_twice_on_die(env, die, hot_sb)
+    trims = [await submit(env, OP_TRIM, lba, TWICE_TRIM_CHUNK) for lba in range(0, TWICE_TRIM_LBAS, TWICE_TRIM_CHUNK)]
+    await env.wait_until(lambda: all(trim.completed is not None for trim in trims), STALL_CYCLES, "the trims", step=16)
+    first_new = lba
+    writes = [await submit(env, OP_WRITE, lba, 1, limit=TWICE_IN_FLIGHT) for lba in range(first_new, first_new + TWICE_NEW_LBAS)]
+    flush = host.submit(OP_FLUSH, 0, 1)
+    await env.drain()
+    env.log.info(f"hot programs of die {die}: {({key: (value['block'], value['wl'], value['cycle']) for key, value in failed.items()})}, flush completed at cycle {flush.completed}")
+
+    # the stimulus as intended
+    assert "first" in failed, f"no hot program of die {die} held trim records"
+    first = failed["first"]
+    assert (first["block"], first["wl"]) == (hot_sb, TWICE_WL), f"the trims went to block {first['block']} word line {first['wl']}, not to the die word line ahead"
+    assert len(first["trims"]) == TWICE_TRIM_LBAS, f"the failed program of die {die} holds {len(first['trims'])} trim records, not all {TWICE_TRIM_LBAS}"
+    assert "second" in failed, f"the hot stream made no program of die {die} after the first failure"
+    assert "return" in failed, f"the hot stream did not come back to die {die} after the second failure"
+    for command in trims + writes + [flush]:
+        assert command.status == STATUS_OK, f"{command.describe()} completed with status {command.status}"
+
+    # both failures handled and no stream stopped
+    status = await env.regs.read("STATUS")
+    assert not status & status_bit("STOPPED"), f"STATUS {status:#x} shows a stopped stream"
+    assert await env.regs.read("FATAL_CAUSE") == 0, "FATAL_CAUSE is not 0"
+    await env.drain()
+    await env.flush()
+    await env.settle()
+    blocks = (first["block"], failed["second"]["block"])
+    for block in blocks:
+        assert bbt_marked(env, die, 0, block), f"bad-block table misses die {die} plane 0 block {block}"
+
+    # the trims journaled again unchanged in a die word line that programmed
+    skipped = {(die, first["block"], first["wl"]), (die, failed["second"]["block"], failed["second"]["wl"])}
+    missing = first["trims"] - trims_on_media(env, skipped)
+    assert not missing, f"{len(missing)} trim records of the failed die word line were not journaled again, e.g. (seq, lba) {min(missing)}"
+    return env, blocks
+
+
+def check_retired(env, die, blocks):
+    retired = retire_records(env)
+    for block in blocks:
+        assert (die, 0, block) in retired, f"no RETIRE record of die {die} plane 0 block {block} on the media"
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def trims_again_with_two_failures_on_one_die(dut):
+    env, blocks = await trims_with_two_failures(dut, die=0)
+    await env.finish()
+    check_retired(env, 0, blocks)
+
+
+@cocotb.test(timeout_time=40_000, timeout_unit="us")
+async def trims_again_with_two_failures_on_last_die_then_cut(dut):
+    die = GEOMETRY.dies - 1
+    env, blocks = await trims_with_two_failures(dut, die)
+
+    # the trims were flushed, so the model keeps every one of them over the cut
+    await env.power_cut()
+    kept = [lba for lba in range(TWICE_TRIM_LBAS) if env.model.current(lba).read_outcomes() != {(STATUS_UNWRITTEN, None)}]
+    assert not kept, f"the model lets {len(kept)} trimmed LBAs read their old data after the cut, e.g. LBA {kept[0]:#x}"
+    await mount_and_check(env, TWICE_THRESHOLDS)
+    await env.finish()
+    check_retired(env, die, blocks)
 
 
 @pytest.mark.parametrize("case", cocotb_cases(__file__))
