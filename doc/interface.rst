@@ -1830,10 +1830,11 @@ the order is free, the testbench must accept every order.
        LBA
      - Compare-and-swap, as for GC. A re-drive or poisoning whose expected PPA is no longer mapped changes
        nothing.
-   * - Trim or poisoning while the host hot stream waits for a successor superblock or for a pacing
-       grant
-     - The records go to the GC stream's current die word line instead of the host hot stream's, and the GC
-       stream may take a reserved superblock for them, so the trim completes and a later flush covers it.
+   * - Trim or poisoning while the host hot stream waits for a successor superblock, a pacing grant, its
+       OPEN records or a free staging buffer of the die it opens next
+     - The records go to the GC stream's current die word line instead of the host hot stream's, or to the
+       host cold stream's while the GC stream waits as well, and the GC stream may take a reserved
+       superblock for them, so the trim completes and a later flush covers it.
        A trim or poisoning is accepted at the map only once the journal has reserved a place for each of
        its records, so it may wait for one but never completes without it.
    * - Two map operations on one cache line

@@ -612,7 +612,7 @@ Journal
 
 A map record whose new entry is mapped goes to the die word line of that PPA, the stream being
 found from the superblock. Every other record goes as in `Record routing`_. The journal follows
-the host hot stream's filling die word line from ``dwl_open``.
+each stream's filling die word line from ``dwl_open``.
 
 Checkpoint unit
 ---------------
@@ -1694,8 +1694,9 @@ records go to the stream concerned as above. Every other record (a trim, a poiso
 record journaled again after a program failure) goes to the filling die word line of the host hot
 stream, or to that of the GC stream while the host hot stream asserts ``successor_wait``, that
 is while it waits for a successor, for its OPEN records to become durable, for a pacing grant or
-for a free staging buffer of the die it opens next. Records stay with the hot stream until the GC
-stream has opened its first die word line. The GC stream may open a superblock from the reserve to
+for a free staging buffer of the die it opens next. While the GC stream asserts ``successor_wait``
+as well, such records go to the host cold stream unless it waits too. A stream that has not yet
+opened a die word line takes none of them. The GC stream may open a superblock from the reserve to
 hold them, because the superblocks that could be erased may be waiting at the gate for exactly
 those records.
 
@@ -2665,11 +2666,11 @@ read-back beat with a DRAM error response is dropped and raises the journal's DR
 When both buffers of a stream and die hold failed die word lines, the stream waits at that die
 without offering its open (see `Streams`_), and the read-back then running may be one of those
 buffers. A host hot stream that waits in this way sends the kept records to the GC stream
-(`Record routing`_), so the read-back ends, its buffer is freed and the stream opens the die. The
-GC stream's die word line that takes them is padded and programmed like any other that holds
-records below a barrier or a settled hold. A read-back still waits without end when the host hot
-stream waits and the GC stream at the same time waits for a free buffer of the die it opens next,
-or for a successor that the free pool does not grant, because the kept records then have no place.
+(`Record routing`_), or to the cold stream while the GC stream waits as well, so the read-back
+ends, its buffer is freed and the stream opens the die. The die word line that takes them is padded
+and programmed like any other that holds records below a barrier or a settled hold. A read-back
+still waits without end when all three streams wait at the same time, because the kept records
+then have no place.
 
 Barriers
 --------

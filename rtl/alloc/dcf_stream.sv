@@ -589,7 +589,7 @@ module dcf_stream
       (!map_valid_r || i_map_ready) && !(extra_offered && fill_r == SUMMARY_RECORDS - 1'b1);
   assign assign_fire = i_assign_valid && o_assign_ready;
 
-  assign o_extra_ready = i_rst_n && STREAM != STREAM_COLD && cursor_open_r && room_data &&
+  assign o_extra_ready = i_rst_n && cursor_open_r && room_data &&
       !pad_pending_r && i_extra_die == cursor_die_r;
   assign extra_fire = i_extra_valid && o_extra_ready;
   assign o_pad_ready = i_rst_n;

@@ -221,10 +221,7 @@ module dcf_write_alloc
   logic            [        STREAMS-1:0]                                  control_valid;
   logic            [        STREAMS-1:0]                                  control_ready;
   control_record_t [        STREAMS-1:0]                                  control_record;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the cold stream never takes records that set no slot
   logic            [        STREAMS-1:0]                                  extra_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            [        STREAMS-1:0]                                  extra_valid;
   logic            [        STREAMS-1:0]                                  pad_valid;
   logic            [        STREAMS-1:0]                                  pad_ready;
@@ -541,8 +538,7 @@ module dcf_write_alloc
 
   assign o_running = &running;
   assign o_stop = |stop;
-  assign o_extra_ready = (i_extra.stream == STREAM_GC) ? extra_ready[STREAM_GC] :
-      extra_ready[STREAM_HOT];
+  assign o_extra_ready = extra_ready[i_extra.stream];
   assign o_pad_ready = (i_pad.stream == STREAM_COLD) ? pad_ready[STREAM_COLD] :
       (i_pad.stream == STREAM_GC) ? pad_ready[STREAM_GC] : pad_ready[STREAM_HOT];
 
@@ -1055,8 +1051,8 @@ module dcf_write_alloc
   assert property (i_write_valid |-> i_write.stream inside {STREAM_HOT, STREAM_COLD})
   else $error("write block for the GC stream");
 
-  assert property (i_extra_valid |-> i_extra.stream inside {STREAM_HOT, STREAM_GC})
-  else $error("record without a slot offered to the cold stream");
+  assert property (i_extra_valid |-> i_extra.stream inside {STREAM_HOT, STREAM_COLD, STREAM_GC})
+  else $error("record without a slot offered to an unknown stream");
 
   assert property (i_pad_valid |-> i_pad.stream inside {STREAM_HOT, STREAM_COLD, STREAM_GC})
   else $error("pad request for an unknown stream");

@@ -39,10 +39,7 @@ module dcf_journal
     input  logic                                               i_dwl_done_valid,
     output logic                                               o_dwl_done_ready,
     input  dwl_done_t                                          i_dwl_done,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the hot stream's wait moves records elsewhere
     input  logic            [       STREAMS-1:0]               i_successor_wait,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                               o_extra_valid,
     input  logic                                               i_extra_ready,
     output dwl_ref_t                                           o_extra,
@@ -418,13 +415,21 @@ module dcf_journal
       .i_poison_return(i_poison_credit_return)
   );
 
-  // Side queue records and RETIREs go to the hot stream's filling die word line, or the GC
-  // stream's while the hot stream waits, and take turns when both wait. Records journaled again go
-  // first, because the hold over their failed die word line waits for them. The target is followed
-  // while the request waits, because a request for a die word line that has been sealed can never
-  // be taken. A GC stream that has never opened has no place, so the request stays with the hot one.
-  assign extra_stream = (i_successor_wait[STREAM_HOT] && current_known[STREAM_GC]) ? STREAM_GC :
-      STREAM_HOT;
+  // Side queue records and RETIREs take turns, and records journaled again go first, because the
+  // hold over their failed die word line waits for them. They go to the hot stream's filling die
+  // word line, or the GC stream's while the hot stream waits, or the cold stream's while both wait.
+  // The target is followed while the request waits, because a request for a die word line that has
+  // been sealed can never be taken. A stream that has never opened has no place.
+  always_comb begin
+    extra_stream = STREAM_HOT;
+    if (i_successor_wait[STREAM_HOT] && current_known[STREAM_GC]) begin
+      extra_stream = STREAM_GC;
+      if (i_successor_wait[STREAM_GC] && current_known[STREAM_COLD] &&
+          !i_successor_wait[STREAM_COLD]) begin
+        extra_stream = STREAM_COLD;
+      end
+    end
+  end
 
   always_comb begin
     logic candidate;

@@ -207,7 +207,7 @@ class JournalEnv:
         self.successor_wait = 0
         self.driven_wait = 0
         self.failed_hold = False
-        self.gc_opened = False
+        self.opened_streams = set()
         self.in_use = {}
         self.buffer_history = deque(maxlen=2)
         self.seq_load = True
@@ -282,7 +282,7 @@ class JournalEnv:
         maybe = [other for other in held if other not in sure]
         self.in_use[key] = sure + maybe[-1:][:1 - len(sure)] + [dwl]
         dwl.opened = True
-        self.gc_opened = self.gc_opened or dwl.stream == GC
+        self.opened_streams.add(dwl.stream)
 
     def check_full(self, where):
         """open_full is registered from the buffer states, so it shows the handshakes of two cycles
@@ -530,7 +530,7 @@ class JournalEnv:
         value = self.value
         where = f"cycle {self.cycle}"
         successor_wait = self.driven_wait
-        gc_known = self.gc_opened
+        known = set(self.opened_streams)
         self.check_full(where)
 
         if self.records and value("record_valid") and value("record_ready"):
@@ -571,8 +571,12 @@ class JournalEnv:
         if value("extra_valid") and int(self.dut.extra_ready.value):
             word = value("extra")
             stream, die = word >> 6, word & 63
-            # a GC stream that has not opened yet has no place
-            expected_stream = GC if successor_wait & 1 and gc_known else HOT
+            # hot, or GC while hot waits, or cold while both wait; a stream that has not opened has no place
+            expected_stream = HOT
+            if successor_wait >> HOT & 1 and GC in known:
+                expected_stream = GC
+                if successor_wait >> GC & 1 and COLD in known and not successor_wait >> COLD & 1:
+                    expected_stream = COLD
             assert stream == expected_stream, f"{where}: extra record for stream {stream}, expected {expected_stream}"
             dwl = self.streams[stream].current
             assert dwl is not None and dwl.die == die and not dwl.sealed, \
