@@ -267,6 +267,36 @@ Weaknesses found and not yet fixed
 
    * - weakness
      - reason and effect
+   * - Records journaled again after a program failure wait without end, and the block hangs,
+       while the host hot, GC and host cold streams all wait at once.
+     - Records that set no slot have only those streams' filling die word lines as places, and
+       each stream waits for a successor, its OPEN records, a pacing grant or a free staging
+       buffer of the die it opens next. The journal stages two buffers per stream and die, so
+       two failed die word lines of one stream and die during one read-back keep that stream
+       waiting. No case has been seen to fail this way.
+   * - A stream that waits at a die for a journal staging buffer sends records that set no slot
+       elsewhere for as long as both buffers of that die are in use.
+     - ``dwl_open_full`` reports both buffers in use, failed or not. A stream reaches a die only
+       once that die's previous die word line has completed, so outside a program failure the
+       report is expected to be clear there, but no test measures how often records are sent
+       to the GC or cold stream for this reason.
+   * - The checkpoint that mount takes in place of its root is abandoned when the pool is empty
+       before ``MOUNTED``, and only the mount unit testbench reaches that step.
+     - A top-level case would need nine mounts without a checkpoint between them. A checkpoint
+       abandoned after it has taken some superblocks, which then go to the gate, is not run
+       either.
+   * - A superblock that stays queued in the erase gate before ``MOUNTED`` keeps
+       ``no_superblock`` low, so a mount whose checkpoint request then finds the pool empty
+       waits instead of failing.
+     - The report waits for the gate's queue to empty, because a superblock that leaves it can
+       still be granted. No run shows a gated superblock that cannot leave during mount.
+   * - After a format that leaves the pool empty, the host hot stream stopped programming the
+       die word lines of word line 3 that it had assigned, while it waited for a successor.
+     - Seen once while the case ``mount_without_fresh_superblock`` was being built (superblocks
+       2 to 27 bad, hot writes only, 33 writes in flight and no word line 3 program within
+       19,136 cycles). The committed case writes only up to word line W-3 and flushes. Whether
+       those programs must go ahead while the successor waits has not been settled from the
+       documents.
    * - The end-of-case buffer check waits for every die to be idle, not for GC to stop.
      - A GC walk can leave every die idle while its relocations still hold read buffers, which
        the check then reports (``soak_failures`` seed 3). A wait for GC to stop before the check

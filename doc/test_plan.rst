@@ -459,6 +459,26 @@ Media errors
        hot stream in that superblock, then 184 writes from LBA 0x400, a flush, a second cut and
        mount with no checkpoint since format. Every flushed LBA reads back, and the superblock's
        ``SB_INFO`` count equals the flushed LBAs whose newest copy it holds
+   * - ``trims_again_with_two_failures_on_one_die`` (``dv/top/test_top_program_fail.py``)
+     - DRAM read latency 200 to 260 cycles; 2,400 trims land in the hot stream's die word line of
+       word line 1 on die 0, whose program fails on plane 0, and the hot stream's next program of
+       die 0 fails on plane 0 too, so the stream comes back to die 0 while the first read-back
+       runs; every command and a flush complete, ``STOPPED`` and ``FATAL_CAUSE`` stay clear, both
+       blocks are retired, every trim is found again in a programmed summary and every LBA reads
+       back
+   * - ``trims_again_with_two_failures_on_last_die_then_cut`` (``dv/top/test_top_program_fail.py``)
+     - the same on die 3, then a cut after the flush and a mount, after which the trimmed LBAs
+       read unwritten and every flushed LBA its data
+   * - ``gc_stream_trims_fail_twice_on_one_die`` (``dv/top/test_top_again.py``)
+     - the hot stream held at word line W-1 by a held program status, so 2,400 trims land in a GC
+       die word line, whose program fails, then the GC stream's next program of that die fails
+       and the GC stream comes back to the die during the read-back; the read-back goes on while
+       the hot stream still waits, then every command and a flush complete, both blocks are
+       retired and every trim is found again in a programmed summary
+   * - ``trims_again_then_cut`` (``dv/top/test_top_again.py``)
+     - 2,400 trims in one hot die word line whose program fails, then a flush with no other
+       traffic completes, and after a cut and mount every trimmed LBA reads unwritten and every
+       written LBA its data
    * - ``test_program_fail_cut`` (not written)
      - program failure, then a cut before the re-drive programs; flushed LBAs read back and no
        LBA maps to the failed slot (R2-1)

@@ -57,7 +57,9 @@ twice in a row, on the last member die of a word line and after an early close, 
 the successor through it after a cut. A stream left with no die word line for a set stops with
 `FATAL_CAUSE` 1, and a mount after a cut still reads every flushed write. A second program
 failure while the trims of a failed die word line wait to be journaled again is handled with every
-die status taken. A stream that resumes after a mount in a superblock where a die lost a plane
+die status taken. A die word line of 2,400 trims whose program fails, followed by a second
+failure on the same die of the same stream (hot or GC) before its read-back ends, has its trims
+journaled again in another stream, and the flush after it completes, also across a cut. A stream that resumes after a mount in a superblock where a die lost a plane
 skips that die, and its flushed writes read back after the next cut. Format ends at the highest
 legal `RESERVE`, with `FREE_LOW` set at mount. A format whose factory bad blocks leave too few
 superblocks for the streams or for its checkpoint ends with `MOUNT_FAIL` and `FATAL_CAUSE` 2, and
