@@ -522,8 +522,10 @@ Targets not yet measured or not met
        Synthesis and timing, Results), and so do the checkpoint unit (+555.2 ps) and the mount
        sequencer (+683.8 ps). The front end and the allocator miss it alone: the front end by
        208.6 ps on 7,884 endpoints, from ``i_trim_credit`` into the read tracker's state through
-       52 levels, and the allocator by 67.7 ps on 121 endpoints, from ``i_dies_ready`` to
-       ``o_die`` through 31 levels in the 1,200 ps that the input and output delays leave. The
+       52 levels, and the allocator by 109.0 ps on 122 endpoints with its wait for a journal
+       staging buffer (67.7 ps on 121 before it), from ``i_dies_ready`` to ``o_die`` through 31
+       levels in the 1,200 ps that the input and output delays leave. The allocator as built,
+       whose cold stream also takes records that set no slot, has not been synthesized. The
        journal's run has not finished after two attempts; the second was stopped after 74
        minutes, on its buffer table (Synthesis and timing, Technology mapping of the large
        units). The full-size ``dcf_top`` was not run again. The unit runs do

@@ -118,8 +118,9 @@ Results
 Every figure is at the slow corner before placement, with the settings above. Each unit was
 synthesized alone with ``make synth SYN_TOP=<module>``, so every port carries the board-level
 input and output delays of the SDC. Area includes the macros. The rows of the allocator and the
-mount sequencer were measured on main with the resume inputs of the allocator and the failed-pad
-list of mount. The other rows come from earlier trees and were not run again.
+mount sequencer were measured with the resume inputs of the allocator and the failed-pad list of
+mount, the allocator before its wait for a journal staging buffer (see `Allocator with the wait
+for a journal staging buffer`_). The other rows come from earlier trees and were not run again.
 
 A unit run bounds the paths that begin and end at flops of that unit, and those between the
 unit and a flop on the other side of a port. It does not bound a path that crosses two units
@@ -228,7 +229,7 @@ each end that is a port and less the setup time of a flop at its end, so a path 
 port to an output port has 1,200 ps. A failing endpoint is one whose worst path has negative
 slack.
 
-Every unit above but the allocator and the front end meets 3.0 ns. The allocator was run on main
+Every unit above but the allocator and the front end meets 3.0 ns. The allocator was run
 with the resume inputs from mount (the member mask as opened and the skipped dies of each stream,
 design specification, Resume) and with the streams' wait at word line W-1 for both sets of OPEN
 records (design specification, Opening and closing). It misses 3.0 ns by 67.7 ps on 121 endpoints.
@@ -250,7 +251,7 @@ writes) make up most of its flops now.
 The health unit's four macros are 128x64 register files in the retire job FIFO. Its run took 23
 minutes, with technology mapping from the third minute, and the DRAM port's took 8 minutes. The
 checkpoint unit was run after its stream positions took the member masks of their opens, and
-its run took 12 minutes. The mount sequencer was run on main with the failed-pad list and the
+its run took 12 minutes. The mount sequencer was run with the failed-pad list and the
 resume positions that it gives the allocator (design specification, Resume). Its worst path runs
 from ``i_die_open`` through the resume step to ``o_die_valid``, and the run took 3.9 minutes of
 wall time and 3.5 minutes of processor time, 2.6 of them in ABC.
@@ -258,8 +259,8 @@ wall time and 3.5 minutes of processor time, 2.6 of them in ABC.
 Most runs were made while the build machine was shared with simulation runs at a load average of
 20 to 35, and a synthesis run got 10 to 30% of one core. Run times are therefore given both as
 wall time and as processor time (the flow's Yosys process with its ABC children). Wall time was
-four to six times the processor time in those runs. The runs of the allocator and the mount
-sequencer on main kept one core busy throughout, and their wall time is close to their
+four to six times the processor time in those runs. The last runs of the allocator and the mount
+sequencer kept one core busy throughout, and their wall time is close to their
 processor time.
 
 Allocator with the wait for a journal staging buffer
@@ -268,18 +269,20 @@ Allocator with the wait for a journal staging buffer
 A stream waits at a die while the journal reports neither staging buffer of that stream and die
 free on ``dwl_open_full``, and offers the open of the die only once one is free (design
 specification, Streams). The allocator with that wait was synthesized with ``make synth
-SYN_TOP=dcf_write_alloc`` on a tree that differs from main in the wait and in changes to the
-journal. The journal was not synthesized. The table compares the run with the run of main
-under Results. The rows for each stream give the worst path from ``i_dies_ready`` through that
+SYN_TOP=dcf_write_alloc`` on a tree that differs from the one under Results in the wait and in
+changes to the journal. The journal was not synthesized. The table compares the two runs. The
+allocator as built also lets the host cold stream take records that set no slot while the hot and
+GC streams both wait (design specification, Record routing), which widens each stream's
+``o_extra_ready`` use by one stream, and that form has not been synthesized. The rows for each stream give the worst path from ``i_dies_ready`` through that
 stream to ``o_die``, found by OpenSTA on each netlist with the constraints and the reset
 exception of ``make synth``.
 
-.. list-table:: ``dcf_write_alloc`` on main and with the wait
+.. list-table:: ``dcf_write_alloc`` before and with the wait
    :header-rows: 1
    :widths: 40 30 30
 
    * - figure
-     - main
+     - before the wait
      - with the wait
    * - cells
      - 281,605
@@ -324,13 +327,13 @@ exception of ``make synth``.
      - 10.6 minutes, 8.1
      - 9.6 minutes, 7.4
 
-With the wait the allocator misses 3.0 ns by 109.0 ps, 41.3 ps more than main. Every failing
+With the wait the allocator misses 3.0 ns by 109.0 ps, 41.3 ps more than before it. Every failing
 endpoint of both runs is a bit of ``o_die`` reached from ``i_dies_ready``, and the run with the
-wait adds ``o_die[129]`` to those of main. Its worst path runs through the GC stream's die
-request, where that of main runs through the cold stream's, and the GC stream's path is 88.6 ps
-longer than in main while those of the two host streams are shorter. ``i_dwl_open_full`` reaches
+wait adds ``o_die[129]`` to those of the run before it. Its worst path runs through the GC
+stream's die request, where that of the run before runs through the cold stream's, and the GC
+stream's path is 88.6 ps longer while those of the two host streams are shorter. ``i_dwl_open_full`` reaches
 no bit of ``o_die``. The hot and cold streams are instances of one module, and their worst paths
-of this kind differ by 62.5 ps in the run of main and by 82.4 ps in the run with the wait, which
+of this kind differ by 62.5 ps in the run before the wait and by 82.4 ps in the run with the wait, which
 is a spread of the same size as the change. The path misses in both trees and must be registered
 either way.
 
@@ -399,7 +402,7 @@ what was found and what was changed.
      - state
    * - ``dcf_mount``
      - ``make synth SYN_TOP=dcf_mount``
-     - Run on main with the failed-pad list, it finished with the figures under Results in 3.9
+     - Run with the failed-pad list, it finished with the figures under Results in 3.9
        minutes of wall time and 3.5 minutes of processor time.
    * - ``dcf_write_alloc``
      - ``make synth SYN_TOP=dcf_write_alloc``
@@ -409,7 +412,7 @@ what was found and what was changed.
        (44,751 gates) in 9 minutes, and was on the second stream when the run was stopped
        after 64 minutes of wall time and 15 minutes of processor time. Run again with the
        prefix-OR arbiter, it finished in 77 minutes of wall time at a load average of 15 to
-       23. The run of main with the resume inputs and the wait at word line W-1 for the OPEN
+       23. The run with the resume inputs and the wait at word line W-1 for the OPEN
        records gave the figures under Results. It took 11.5 minutes of wall time, and Yosys
        used 10.6 minutes of processor time, 8.1 of them in ABC. It misses 3.0 ns.
    * - ``dcf_journal``
