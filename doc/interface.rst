@@ -1621,7 +1621,7 @@ the last word line the register keeps its value until the stream takes its succe
      - A stream had no die word line left for its ``OPEN`` records, or mount found no place to resume
        a stream
    * - 2
-     - A stream, or the checkpoint of format or mount, found no superblock it may take
+     - Before ``MOUNTED``, a stream or the checkpoint of format or mount found no superblock it may take
    * - 3
      - Mount found no readable root
    * - 4
@@ -1835,8 +1835,9 @@ the order is free, the testbench must accept every order.
    * - Trim or poisoning while the host hot stream waits for a successor superblock, a pacing grant, its
        OPEN records or a free staging buffer of the die it opens next
      - The records go to the GC stream's current die word line instead of the host hot stream's, or to the
-       host cold stream's while the GC stream waits as well, and the GC stream may take a reserved
-       superblock for them, so the trim completes and a later flush covers it.
+       host cold stream's while the GC stream waits in the same ways, and the GC stream may take a reserved
+       superblock for them, so the trim completes and a later flush covers it. While all three streams
+       wait, the records wait with them.
        A trim or poisoning is accepted at the map only once the journal has reserved a place for each of
        its records, so it may wait for one but never completes without it.
    * - Two map operations on one cache line

@@ -40,7 +40,7 @@ Deviations
        that belong to no slot have no other place, when mount opens a fresh superblock for a
        stream that cannot resume in its old one, or when format or mount takes its superblocks.
      - Each needs a superblock to make progress, and before ``MOUNTED`` only the erase gate can
-       return one to the pool, for a superblock that mount's rebuild left gated.
+       return one to the pool once format or mount has filled it.
    * - A checkpoint whose image superblocks have so many bad blocks that the image needs more
        than the checkpoint allowance waits at the reserve for the gate.
      - The allowance is counted at nominal capacity. If every closed superblock is protected
@@ -276,10 +276,11 @@ Weaknesses found and not yet fixed
        waiting. No case has been seen to fail this way.
    * - A stream that waits at a die for a journal staging buffer sends records that set no slot
        elsewhere for as long as both buffers of that die are in use.
-     - ``dwl_open_full`` reports both buffers in use, failed or not. A stream reaches a die only
-       once that die's previous die word line has completed, so outside a program failure the
-       report is expected to be clear there, but no test measures how often records are sent
-       to the GC or cold stream for this reason.
+     - ``dwl_open_full`` reports both buffers in use, failed or not. A stream opens a die only
+       once that die's previous die word line has completed, so without a failed buffer the
+       report is clear there. With one failed buffer, the other can still wait a few cycles for
+       the journal to take its status, and records go to the GC or cold stream for those
+       cycles, which can cost a padded die word line later. No test counts such cycles.
    * - The checkpoint that mount takes in place of its root is abandoned when the pool is empty
        before ``MOUNTED``, and only the mount unit testbench reaches that step.
      - A top-level case would need nine mounts without a checkpoint between them. A checkpoint

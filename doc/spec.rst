@@ -1608,10 +1608,11 @@ checkpoint waits at the reserve.
 These rules apply while the block is mounted. Before that, the tracker grants every request
 while the pool holds any superblock. The requests are those of the streams' first superblocks at
 format and of the checkpoint that format or mount takes, so the pool can start below the
-low-water mark or the reserve, which ``FREE_LOW`` then reports. Until the block is mounted only the
-erase gate can add a superblock to the pool, from the ``GATED`` records of a mount's rebuild. A
-request that finds the pool empty while no superblock is queued in the gate can therefore never
-be granted. The tracker raises ``no_superblock`` for as long as such a request waits, which ends
+low-water mark or the reserve, which ``FREE_LOW`` then reports. Format's sweep and mount's
+rebuild fill the pool before the first request. After that, until the block is mounted, only the
+erase gate adds a superblock to the pool, one that mount's rebuild left ``GATED`` or one of an
+abandoned checkpoint. A request that finds the pool empty while no superblock is queued in the
+gate can therefore never be granted. The tracker raises ``no_superblock`` for as long as such a request waits, which ends
 format or mount with ``FATAL_NO_SUPERBLOCK`` (see `Format`_ and `Mount`_). The checkpoint unit
 then abandons its checkpoint, while a stream's request waits until reset.
 
@@ -1701,7 +1702,7 @@ then wait at the allocator's write port and back up to the front end. The die wo
 filling, which has been paid for, still takes slots, and seals, programs and releases go on, as
 does every activity of the GC stream. From the cycle after a host stream finds the count
 short it asserts its ``successor_wait`` flag until it assigns, so that records that set no slot
-go to the GC stream (see `Record routing`_).
+go to another stream (see `Record routing`_).
 
 Record routing
 --------------
@@ -1712,7 +1713,8 @@ record journaled again after a program failure) goes to the filling die word lin
 stream, or to that of the GC stream while the host hot stream asserts ``successor_wait``, that
 is while it waits for a successor, for its OPEN records to become durable, for a pacing grant or
 for a free staging buffer of the die it opens next. While the GC stream asserts ``successor_wait``
-as well, such records go to the host cold stream unless it waits too. A stream that has not yet
+as well, such records go to the host cold stream, and while the cold stream waits too they wait
+for the GC stream. A stream that has not yet
 opened a die word line takes none of them. The GC stream may open a superblock from the reserve to
 hold them, because the superblocks that could be erased may be waiting at the gate for exactly
 those records.
@@ -2682,12 +2684,10 @@ read-back beat with a DRAM error response is dropped and raises the journal's DR
 
 When both buffers of a stream and die hold failed die word lines, the stream waits at that die
 without offering its open (see `Streams`_), and the read-back then running may be one of those
-buffers. A host hot stream that waits in this way sends the kept records to the GC stream
-(`Record routing`_), or to the cold stream while the GC stream waits as well, so the read-back
-ends, its buffer is freed and the stream opens the die. The die word line that takes them is padded
-and programmed like any other that holds records below a barrier or a settled hold. A read-back
-still waits without end when all three streams wait at the same time, because the kept records
-then have no place.
+buffers. The stream's wait sends the kept records to another stream as in `Record routing`_, so
+the read-back ends, its buffer is freed and the stream opens the die. A read-back still waits
+without end when all three streams wait at the same time, because the kept records then have no
+place.
 
 Barriers
 --------

@@ -961,7 +961,7 @@ module dcf_stream
   assign o_running = running_r;
   // A stream held at word line W-1 or at the end of its superblock for its OPEN records, a host
   // stream short of a pacing grant, or a stream waiting for a staging buffer of the journal is
-  // reported as waiting too, so records that set no slot go to the GC stream instead of waiting.
+  // reported as waiting too, so records that set no slot go to another stream instead of waiting.
   // The grant part is a cycle late, which keeps the grant compare off the journal's paths.
   assign o_successor_wait = (running_r && !cursor_open_r &&
                              (sb_end_r ? durable_pending_r : ((near_end && !i_held_valid) || open_hold))) ||
