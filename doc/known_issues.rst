@@ -212,9 +212,11 @@ Every case below runs in CI as an expected failure, so a fix shows as an unexpec
    * - test
      - reason
    * - ``dv/top/test_top_gc_wa.py`` ``wa_random_overwrite``
-     - fails its 5% check: write amplification 17.19 against 15.42 for the model with the
-       checkpoint unit, with 308 victims against 279 and 3,360 checkpoint slots against 2,688.
-       The block keeps the checkpoint allowance in the free pool and starts checkpoints when
+     - fails its 5% check: write amplification 24.90 against 15.42 for the model with the
+       checkpoint unit, with 447 victims against 279, 76,673 relocation slots against 47,630 and
+       4,704 checkpoint slots against 2,688. An earlier tree gave 17.19 with 308 victims and
+       3,360 checkpoint slots, and the tree before the format and read-back mends gives the same
+       24.90, so the rise came with an earlier change and has not been traced. The block keeps the checkpoint allowance in the free pool and starts checkpoints when
        protected superblocks hold up reclaim, and the reference model does neither yet. Before
        those rules it gave 15.96, and its end checks then did not finish. A run that read the status
        registers found GC stopped and the dies idle after the last write, with the read-back of
@@ -483,9 +485,10 @@ Targets not yet measured or not met
    * - Write amplification within 5% of the reference model, free pool never below the reserve
      - not met. With superblocks protected from their open, the checkpoint allowance in the
        pool (4 superblocks at this geometry) and checkpoints started when protected superblocks
-       hold up reclaim, the block gives 17.19 against 15.42 for the model on the same trace
-       (11% apart), with 308 victims against 279, 3,360 checkpoint slots against 2,688 and the
-       free pool never below 4 with RESERVE 2 (``make test``, ``dv/top/test_top_gc_wa.py``). The
+       hold up reclaim, the block gives 24.90 against 15.42 for the model on the same trace
+       (62% apart), with 447 victims against 279, 4,704 checkpoint slots against 2,688 and the
+       free pool never below 3 with RESERVE 2 (``make test``, ``dv/top/test_top_gc_wa.py``). It
+       gave 17.19 with 308 victims on an earlier tree, and the rise has not been traced. The
        reference model has neither rule yet. Fourth attempt, after the count of stream
        opens restarted at the checkpoint of format: on the same trace the block gives 15.96 and
        the model with a checkpoint unit 15.42 (3.5% apart), with 286 victims against 279, 2,688

@@ -17,10 +17,10 @@ if str(DV) not in sys.path:
 # a key of (file, case, seed) covers that seed alone, for a case that fails on some seeds only.
 KNOWN_FAILURES = {
     ("test_top_gc_wa", "wa_random_overwrite"):
-        "fails its 5% check (write amplification 17.19 against 15.42 for the model with the checkpoint unit: "
-        "308 victims against 279 and 3,360 checkpoint slots against 2,688, since the block keeps the checkpoint "
+        "fails its 5% check (write amplification 24.90 against 15.42 for the model with the checkpoint unit: "
+        "447 victims against 279 and 4,704 checkpoint slots against 2,688; the block keeps the checkpoint "
         "allowance in the free pool and takes checkpoints when protected superblocks hold up reclaim, and the model "
-        "does neither); its end checks have not finished before under a bound of 500,000 cycles, and the bound is "
+        "does neither, and the rise from an earlier 17.19 has not been traced); its end checks have not finished before under a bound of 500,000 cycles, and the bound is "
         "now 100,000 cycles, too short for the read-back of every LBA",
     ("test_top_gc_rate", "read_rate_with_writes_capacity"):
         "at full size a superblock holds 2 M slots, so no victim can be made in a simulation and GC never runs "

@@ -133,7 +133,7 @@ slang, Yosys and SymbiYosys come from the machine image.
 | read rate at full size, reads only, nominal NAND timings | 95% of the NAND model alone under an ideal FTL | 2.36 M reads/s against 2.29 M (103%) | `make test` (`dv/top/test_top_full.py`, `read_rate_nominal`) |
 | block's own read latency, idle block | none given | 24 cycles (command to die read, die status to result) | `make test` (`dv/top/test_top_full.py`, `read_latency`) |
 | write amplification, reference model alone, plan geometry | none for the model | 14.05 over the last 2N blocks (11.03 without a checkpoint unit), free pool never below 3 | `make test` (`dv/tb/test_models.py`) |
-| write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 17.19 against 15.42 for the model with the checkpoint unit (missed, 11% apart; the model lacks the checkpoint allowance and the checkpoint trigger for protected superblocks), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
+| write amplification of the block, shortened plan trace (fill of N, N/12 overwrites) | within 5% of the model on the same trace | 24.90 against 15.42 for the model with the checkpoint unit (missed, 62% apart, 447 victims against 279; an earlier tree gave 17.19 and the rise has not been traced; the model lacks the checkpoint allowance and the checkpoint trigger for protected superblocks), free pool never below the reserve | `make test` (`dv/top/test_top_gc_wa.py`) |
 | pages read by a mount after a cut, reduced geometry (4 dies, 2 planes, 6 word lines) | nothing beyond the last checkpoint and the open superblocks' summary pages | 214, 345 and 535 pages in three mounts: 21 root probes, 4 image pages, 69 to 318 summary reads and 120, 144 and 192 tail-check pages (missed by the tail-check pages) | `make test` (`dv/top/test_top_cut.py`, `random_cuts` seed 1) |
 | timing at 333 MHz, slow corner, before placement | no negative slack | full-size `dcf_top` not measured; alone, map cache +155.4 ps, valid tracker +309.8 ps, GC engine +831.6 ps, die port +273.2 ps, DRAM port +690.2 ps, health manager +829.8 ps, checkpoint unit +555.2 ps, mount sequencer +592.9 ps; front end -208.6 ps and allocator -131.6 ps (both missed); journal not finished (Synthesis and timing, Technology mapping of the large units). Unit runs do not bound paths that cross units combinationally. `dcf_top` at the reduced geometry: -849.4 ps on 7,076 endpoints, worst from `i_die_ready` through the allocator and the die port to `o_die_beat` (missed) | `make synth SYN_TOP=<module>`, `make synth SYN_TOP=dcf_top SYN_PARAMS="NUM_DIES 4 NUM_PLANES 2 NUM_SBS 32 NUM_WLS 6 NUM_LBAS 8192"` |
 
