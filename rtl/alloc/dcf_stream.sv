@@ -323,8 +323,8 @@ module dcf_stream
       die_state_r[cursor_index] == WL_IDLE && (!(near_end || close_early_r) || i_held_valid) &&
       !(close_early_r && open_sets_r == OPEN_SETS) && !open_hold;
   // An open that the journal cannot take is not offered, so it never holds up the opens of the other
-  // streams on the shared port. That happens while both staging buffers of the die hold failed die
-  // word lines.
+  // streams on the shared port. Both staging buffers of the die are then in use, and one of them
+  // holds a failed die word line, because the previous one of this die has already completed.
   assign journal_wait = open_startable && i_open_full[cursor_index];
   assign open_possible = open_startable && !i_open_full[cursor_index];
 
